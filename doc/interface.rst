@@ -1,0 +1,365 @@
+Interface specification
+=======================
+
+Oolite-DEMOD receives up to four real low-IF ADC streams and delivers equalized
+data cells with channel state information (CSI) on a 64-bit AXI4-Stream. You
+configure it through APB4 registers and tables, start it with GO, and wait for
+the LOCK interrupt. This document specifies everything that can be seen at the
+ports, fully enough to build a model and a testbench from it.
+
+Parameters
+----------
+
+============== ======== ====================================================
+Parameter      Values   Meaning
+============== ======== ====================================================
+NUM_BRANCHES   1 to 4   Local antenna branches (B below)
+FFT_LOG2_MAX   11, 13   13 supports 8K and 2K, 11 supports 2K only
+============== ======== ====================================================
+
+Ports
+-----
+
+================ ====== ========== ==================================================
+Port             Dir    Width      Description
+================ ====== ========== ==================================================
+clk              in     1          Core clock, 360 MHz
+rst_n            in     1          Core reset, active low, asynchronous assert
+adc_clk          in     1          ADC clock, 20.3685 MHz
+adc_rst_n        in     1          ADC domain reset, active low
+adc_data         in     12 B       Branch b in bits [12b+11:12b], two's complement
+tuner_gain       out    8 B        Branch b gain code in bits [8b+7:8b], adc_clk domain
+casc_rx_clk      in     1          Forwarded cascade clock from the slave, 60 MHz
+casc_rx_rst_n    in     1          Cascade receive reset, active low
+casc_rx_data     in     16         Cascade word, sampled on the rising edge of casc_rx_clk
+casc_rx_valid    in     1          Cascade word valid
+casc_tx_clk      out    1          Forwarded cascade clock, clk divided by 6
+casc_tx_data     out    16         Cascade word, changes half-way between casc_tx_clk rising edges
+casc_tx_valid    out    1          Cascade word valid
+s_apb_psel       in     1          APB4 select
+s_apb_penable    in     1          APB4 enable
+s_apb_pwrite     in     1          APB4 write
+s_apb_paddr      in     16         Byte address, bits [1:0] ignored
+s_apb_pwdata     in     32         Write data
+s_apb_pstrb      in     4          Byte strobes, see Register access
+s_apb_pprot      in     3          Ignored
+s_apb_pready     out    1          One wait state per access, low while the core is in reset
+s_apb_prdata     out    32         Read data
+s_apb_pslverr    out    1          Error response, see Register access
+m_axis_tvalid    out    1          Output beat valid
+m_axis_tready    in     1          Sink ready
+m_axis_tdata     out    64         Output beat, see Output stream
+m_axis_tlast     out    1          Last data cell of a symbol
+m_axis_tuser     out    18         Symbol index, start of symbol and overflow flag
+irq              out    1          Interrupt, active high level
+================ ====== ========== ==================================================
+
+All core-domain ports (APB4, AXI4-Stream, irq, casc_tx) are synchronous to clk.
+
+Clocks and resets
+-----------------
+
+The block has three clock domains: the core (clk), the ADC (adc_clk), and the
+cascade receiver (casc_rx_clk). Each reset input is synchronized inside the
+block (asynchronous assertion, release on the second rising edge of its own
+clock), so a reset pulse must last at least one cycle of its clock.
+
+No port accepts a transfer while the logic behind it is in reset.
+
+=============== ===========================================================================
+Reset           What happens
+=============== ===========================================================================
+rst_n           Everything in the core restarts and every register and table returns to its
+                reset value. PREADY is low and TVALID is low while the core is in reset. The
+                receiver is in IDLE afterwards. The ADC domain keeps its AGC loop running
+                with its last configuration until the core sends a new one after GO.
+adc_rst_n       Capture channels restart: DC estimate, AGC code (to its reset value 96) and
+                impulse detector. The core sees the break (by the synchronized reset, by the
+                tag on the first sample after it, and by a starvation timeout counted in core
+                cycles, BREAK_TIMEOUT) and, in any state but IDLE, declares global loss:
+                symbols captured while locked drain, and acquisition restarts once samples
+                resume and the core has sent the complete capture configuration again.
+                Samples on both sides of a break are never joined into one FFT window.
+casc_rx_rst_n   The cascade link is absent. Every cascade symbol in flight is dropped.
+=============== ===========================================================================
+
+ADC and tuner
+-------------
+
+Every adc_clk cycle carries one sample per branch. The wanted signal is centred
+at the IF (register IF_FREQ, reset 4.57 MHz) with the spectrum not inverted.
+Disabled branches (BRANCH_EN) are ignored and their tuner_gain holds.
+
+tuner_gain is a gain code per branch, larger codes meaning more gain. The block
+assumes 0.25 dB per code step. The code resets to 96. The AGC holds its code
+while the branch's input power is below the loss threshold, so a returning
+antenna comes back at its old gain. While the receiver is in TRACK or LOCKED the
+AGC keeps the code inside a dead band and moves at most one step per symbol
+period, except on sustained clipping (longer than an impulse, 32 samples).
+Samples flagged by the impulse detector are excluded from the AGC's power and
+clip measurements.
+
+Output stream
+-------------
+
+Each beat carries one equalized data cell. Only data cells leave (no pilots or
+TPS cells). A locked symbol's data cells leave exactly once, in ascending
+carrier order, with TLAST on the symbol's last data cell. Symbol indices
+increase by one from symbol to symbol, modulo 2^16, and never go back, including
+across a loss and relock.
+
+============ ======= ===========================================================
+TDATA bits   Field   Meaning
+============ ======= ===========================================================
+[15:0]       I       Equalized in-phase value, signed, 1.0 = 4096
+[31:16]      Q       Equalized quadrature value, signed, 1.0 = 4096
+[47:32]      CSI     Unsigned, 1.0 = 16, saturating at 65535 (see below)
+[60:48]      CARRIER Carrier index k, 0 to K-1
+[61]         IMPULSE A contributing branch had blanked samples in this symbol
+[62]         ERASURE No branch contributed (CSI is 0)
+[63]         CASCADE The second chip's partial sums were added
+============ ======= ===========================================================
+
+============ ======== =========================================================
+TUSER bits   Field    Meaning
+============ ======== =========================================================
+[15:0]       SYMBOL   Symbol index
+[16]         SOS      First data cell of the symbol
+[17]         OVERFLOW Set on the TLAST beat when cells of this symbol were lost
+============ ======== =========================================================
+
+CSI is the combined sum over contributing branches of |H|^2 / sigma^2, the
+per-cell signal-to-noise ratio of the equalized cell. It is zero exactly on
+cells to which no branch contributed (blanked beyond the limit, erased by an
+uncorrectable delay-line word, or from branches that were all invalid), and at
+least 1 (one LSB) on every other cell.
+
+While LOCKED every symbol is sent, so the FEC's symbol count stays intact. A
+symbol with no admitted branch is sent with CSI zero and ERASURE on every cell.
+
+Flow control. TVALID stays high until TREADY, and TDATA, TLAST and TUSER are
+stable while TVALID is high and TREADY low. The pipeline never waits for the
+sink beyond its own slack. A sink that accepts on average at least one beat in
+every 24 clk cycles, measured over any 8,192 cycles, never loses a cell. A
+slower sink loses cells: once the output FIFO (512 beats) is full, further cells
+of that symbol are dropped and counted, and the symbol's closing beat (its last
+data cell, with TLAST) is still delivered from a reserved entry with OVERFLOW
+set.
+
+Cascade link
+------------
+
+A second chip in slave mode sends its partial sums for every combined symbol
+over the 16-bit link, on the rising edge of the forwarded clock, with valid
+high for every word of a segment and low between segments. A symbol travels as
+segments of up to 256 carriers.
+
+===== ======================================================================
+Word  Content
+===== ======================================================================
+0     Sync word 0x47A5
+1     Symbol index
+2     First carrier index in [12:0], bits [15:13] zero
+3     Carrier count minus one in [7:0], slave flags in [15:8]
+4..   Three words per carrier in carrier order: num I, num Q, den
+last2 CRC-32 high half
+last  CRC-32 low half
+===== ======================================================================
+
+The CRC is CRC-32 with polynomial 0x04C11DB7, initial value 0xFFFFFFFF, final
+XOR 0xFFFFFFFF, not reflected, computed over all words before it, most
+significant bit of each word first. num and den are in the combiner's sum
+format (see the fixed-point specification). A symbol is complete when its
+segments cover every active carrier once. The master drops, and counts by cause,
+a symbol that is corrupt, incomplete, late (not complete by the deadline
+CASC_DEADLINE after its own estimates are ready), early, duplicated or
+misindexed, and then combines its own branches for that symbol. The cascade
+receiver and transmitter are not part of this release: the link idles
+(casc_tx_valid low) and no partial sums are used.
+
+Register access
+---------------
+
+Registers are 32 bits wide at word addresses. Every access has one wait state:
+PREADY is low in the first cycle of the access phase and high in the second.
+While the core is in reset PREADY stays low. PSTRB is honoured on registers and
+tables, so a write with a strobe low leaves that byte unchanged. A read of the
+HISTORY or TPS register pops the entry it returns when the access completes.
+
+============================================== ======================================
+Access                                         Outcome
+============================================== ======================================
+Read or write of an unmapped address           PSLVERR, read data 0, no effect
+Write to a read-only register                  PSLVERR, no effect
+Read of a write-only field                     Reads 0
+Write to a table while COMMIT is pending       PSLVERR, no effect
+============================================== ======================================
+
+Register map
+------------
+
+======= ================ ====== ============================================================
+Offset  Name             Access Fields (reset value)
+======= ================ ====== ============================================================
+0x000   ID               RO     0x4F4F_0100
+0x004   CTRL             RW     [0] GO, write 1 (reads 0). [1] ABORT, write 1 (reads 0).
+                                [2] COMMIT, write 1 (reads 0). [8] SLAVE (0).
+                                [9] CASC_EN (0)
+0x008   STATUS           RO     [2:0] STATE: 0 IDLE, 1 ACQUIRE, 2 TRACK, 3 LOCKED, 4 DRAIN.
+                                [3] CFG_ERR. [4] COMMIT_PENDING. [5] MODE: 0 2K, 1 8K.
+                                [7:6] GUARD: 0 1/32, 1 1/16, 2 1/8, 3 1/4. [8] INTERP:
+                                1 four-pilot. [9] STEPS_READY. [10] MAP_READY.
+                                [23:16] branch b state in [17+2b:16+2b]: 0 OFF, 1 LOST,
+                                2 RECOVERING, 3 VALID
+0x00C   BRANCH_EN        RW     [B-1:0] branch enable (all ones)
+0x010   FORCE            RW     [0] MODE_EN (0). [1] MODE (0). [2] GUARD_EN (0).
+                                [4:3] GUARD (0). [5] INTERP_EN (0). [6] INTERP (0).
+                                [7] FIR_EN (0). [9:8] FIR set (0)
+0x014   SP_CFG           RW     [7:0] scattered-pilot spacing (12). [15:8] per-symbol
+                                offset (3). Other values set CFG_ERR and block GO
+0x018   LFSR             RW     [10:0] POLY (0). [26:16] SEED (0)
+0x01C   TABLE_COUNT      RW     [7:0] CP 2K count (0). [15:8] CP 8K count (0).
+                                [23:16] TPS 2K count (0). [31:24] TPS 8K count (0).
+                                Shadowed like the tables
+0x020   ADC_RATE         RW     ADC sample rate in Hz (20368500)
+0x024   EL_RATE          RW     Elementary sample rate in Hz (9142857)
+0x028   IF_FREQ          RW     IF in Hz (4570000)
+0x02C   AGC              RW     [11:0] TARGET RMS in ADC LSB (360). [23:12] LOSS RMS
+                                threshold (16). [27:24] DEADBAND in code steps (4)
+0x030   IMPULSE          RW     [3:0] MULT, detection threshold in multiples of the
+                                running RMS (6). [4] BLANK_EN (1). [11:8] LEARN,
+                                agreeing intervals to learn a train (3)
+0x034   LOCK_CFG         RW     [3:0] R, passing symbols before RECOVERING (2).
+                                [7:4] L, symbols without any valid branch before global
+                                loss (4). [21:8] BLANK_LIMIT, blanked samples in a window
+                                above which the branch is left out of that symbol (256)
+0x038   QUALITY          RW     [7:0] THR: a branch passes a symbol when the magnitude of
+                                its continual-pilot product sum exceeds THR/256 of the
+                                continual-pilot energy (96). [31:16] ENERGY_FLOOR, window
+                                energy floor in units of 2^16 sample-power LSB (64)
+0x03C   ACQ_CFG          RW     [7:0] INT_MARGIN: the best integer shift must exceed the
+                                runner-up by (16 + INT_MARGIN)/16 (3)
+0x040   WINDOW           RW     [7:0] BACKOFF, samples ahead of the first path (16).
+                                [15:8] PATH_FRACTION, first-path threshold as x/256 of
+                                the previous profile's peak (32)
+0x044   CASC_DEADLINE    RW     [23:0] cascade deadline in clk cycles (40000)
+0x048   LOOP_CARRIER     RW     [7:0] KP shift (4). [15:8] KI shift (8)
+0x04C   LOOP_CLOCK       RW     [7:0] KP shift (3). [15:8] KI shift (7)
+0x050   DOPPLER          RW     [7:0] threshold to four-pilot (64). [15:8] threshold back
+                                to linear (48)
+0x054   OUT_HWM          RW     [9:0] output FIFO high-water mark in beats (384)
+0x058   BREAK_TIMEOUT    RW     [23:0] sample starvation timeout in clk cycles (2048)
+0x060   IRQ_STATUS       W1C    Interrupt status, bits as listed under Interrupts
+0x064   IRQ_ENABLE       RW     Interrupt enable (0)
+0x068   SYMBOL           RO     [15:0] index of the last symbol sent
+0x06C   DETECT           RO     [10:0] integer carrier offset, signed. [17:16] pilot phase
+0x070   CLOCK_OFFSET     RO     Farrow rate word minus its nominal value, signed, in units
+                                of 2^-30 input samples per output sample
+0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean |H|^2 / sigma^2, 1.0 = 16
+0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
+0x088   BRANCH0_AGC      RO     [7:0] gain code. [31:16] input power
+0x08C   BRANCH0_CLIPS    RO     [15:0] clip count. [31:16] impulse count (ADC domain,
+                                wrapping)
+0x090   BRANCH1_*        RO     As branch 0, at 0x090 to 0x09C; branch 2 at 0x0A0,
+                                branch 3 at 0x0B0
+0x0C0   COUNT0..15       RW     Sixteen event counters at 0x0C0 + 4 i, [15:0], saturating.
+                                A write of any value clears the counter
+0x100   HISTORY          RO     Lock history, reading pops one entry: [15:0] symbol index,
+                                [19:16] event, [21:20] branch, [31] VALID (0 when empty)
+0x104   HISTORY_LEVEL    RO     [5:0] entries held
+0x108   TPS              RO     TPS FIFO, reading pops one entry: [15:0] symbol index,
+                                [16] bit, [30:17] magnitude, [31] VALID (0 when empty)
+0x10C   TPS_LEVEL        RO     [6:0] entries held
+0x400   CP_2K[0..63]     RW     [12:0] continual-pilot carrier, 2K, ascending
+0x500   CP_8K[0..191]    RW     [12:0] continual-pilot carrier, 8K, ascending
+0x800   TPS_2K[0..31]    RW     [12:0] TPS carrier, 2K, ascending
+0x880   TPS_8K[0..95]    RW     [12:0] TPS carrier, 8K, ascending
+0xA00   FIR[s][t]        RW     0xA00 + 0x100 s + 4 t for set s = 0..3 and tap t = 0..48:
+                                [15:0] signed coefficient, 1.0 = 16384. Resets to the
+                                built-in set for guard 1/32, 1/16, 1/8 and 1/4
+======= ================ ====== ============================================================
+
+Counters (COUNTi): 0 lock, 1 loss, 2 branch excluded, 3 branch readmitted,
+4 cascade CRC error, 5 cascade late, 6 cascade misindexed, 7 cascade incomplete,
+8 output cells dropped, 9 SECDED corrected, 10 SECDED uncorrectable, 11 sample
+FIFO overflow, 12 sample stream break, 13 TPS FIFO overflow, 14 symbols with
+output overflow, 15 cascade duplicate or early.
+
+Lock history events: 1 LOCK, 2 LOSS, 3 EXCLUDED, 4 RECOVERING, 5 READMITTED,
+6 MODE_CHANGE, 7 SAMPLE_BREAK, 8 DRAIN_DONE, 9 ACQUISITION_FAIL. An event that
+concerns a branch carries its number, others carry 0. Exclusion and readmission
+carry the index of the first data symbol they apply to. The FIFO holds 32
+entries; an event that finds it full is discarded.
+
+Tables and their banks
+----------------------
+
+The CP lists, the TPS lists, TABLE_COUNT and the FIR sets are shadowed. Writes
+and reads go to the shadow bank. COMMIT copies the shadow bank into the active
+bank at the next symbol boundary while the receiver is in TRACK or LOCKED, and
+at once in any other state. GO also makes every table written so far active,
+so the required bring-up order needs no COMMIT. While a COMMIT waits for its
+symbol boundary, STATUS.COMMIT_PENDING is set and table writes fail.
+
+From the active lists and the LFSR polynomial and seed the block builds its
+carrier map (continual pilot, TPS and reference sign per carrier) for the
+detected mode. The reference sign of carrier k is w_k, taken from an 11-bit
+LFSR r that starts at SEED for k = 0. Before carrier k's step w_k = r[0]. Each
+step computes f as the XOR of the bits r[i] with POLY[i] = 1 and shifts r right
+by one with f entering at bit 10. Scattered pilots sit on carrier k of symbol l
+when k mod 12 = 3 (l mod 4). Pilot values are (4/3)(1 - 2 w_k).
+
+Bring-up
+--------
+
+Firmware writes, in this order: the CP tables and counts, SP_CFG, LFSR, the TPS
+tables and counts, ADC_RATE, EL_RATE (and IF_FREQ if not 4.57 MHz),
+BRANCH_EN, and finally CTRL.GO. At GO the block derives its NCO and resampler
+steps and each mode's integer search range (covering ±280 kHz) from the rates
+(STATUS.STEPS_READY), activates the tables, sends the capture configuration to
+the ADC domain and enters ACQUIRE. GO is ignored unless the state is IDLE and
+CFG_ERR is clear. ABORT returns the receiver to IDLE at once from any state;
+beats already in the output FIFO are still delivered. A write of GO and ABORT
+together is an ABORT.
+
+Interrupts
+----------
+
+======= =============== ==========================================================
+Bit     Name            Set when
+======= =============== ==========================================================
+0       LOCK            The receiver enters LOCKED
+1       LOSS            Global loss is declared
+2       EXCLUDED        A branch is excluded
+3       READMITTED      A branch is readmitted
+4       CASC_DROP       A cascade symbol is dropped
+5       OUT_OVERFLOW    A symbol lost cells at the output
+6       SECDED          An uncorrectable delay-line word erased a cell
+7       IMPULSE         An impulse train was learned
+8       TPS_OVERFLOW    A TPS entry was discarded
+======= =============== ==========================================================
+
+irq is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing 1
+to an IRQ_STATUS bit clears it; if its event fires in the same cycle, the bit
+stays set. A counter cleared in the same cycle as its event reads 1 afterwards.
+
+Receiver states
+---------------
+
+The receiver goes IDLE, ACQUIRE, TRACK, LOCKED. ACQUIRE runs guard-interval
+correlation (mode, guard, symbol start, fractional carrier offset), then the
+continual-pilot integer search, then the scattered-pilot phase. TRACK settles
+the loops. LOCKED is entered after the loops settle, and from then every symbol
+is sent. Global loss (no valid branch and no accepted cascade for L consecutive
+symbols, a sample FIFO overflow or break, or another mode seen by the background
+guard correlator) leads to DRAIN: every symbol already captured while LOCKED is
+combined and sent, paced at one symbol per symbol period counted in clk cycles,
+and acquisition restarts. After relock the symbol index continues above the last
+index sent, aligned so that index mod 4 equals the pilot phase.
+
+Each enabled branch is VALID, LOST or RECOVERING. A VALID branch that fails a
+symbol is not used for that symbol and becomes LOST. A LOST branch that passes R
+consecutive symbols becomes RECOVERING and is admitted from the first symbol
+whose time-interpolation nodes all come from symbols in which it passed. A
+branch whose window holds more than BLANK_LIMIT blanked samples is left out of
+that symbol only.
