@@ -1,0 +1,201 @@
+Delay line, combiner and output
+===============================
+
+These three units take the cells of a symbol from the cell router to the
+AXI4-Stream. The delay line holds every branch's cells for seven symbols, the
+combiner forms the maximal-ratio sums and the equalized cell, and the output
+unit buffers cells for the FEC and handles a sink that is too slow.
+
+Delay line
+----------
+
+Each branch has eight slots, and each slot is its own single-port RAM of K
+words of 39 bits (K = 6,817 with FFT_LOG2_MAX = 13, 1,705 with 11). A word
+holds Q in bits [31:16] and I in bits [15:0] under the (39,32) SECDED code.
+Because the writer of slot l and the reader of slot l-7 use different RAMs,
+you can issue one write and one read in every cycle. A read and a write of the
+same branch and slot in one cycle is a protocol error: the write wins and the
+checker fails.
+
+Writes are encoded and registered, and the RAM is written one cycle later.
+Reads follow this schedule.
+
+===== ==========================================================
+Cycle Step
+===== ==========================================================
+0     s_rd_valid with branch, slot and carrier
+1     Request registered, RAM read
+2     Word selected from the slot's RAM, decoded and corrected
+3     m_rd_valid with data and flags
+===== ==========================================================
+
+Cycle 2 holds the macro's clock-to-output time (about 0.22 ns), the row and
+slot multiplexers and the SECDED decoder, which fits in 2.78 ns. The unit
+adds DL_READ_LATENCY - 3 output registers when the latency is raised.
+
+================ ============================================================
+Output           Meaning
+================ ============================================================
+m_rd_i, m_rd_q   Corrected cell, zero when the word is uncorrectable
+m_rd_erase       The word was uncorrectable, so the cell is erased
+corrected        One-cycle pulse with a single-bit correction
+uncorrectable    One-cycle pulse with an erased word (same as m_rd_erase)
+================ ============================================================
+
+Combiner
+--------
+
+The combiner delays each pass beat by DL_READ_LATENCY cycles to meet its
+delay-line data. A branch is admitted when s_pass_use is set, its VALID bit is
+set in metadata entry (symbol mod 16), and the delay-line word is valid and
+not erased. For each admitted beat it adds w conj(H) Y to num and w |H|^2 to
+den, where w = M 2^-E. A carrier's B beats arrive one per cycle at most, so
+the accumulator takes a new term every cycle.
+
+The pipeline stages are: align with the read data, six 16 x 16 products,
+conj(H) Y and |H|^2, the weight mantissa in two 17 x 16 halves, joining the
+halves, the 2^-E shift with saturation, the cascade entry added to the
+carrier's first term, and accumulation. A cell then takes eight more cycles:
+leading-one detection, normalization, a four-stage reciprocal, the multiply
+by the reciprocal and rounding.
+
+Sum formats
+~~~~~~~~~~~
+
+================== ====== =================================================
+Quantity           Bits   Format
+================== ====== =================================================
+term, num, den     36     Signed, 1.0 = 2^16 (one unit is an SNR of 1),
+                          each term truncated toward minus infinity,
+                          terms and sums saturating
+cell I, Q          16     Signed Q3.12, rounded to nearest, saturating
+CSI                16     den in u12.4, saturating at 65535, at least 1
+                          on a cell with a contribution
+================== ====== =================================================
+
+A term is floor(P M 2^16 / 2^E) for P = Re or Im of conj(H) Y, or |H|^2,
+with H and Y as the 16-bit integers on the ports.
+
+Block format of the cascade sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slave sends three 16-bit words per carrier on m_sum_num_i, m_sum_num_q and
+m_sum_den. The three share the exponent e held in the top of the den word.
+
+============ ======= ======================================================
+Word         Bits    Content
+============ ======= ======================================================
+m_sum_den    [15:12] e, 0 to 15
+m_sum_den    [11:0]  den mantissa, unsigned, saturating at 4095
+m_sum_num_i  [15:0]  num I mantissa, signed, saturating
+m_sum_num_q  [15:0]  num Q mantissa, signed, saturating
+============ ======= ======================================================
+
+A value is mantissa x 2^(e - 8) in SNR units, which is mantissa shifted left
+by e + 8 in the 36-bit sum format. The exponent is the smallest that keeps
+the den mantissa below 4,096, that is e = max(0, p - 19) for a den whose
+leading one is bit p, so den keeps 12 significant bits. Mantissas are taken by
+arithmetic right shift.
+
+In master mode the combiner reads the cascade buffer at casc_rd_symbol and
+casc_rd_carrier, which follow s_pass_symbol and s_pass_carrier in the same
+cycle, and samples casc_rd_ok and casc_rd_data DL_READ_LATENCY cycles after
+the carrier's first beat. An accepted entry is expanded to the sum format and
+added. It counts as a contribution when its den mantissa is not zero. In
+slave mode the cascade input is ignored, no cells leave, and m_sum_valid
+pulses once per carrier, 13 cycles after the carrier's last beat. In master
+mode the cell leaves 19 cycles after it.
+
+Cell and flags
+~~~~~~~~~~~~~~
+
+The cell is num/den. den is normalized to a mantissa d in [1, 2), a
+128-entry table gives a seed r0 = 1/(1 + (i + 0.5)/128) in Q0.16, and one
+Newton step r1 = r0 (2 - d r0) gives 1/d in Q1.16. num is shifted by the
+same amount, clamped to 21 bits, multiplied by r1 and rounded to Q3.12. A
+cell with den = 0 is zero.
+
+======= =====================================================================
+Flag    Set when
+======= =====================================================================
+IMPULSE An admitted branch has its IMPULSE bit set in the symbol's metadata
+ERASURE Nothing contributed, so I, Q and CSI are zero
+CASCADE The cascade entry was added (casc_rd_ok in master mode)
+======= =====================================================================
+
+m_cell_first marks the first cell after reset or after a cell with
+m_cell_last, which the combiner copies from s_pass_last.
+
+Accuracy
+~~~~~~~~
+
+The MER budget of 43 dB covers the whole fixed-point chain. The combiner is
+allotted 50 dB, so its error must stay at least 50 dB below the signal. The
+terms are kept to 2^-16 of a unit SNR, so truncation costs nothing
+measurable. The reciprocal is within 2 LSB of 2^-16 over every input
+(relative error 3.5e-5, about -89 dB). The output rounding of Q3.12 is the
+largest part. The combiner test measures 79.9 dB against the floating-point
+quotient of the same integer inputs, over random 16-QAM carriers at branch
+SNRs near 15 to 30 dB.
+
+Output
+------
+
+Cells enter a 512-entry FIFO (ool_fifo_sync on the register-file RAM) that
+feeds m_axis. An entry holds TDATA, TUSER and TLAST as laid out in the
+interface specification.
+
+Ordinary cells are accepted while the FIFO holds fewer than 511 beats. The
+last entry is kept for the closing beat of a symbol that has lost cells.
+Once a cell is dropped, every later cell of that symbol is dropped too,
+except the symbol's last data cell, which is written whenever any entry is
+free. That closing beat carries TLAST and has OVERFLOW set when the symbol
+lost cells.
+
+============ ================================================================
+Output       Behaviour
+============ ================================================================
+pause        High while the FIFO holds at least hwm beats (combinational)
+dropped      One-cycle pulse, one cycle after each dropped cell
+overflow     One-cycle pulse, one cycle after the last cell of a symbol that
+             lost cells (its own last cell included)
+m_axis_*     TVALID is low in reset and comes straight from the FIFO head
+============ ================================================================
+
+A cell presented in reset is ignored. After reset the FIFO is empty, and a
+cell in the first cycle after reset is accepted.
+
+Tests
+-----
+
+================ ===================================================================
+Test             What it shows
+================ ===================================================================
+delay_line       20,000 cycles of random writes and reads over all 32 RAMs against a
+                 model, 20 single and 20 double bit errors flipped in the RAM models,
+                 a reset in mid-traffic and a read in the first cycle after reset
+combiner         448 cells of seven symbols (random H, Y, weights, use bits and
+                 valid masks, erasures, an all-invalid symbol, extreme values and
+                 cascade entries) against the numpy model in gen_combiner.py:
+                 flags and CSI exact, I and Q within 1 LSB, MER of the cells
+combiner_slave   The same vectors in slave mode, block sums exact
+combiner_recip   Every normalized mantissa through the reciprocal, within 2 LSB
+output           A sink ready one cycle in 23 with the pass held by pause loses
+                 nothing, a sink ready one cycle in 200 with the pass running on
+                 gives the drop count and closing beats of the model, then a reset
+                 in mid-traffic and a cell in the first cycle after it
+================ ===================================================================
+
+The combiner testbench runs gen_combiner.py through $system to write its
+vectors into the test's build folder. The bound checkers hold the
+concurrent assertions: ool_delay_line_checker (no slot collision, read
+latency, flags), ool_combiner_checker (admission from the metadata alone,
+carrier order, first flag, CSI zero exactly on cells without a contribution)
+and ool_output_checker (AXI4-Stream rules, FIFO level, OVERFLOW only on
+TLAST).
+
+Not built
+---------
+
+The cascade path is in place but untested against a cascade receiver, which is
+not part of this release. The top level ties casc_rd_ok low.

@@ -1,0 +1,2 @@
+rtl/ool_recip.v
+dv/unit/combiner/tb_recip.sv

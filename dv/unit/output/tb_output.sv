@@ -1,0 +1,271 @@
+// Output stream test
+
+module tb_output;
+
+  `include "ool_defs.vh"
+
+  localparam int Capacity = 512;
+  localparam int OpenEntries = Capacity - 1;
+  localparam int HighWater = 384;
+  localparam int PauseDelay = 24;
+  localparam int SinkFrame = 23;
+  localparam int StarvedFrame = 200;
+  localparam int CellsPerSymbol = 700;
+  localparam int WatchdogCycles = 600000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic cell_valid = 1'b0;
+  logic [CELL_W-1:0] cell_i;
+  logic [CELL_W-1:0] cell_q;
+  logic [CSI_W-1:0] cell_csi;
+  logic [CARRIER_W-1:0] cell_carrier;
+  logic [CELL_FLAGS_W-1:0] cell_flags;
+  logic [SYM_W-1:0] cell_symbol;
+  logic cell_first;
+  logic cell_last;
+  logic pause;
+  logic dropped;
+  logic overflow;
+  logic tvalid;
+  logic tready = 1'b0;
+  logic [63:0] tdata;
+  logic tlast;
+  logic [17:0] tuser;
+
+  always #1 clk = !clk;
+
+  ool_output u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .hwm           (10'(HighWater)),
+      .s_cell_valid  (cell_valid),
+      .s_cell_i      (cell_i),
+      .s_cell_q      (cell_q),
+      .s_cell_csi    (cell_csi),
+      .s_cell_carrier(cell_carrier),
+      .s_cell_flags  (cell_flags),
+      .s_cell_symbol (cell_symbol),
+      .s_cell_first  (cell_first),
+      .s_cell_last   (cell_last),
+      .pause         (pause),
+      .dropped       (dropped),
+      .overflow      (overflow),
+      .m_axis_tvalid (tvalid),
+      .m_axis_tready (tready),
+      .m_axis_tdata  (tdata),
+      .m_axis_tlast  (tlast),
+      .m_axis_tuser  (tuser)
+  );
+
+  string test_name;
+  int seed;
+  int errors;
+  int beats_seen;
+  int cells_sent;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  // Reference FIFO from the interface rules
+  typedef struct {
+    logic [63:0] data;
+    logic last;
+    logic [17:0] user;
+  } beat_t;
+  beat_t queue[$];
+  int occupancy;
+  bit dropping;
+  int drops_expected;
+  int drops_seen;
+  int overflows_expected;
+  int overflows_seen;
+  int closing_beats;
+
+  always @(posedge clk) begin
+    if (dropped) drops_seen++;
+    if (overflow) overflows_seen++;
+    if (rst) begin
+      queue.delete();
+      occupancy = 0;
+      dropping  = 0;
+    end else begin
+      bit accept;
+      bit lost;
+      if (tvalid && tready) begin
+        beat_t head;
+        if (queue.size() == 0) begin
+          fail("beat with nothing expected");
+        end else begin
+          head = queue.pop_front();
+          if (tdata != head.data || tlast != head.last || tuser != head.user)
+            fail($sformatf(
+                 "beat %0d: %h %0d %h, expected %h %0d %h",
+                 beats_seen,
+                 tdata,
+                 tlast,
+                 tuser,
+                 head.data,
+                 head.last,
+                 head.user
+                 ));
+        end
+        if (tuser[USER_OVERFLOW]) closing_beats++;
+        beats_seen++;
+      end
+      if (cell_valid) begin
+        beat_t entry;
+        if (cell_last) accept = occupancy < Capacity;
+        else accept = occupancy < OpenEntries && !dropping;
+        lost = cell_last && (dropping || !accept);
+        entry.data = {
+          cell_flags[FLAG_CASCADE],
+          cell_flags[FLAG_ERASURE],
+          cell_flags[FLAG_IMPULSE],
+          cell_carrier,
+          cell_csi,
+          cell_q,
+          cell_i
+        };
+        entry.last = cell_last;
+        entry.user = {cell_last && dropping, cell_first, cell_symbol};
+        if (accept) queue.push_back(entry);
+        else drops_expected++;
+        if (lost) begin
+          overflows_expected++;
+          $display("  symbol %0d lost cells (%0d held)", cell_symbol, occupancy);
+        end
+        dropping = !cell_last && (dropping || occupancy >= OpenEntries);
+        occupancy += accept;
+      end
+      if (tvalid && tready) occupancy--;
+    end
+  end
+
+  // Sink: one ready cycle at a random place in every frame
+  int sink_frame = SinkFrame;
+  int frame_position;
+  int ready_position;
+
+  always @(negedge clk) begin
+    if (frame_position == 0) ready_position = $urandom_range(sink_frame - 1);
+    tready <= frame_position == ready_position;
+    frame_position = (frame_position + 1) % sink_frame;
+  end
+
+  // Source: the pass sees pause late, by the cells already in flight
+  logic [PauseDelay-1:0] pause_pipe;
+  bit obey_pause = 1;
+  int symbol_index = 16'hfff0;
+  int carrier_index;
+
+  always @(negedge clk) pause_pipe <= {pause_pipe[PauseDelay-2:0], pause};
+
+  task automatic send_cell(bit last);
+    cell_valid <= 1'b1;
+    cell_i <= 16'($urandom);
+    cell_q <= 16'($urandom);
+    cell_csi <= 16'($urandom);
+    cell_flags <= 3'($urandom);
+    cell_carrier <= 13'(carrier_index);
+    cell_symbol <= 16'(symbol_index);
+    cell_first <= carrier_index == 0;
+    cell_last <= last;
+    carrier_index++;
+    cells_sent++;
+  endtask
+
+  task automatic send_symbols(int symbols);
+    for (int symbol = 0; symbol < symbols; symbol++) begin
+      carrier_index = 0;
+      while (carrier_index < CellsPerSymbol) begin
+        cell_valid <= 1'b0;
+        if ((!obey_pause || !pause_pipe[PauseDelay-1]) && $urandom_range(1) == 0)
+          send_cell(carrier_index == CellsPerSymbol - 1);
+        @(negedge clk);
+      end
+      cell_valid <= 1'b0;
+      symbol_index = (symbol_index + 1) & 16'hffff;
+      $display("  symbol sent, %0d beats out, %0d drops", beats_seen, drops_expected);
+    end
+  endtask
+
+  task automatic drain();
+    int quiet = 0;
+    while (quiet < 4 * sink_frame) begin
+      quiet = (tvalid || queue.size() != 0) ? 0 : quiet + 1;
+      @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "output";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (3) @(negedge clk);
+    rst <= 1'b0;
+
+    $display("sink at one beat in %0d cycles, pass held by pause", SinkFrame);
+    send_symbols(4);
+    drain();
+    if (drops_expected != 0 || drops_seen != 0 || overflows_seen != 0)
+      fail($sformatf("%0d cells lost at a sink above the lowest rate", drops_seen));
+
+    $display("starved sink, one beat in %0d cycles, pass running on", StarvedFrame);
+    sink_frame = StarvedFrame;
+    obey_pause = 0;
+    send_symbols(2);
+    sink_frame = 1;
+    drain();
+    if (overflows_expected == 0) fail("the starved sink lost no cells");
+
+    $display("reset in mid-traffic and a cell in the first cycle after it");
+    sink_frame = SinkFrame;
+    fork
+      send_symbols(1);
+      begin
+        repeat (300) @(negedge clk);
+        rst <= 1'b1;
+        repeat (4) @(negedge clk);
+        rst <= 1'b0;
+      end
+    join
+    rst <= 1'b1;
+    repeat (2) @(negedge clk);
+    rst <= 1'b0;
+    carrier_index = 0;
+    send_cell(1'b0);
+    @(negedge clk);
+    cell_valid <= 1'b0;
+    obey_pause = 1;
+    carrier_index = 0;
+    send_symbols(1);
+    sink_frame = 1;
+    drain();
+
+    $display("%0d cells in, %0d beats out, %0d drops, %0d overflowed symbols, %0d closing beats",
+             cells_sent, beats_seen, drops_seen, overflows_seen, closing_beats);
+    if (drops_seen != drops_expected || overflows_seen != overflows_expected)
+      fail($sformatf(
+           "%0d drops and %0d overflows, expected %0d and %0d",
+           drops_seen,
+           overflows_seen,
+           drops_expected,
+           overflows_expected
+           ));
+    if (closing_beats == 0) fail("no closing beat carried OVERFLOW");
+    if (queue.size() != 0) fail($sformatf("%0d beats never left", queue.size()));
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL %s: watchdog", test_name);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
