@@ -1,0 +1,29 @@
+// Resampler coefficient tables
+
+localparam integer FARROW_FRAC = 17;
+localparam signed [COEF_W-1:0] FARROW_0_0 = 18'sd2067;
+localparam signed [COEF_W-1:0] FARROW_0_1 = -18'sd7203;
+localparam signed [COEF_W-1:0] FARROW_0_2 = -18'sd24580;
+localparam signed [COEF_W-1:0] FARROW_0_3 = -18'sd1262;
+localparam signed [COEF_W-1:0] FARROW_0_4 = 18'sd34340;
+localparam signed [COEF_W-1:0] FARROW_1_0 = -18'sd14184;
+localparam signed [COEF_W-1:0] FARROW_1_1 = 18'sd11739;
+localparam signed [COEF_W-1:0] FARROW_1_2 = 18'sd88216;
+localparam signed [COEF_W-1:0] FARROW_1_3 = 18'sd40577;
+localparam signed [COEF_W-1:0] FARROW_1_4 = -18'sd59056;
+localparam signed [COEF_W-1:0] FARROW_2_0 = 18'sd77621;
+localparam signed [COEF_W-1:0] FARROW_2_1 = 18'sd123524;
+localparam signed [COEF_W-1:0] FARROW_2_2 = -18'sd64386;
+localparam signed [COEF_W-1:0] FARROW_2_3 = -18'sd108113;
+localparam signed [COEF_W-1:0] FARROW_2_4 = 18'sd25677;
+localparam integer HB_FRAC = 17;
+localparam signed [COEF_W-1:0] HB_0 = 18'sd41490;
+localparam signed [COEF_W-1:0] HB_1 = -18'sd13223;
+localparam signed [COEF_W-1:0] HB_2 = 18'sd7246;
+localparam signed [COEF_W-1:0] HB_3 = -18'sd4503;
+localparam signed [COEF_W-1:0] HB_4 = 18'sd2893;
+localparam signed [COEF_W-1:0] HB_5 = -18'sd1844;
+localparam signed [COEF_W-1:0] HB_6 = 18'sd1135;
+localparam signed [COEF_W-1:0] HB_7 = -18'sd657;
+localparam signed [COEF_W-1:0] HB_8 = 18'sd346;
+localparam signed [COEF_W-1:0] HB_9 = -18'sd180;
