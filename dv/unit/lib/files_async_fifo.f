@@ -1,0 +1,3 @@
+-f rtl/lib.f
+dv/checkers/ool_async_fifo_checker.sv
+dv/unit/lib/tb_async_fifo.sv
