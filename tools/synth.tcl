@@ -1,0 +1,69 @@
+# Synthesis of ool_top on the ASAP7 slow corner
+#
+# Words: OUTPUT_DIR [PARAMETER=VALUE ...]. Run from the repository root.
+
+set output_dir [lindex $argv 0]
+set parameters [lrange $argv 1 end]
+set top ool_top
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+
+# Expand a file list; paths count from the repository root
+proc read_file_list {path} {
+  set files {}
+  set handle [open $path r]
+  set words [regsub -all {//[^\n]*} [read $handle] ""]
+  close $handle
+  set index 0
+  while {$index < [llength $words]} {
+    set word [lindex $words $index]
+    if {$word eq "-f" || $word eq "-F"} {
+      incr index
+      set files [concat $files [read_file_list [lindex $words $index]]]
+    } elseif {[string index $word 0] ni {"-" "+"}} {
+      lappend files $word
+    }
+    incr index
+  }
+  return $files
+}
+
+# Slow-corner cells first, so they set the units; macros last
+set cell_libs {}
+foreach group {AO INVBUF OA SIMPLE} {
+  lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+}
+lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+set macro_libs {}
+foreach macro {fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64} {
+  lappend macro_libs $lib_dir/$macro.lib
+}
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs
+read_liberty {*}$macro_libs
+
+set options [list -top $top -include rtl]
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl {*}$options {*}[read_file_list rtl/ool_top.f]
+
+# Keep register polarity so the equivalence check can pair registers
+set_design_rules -same_polarity
+link_design $top
+read_sdc syn/ool_top.sdc
+
+synthesize -effort medium -stages $output_dir/stages
+
+puts "== cells"
+report_cell_usage
+report_design_area
+puts "== timing"
+report_wns -max
+report_tns -max
+report_wns -min
+report_checks -path_delay max -group_path_count 5
+report_checks -path_delay min -group_path_count 2
+report_check_types -max_slew -max_capacitance -violators
+
+write_netlist $output_dir/$top.v
+puts "netlist: $output_dir/$top.v"
