@@ -1,0 +1,137 @@
+# Oolite-DEMOD build
+#
+# Run every target from the repository root. Paths in the .f file lists count
+# from the root too. Tool commands and options live in tools/tools.mk. Set
+# BUILD to keep the results of several people apart (make test BUILD=build/me).
+
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TEST ?=
+SEED ?= 1
+
+# Shipped builds: NUM_BRANCHES FFT_LOG2_MAX
+BUILD_FULL = NUM_BRANCHES=4 FFT_LOG2_MAX=13
+BUILD_SMALL = NUM_BRANCHES=2 FFT_LOG2_MAX=11
+
+TOP = ool_top
+TOP_LIST = rtl/ool_top.f
+LIB_LIST = rtl/lib.f
+LIB_MODULES = $(basename $(notdir $(filter %.v,$(shell cat $(LIB_LIST)))))
+MACRO_MODELS = $(wildcard dv/models/fake*.v)
+HAVE_TOP = $(wildcard $(TOP_LIST))
+
+# Lint
+VERILATOR ?= verilator
+VERILATOR_LINT_FLAGS = --lint-only -Wall --timing --quiet -Irtl rtl/lint_waivers.vlt
+SLANG ?= slang
+SLANG_WAIVERS = $(shell sed -n 's|^// slang: ||p' rtl/lint_waivers.vlt)
+SLANG_FLAGS = --quiet -Weverything --error-limit=50 -I rtl $(SLANG_WAIVERS)
+
+# Simulation in Verilator (make test SIM=verilator, make coverage)
+VERILATOR_SIM_FLAGS = --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -O1
+VERILATOR_COVERAGE_FLAGS = --coverage-line
+COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
+
+export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
+
+.PHONY: all lint elab test coverage mutants mutants-draw synth pnr pnr-summary model versions clean
+
+all: lint test elab
+
+lint_build = \
+  echo "lint $(TOP) $(1)" && \
+  $(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(TOP) $(foreach param,$(1),-G$(param)) \
+    -f $(TOP_LIST) $(MACRO_MODELS) && \
+  $(SLANG) $(SLANG_FLAGS) --top $(TOP) $(foreach param,$(1),-G $(param)) -f $(TOP_LIST) $(MACRO_MODELS)
+
+lint:
+ifneq ($(HAVE_TOP),)
+	@$(call lint_build,$(BUILD_FULL))
+	@$(call lint_build,$(BUILD_SMALL))
+else
+	@set -e; for module in $(LIB_MODULES); do \
+	  echo "lint $$module"; \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $$module -f $(LIB_LIST) $(MACRO_MODELS); \
+	done
+	$(SLANG) $(SLANG_FLAGS) $(foreach module,$(LIB_MODULES),--top $(module)) -f $(LIB_LIST) $(MACRO_MODELS)
+endif
+	@echo "lint clean"
+
+elab:
+ifneq ($(HAVE_TOP),)
+	$(call elab_cmd,$(TOP),$(BUILD_FULL),$(TOP_LIST))
+	$(call elab_cmd,$(TOP),$(BUILD_SMALL),$(TOP_LIST))
+else
+	@set -e; for module in $(LIB_MODULES); do \
+	  echo "elab $$module"; \
+	  $(call elab_cmd,$$module,,$(LIB_LIST)); \
+	done
+endif
+	@echo "elab clean"
+
+test:
+	$(PYTHON) scripts/run_tests.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS) --work $(BUILD)/test \
+	  $(if $(TEST),--test $(TEST))
+
+coverage:
+	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --seed $(SEED) --jobs $(JOBS) \
+	  --work $(BUILD)/coverage/test $(if $(TEST),--test $(TEST)) || true
+	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --out $(BUILD)/coverage
+
+MUTANT_UNITS ?=
+mutants:
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --unit $(UNIT) --count $(COUNT)
+
+# Synthesis of the full build at the core clock
+FLOW_HOME ?= /opt/orfs/flow
+synth:
+	mkdir -p $(BUILD)/synth
+	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(BUILD)/synth $(BUILD_FULL)) 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Layout of the small build through the stock flow
+PNR_DIR = $(BUILD)/pnr
+PNR_NETLIST = $(PNR_DIR)/synth/ool_top.v
+pnr:
+	mkdir -p $(PNR_DIR)/synth
+	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(PNR_DIR)/synth $(BUILD_SMALL)) 2>&1 | tee $(PNR_DIR)/synth/synth.log
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  FLOW_HOME=$(FLOW_HOME) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) \
+	  OPENROAD_EXE=$(PNR_EXE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+	  NUM_CORES=$(JOBS)
+	$(PYTHON) scripts/flow_summary.py $(PNR_DIR)
+
+pnr-summary:
+	$(PYTHON) scripts/flow_summary.py $(PNR_DIR)
+
+# Protocol models (outside CI): Murphi files in dv/model/
+RUMUR ?= rumur
+MODEL_CFLAGS = -O2 -mcx16 -pthread
+MODELS = $(wildcard dv/model/*.m)
+model:
+	@mkdir -p $(BUILD)/model
+	@if [ -z "$(MODELS)" ]; then echo "no protocol models in dv/model"; fi
+	@set -e; for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  echo "model $$name"; \
+	  $(RUMUR) --output $(BUILD)/model/$$name.c $$model; \
+	  $(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c; \
+	  timeout 300 $(BUILD)/model/$$name; \
+	done
+
+versions:
+	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version
+
+clean:
+	rm -rf $(BUILD)

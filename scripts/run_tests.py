@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""Test runner: finds tests.txt files, runs each test in build/test/<name>/."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TEST_LISTS = ["dv/unit/*/tests.txt", "dv/top/tests.txt"]
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+DEFAULT_TIMEOUT = 600
+
+FAIL_PATTERNS = [
+    re.compile(r"\bFAIL\b"),
+    re.compile(r"^\s*ERROR\b", re.M),
+    re.compile(r"%Error"),
+    re.compile(r"\$error"),
+    re.compile(r"assertion failed", re.I),
+    re.compile(r"^\s*%?Fatal", re.M | re.I),
+]
+PATH_OPTIONS = ("-v", "-y")
+
+
+class Test:
+    def __init__(self, name, top, file_list, plusargs, folder):
+        self.name = name
+        self.top = top
+        self.file_list = file_list
+        self.plusargs = []
+        self.timeout = DEFAULT_TIMEOUT
+        self.random_init = []
+        self.prepare = []
+        self.folder = folder
+        for word in plusargs:
+            if word.startswith("+prepare="):
+                self.prepare = word.split("=", 1)[1].split(",")
+            elif word.startswith("+timeout="):
+                self.timeout = float(word.split("=", 1)[1])
+            elif word.startswith("+random_init="):
+                self.random_init += word.split("=", 1)[1].split(",")
+            else:
+                self.plusargs.append(word)
+
+
+def read_tests():
+    tests = []
+    for pattern in TEST_LISTS:
+        for list_file in sorted(ROOT.glob(pattern)):
+            folder = list_file.parent
+            for line_number, line in enumerate(list_file.read_text().splitlines(), 1):
+                line = line.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                words = line.split()
+                if len(words) < 3:
+                    sys.exit(f"{list_file}:{line_number}: expected <name> <top> <files.f>")
+                tests.append(Test(words[0], words[1], folder / words[2], words[3:], folder))
+    names = [test.name for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit("duplicate test names: " + " ".join(duplicates))
+    return tests
+
+
+def read_known_failures():
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+RTL_OVERRIDE = None
+
+
+def resolve(path, root):
+    """Resolve a path from the repo root; --rtl swaps the rtl/ folder for a copy."""
+    path = Path(os.path.expandvars(path))
+    if not path.is_absolute():
+        if RTL_OVERRIDE and path.parts[:1] == ("rtl",):
+            return (RTL_OVERRIDE / Path(*path.parts[1:])).resolve()
+        path = root / path
+    return path.resolve()
+
+
+def flatten_file_list(list_path, root, out, seen):
+    """Expand a file list into absolute paths; paths count from the repo root."""
+    if list_path in seen:
+        raise ValueError(f"file list included twice: {list_path}")
+    seen.add(list_path)
+    if not list_path.exists():
+        raise FileNotFoundError(f"missing file list {list_path}")
+    words = []
+    for line in list_path.read_text().splitlines():
+        line = re.split(r"//|#", line, maxsplit=1)[0]
+        words += shlex.split(line)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            flatten_file_list(resolve(words[index + 1], root), root, out, seen)
+            index += 2
+            continue
+        if word in ("-I", "-incdir"):
+            out.append(f"+incdir+{resolve(words[index + 1], root)}")
+            index += 2
+            continue
+        if word in PATH_OPTIONS:
+            out.append(f"{word} {resolve(words[index + 1], root)}")
+            index += 2
+            continue
+        if word.startswith("+incdir+"):
+            for folder in word[len("+incdir+"):].split("+"):
+                if folder:
+                    out.append(f"+incdir+{resolve(folder, root)}")
+        elif word.startswith("-I") and len(word) > 2:
+            out.append(f"+incdir+{resolve(word[2:], root)}")
+        elif word.startswith(("+", "-")):
+            out.append(word)
+        else:
+            source = resolve(word, root)
+            if not source.exists():
+                raise FileNotFoundError(f"missing source {word} (from {list_path})")
+            out.append(str(source))
+        index += 1
+    return out
+
+
+def fill(template, **values):
+    text = template
+    for key, value in values.items():
+        text = text.replace("{" + key + "}", str(value))
+    return text
+
+
+def verilator_commands(test, args, flat_list, work):
+    flags = shlex.split(os.environ.get("VERILATOR_SIM_FLAGS", ""))
+    build = [os.environ.get("VERILATOR", "verilator"), "--binary", "--timing", "--assert",
+             "-Mdir", "obj_dir", "--top-module", test.top, "-f", str(flat_list), *flags]
+    run_args = [f"+verilator+seed+{args.seed}"]
+    if test.random_init:
+        build += ["--x-initial", "unique", "--x-assign", "unique"]
+        run_args.append("+verilator+rand+reset+2")
+    if args.coverage:
+        build += shlex.split(os.environ.get("VERILATOR_COVERAGE_FLAGS", "--coverage-line"))
+        run_args.append("+verilator+coverage+file+coverage.dat")
+    run = [str(work / "obj_dir" / f"V{test.top}"), *run_args]
+    return [build, run]
+
+
+def command_commands(test, args, flat_list):
+    template = os.environ.get("SIM_CMD")
+    if not template:
+        raise RuntimeError("SIM_CMD is not set (the Makefile takes it from tools/tools.mk)")
+    extra = ""
+    for module in test.random_init:
+        extra += " " + fill(os.environ.get("SIM_RANDOM_INIT", ""), seed=args.seed, module=module)
+    text = fill(template, files=flat_list, top=test.top, seed=args.seed)
+    return [shlex.split(text) + shlex.split(extra)]
+
+
+def run_test(test, args):
+    work = args.work / test.name
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    log_path = work / "sim.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        try:
+            flat = flatten_file_list(test.file_list.resolve(), ROOT, [], set())
+        except (OSError, ValueError) as error:
+            log.write(f"ERROR {error}\n")
+            return "missing file", 0.0
+        # The shared definitions are included from rtl/
+        flat.insert(0, f"+incdir+{resolve('rtl', ROOT)}")
+        flat_list = work / "files.f"
+        flat_list.write_text("\n".join(flat) + "\n")
+        plusargs = [f"+seed={args.seed}", f"+test={test.name}", f"+root={ROOT}", *test.plusargs]
+        if args.sim == "verilator":
+            steps = verilator_commands(test, args, flat_list, work)
+        else:
+            steps = command_commands(test, args, flat_list)
+        steps[-1] += plusargs
+        if args.build_check:
+            steps.insert(0, shlex.split(fill(os.environ["SIM_BUILD_CHECK"], files=flat_list,
+                                             top=test.top)))
+        # Run the test's own preparation, such as its generator case, before the build
+        if test.prepare:
+            steps.insert(0, [sys.executable, str(resolve(test.prepare[0], ROOT)), test.name,
+                             "--seed", str(args.seed), *test.prepare[1:]])
+        for step in steps:
+            log.write("# " + shlex.join(step) + "\n")
+            log.flush()
+            remaining = test.timeout - (time.monotonic() - start)
+            if remaining <= 0:
+                return "timeout", time.monotonic() - start
+            try:
+                process = subprocess.Popen(step, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                           start_new_session=True)
+            except OSError as error:
+                log.write(f"ERROR {error}\n")
+                return "could not start", time.monotonic() - start
+            try:
+                returncode = process.wait(timeout=remaining)
+            except subprocess.TimeoutExpired:
+                # Kill the whole group, because a build forks compilers
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return f"timeout after {test.timeout:.0f} s", time.monotonic() - start
+            if returncode != 0:
+                what = "simulator" if step is steps[-1] else "build"
+                reason = f"{what} exit {returncode}"
+                if returncode < 0:
+                    reason = f"{what} killed by signal {-returncode}"
+                return reason, time.monotonic() - start
+    elapsed = time.monotonic() - start
+    text = log_path.read_text(errors="replace")
+    for pattern in FAIL_PATTERNS:
+        match = pattern.search(text)
+        if match:
+            line = text[text.rfind("\n", 0, match.start()) + 1:].split("\n", 1)[0].strip()
+            return f"log: {line[:100]}", elapsed
+    if not re.search(rf"^\s*(\[\d+\]\s*)?PASS {re.escape(test.name)}\b", text, re.M):
+        return f"no 'PASS {test.name}' in log", elapsed
+    return None, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", default="", help="run only these tests (comma separated)")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sim", default=os.environ.get("SIM", "default"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--list", action="store_true", help="print the tests and stop")
+    parser.add_argument("--rtl", type=Path, help="use this copy of the rtl/ folder")
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "test",
+                        help="folder for the tests' own folders")
+    parser.add_argument("--build-check", action="store_true",
+                        help="compile alone first, so that a build error is told apart")
+    args = parser.parse_args()
+    global RTL_OVERRIDE
+    RTL_OVERRIDE = args.rtl.resolve() if args.rtl else None
+    args.work = args.work.resolve()
+
+    tests = read_tests()
+    if args.test:
+        wanted = args.test.split(",")
+        missing = [name for name in wanted if name not in {test.name for test in tests}]
+        if missing:
+            print("FAIL " + " ".join(missing) + " (no such test)")
+            print(f"0 passed, {len(missing)} failed")
+            return 1
+        tests = [test for test in tests if test.name in wanted]
+    if args.list:
+        for test in tests:
+            print(test.name, test.top, test.file_list.relative_to(ROOT))
+        return 0
+    known = read_known_failures()
+
+    # Run tests in parallel and report each as it ends
+    print(f"running {len(tests)} tests with {args.sim}, seed {args.seed}, {args.jobs} at a time",
+          flush=True)
+    passed = failed = expected = unexpected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_test, test, args): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                reason, elapsed = future.result()
+            except Exception as error:  # a runner fault counts against the test
+                reason, elapsed = f"runner error: {error}", 0.0
+            if test.name in known:
+                if reason:
+                    expected += 1
+                    print(f"XFAIL {test.name} ({known[test.name]})", flush=True)
+                else:
+                    unexpected += 1
+                    print(f"XPASS {test.name} ({elapsed:.1f} s)", flush=True)
+            elif reason:
+                failed += 1
+                print(f"FAIL {test.name} ({reason})", flush=True)
+            else:
+                passed += 1
+                print(f"PASS {test.name} ({elapsed:.1f} s)", flush=True)
+    if expected or unexpected:
+        print(f"{expected + unexpected} known failures ({expected} XFAIL, {unexpected} XPASS)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,32 @@
+# Stock flow settings for the two-branch, 2K-only build on ASAP7
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_ROOT := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = ool_top
+export DESIGN_NICKNAME = ool_top_2b_2k
+
+# The netlist comes from make pnr's synthesis step (SYNTH_NETLIST_FILES)
+export VERILOG_FILES = $(PROJECT_ROOT)/rtl/ool_top.v
+export SDC_FILE = $(SYN_DIR)/ool_top.sdc
+
+# Memory macros that the RAM wrappers may choose
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners: slow for setup, fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+export NUM_CORES ?= $(shell nproc)

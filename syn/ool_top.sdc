@@ -1,0 +1,43 @@
+# Oolite-DEMOD timing constraints
+#
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
+
+set core_period 2778
+set adc_period 49096
+set casc_rx_period 16667
+
+# Clocks
+create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name adc_clk -period $adc_period [get_ports adc_clk]
+create_clock -name casc_rx_clk -period $casc_rx_period [get_ports casc_rx_clk]
+set_clock_uncertainty 50 [all_clocks]
+
+# The domains meet only through synchronizers and async FIFOs
+set_clock_groups -asynchronous -group {clk} -group {adc_clk} -group {casc_rx_clk}
+
+# Port delays: a fifth of the period at most, a fiftieth at least
+proc port_delays {kind clock period ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_${kind}_delay -clock $clock -max [expr {$period / 5.0}] $ports
+  set_${kind}_delay -clock $clock -min [expr {$period / 50.0}] $ports
+}
+
+set core_inputs [get_ports {rst_n s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr* \
+  s_apb_pwdata* s_apb_pstrb* s_apb_pprot* m_axis_tready}]
+set core_outputs [get_ports {s_apb_pready s_apb_prdata* s_apb_pslverr m_axis_tvalid \
+  m_axis_tdata* m_axis_tlast m_axis_tuser* irq casc_tx_clk casc_tx_data* casc_tx_valid}]
+port_delays input clk $core_period $core_inputs
+port_delays output clk $core_period $core_outputs
+port_delays input adc_clk $adc_period [get_ports {adc_rst_n adc_data*}]
+port_delays output adc_clk $adc_period [get_ports {tuner_gain*}]
+port_delays input casc_rx_clk $casc_rx_period [get_ports {casc_rx_rst_n casc_rx_data* casc_rx_valid}]
+
+# Reset inputs assert asynchronously and are released through the reset
+# synchronizers, so no path starts at them.
+set_false_path -from [get_ports {rst_n adc_rst_n casc_rx_rst_n}]
+
+# The forwarded cascade clock and its data leave from core registers. Data
+# change half-way between forwarded rising edges, so the receiver has three
+# core periods of setup and hold without a generated clock here.
