@@ -86,7 +86,7 @@ coverage:
 
 MUTANT_UNITS ?=
 mutants:
-	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--id $(MUTANT_IDS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --unit $(UNIT) --count $(COUNT)

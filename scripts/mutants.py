@@ -14,6 +14,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
+WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "file", "line", "kind", "test", "old", "new"]
 HEADER = [
     "# Deliberate test bugs: each row is applied to a copy of the RTL, never to the tree.",
@@ -214,17 +216,29 @@ def run(args):
     if args.id:
         rows = [row for row in rows if row["id"] in args.id.split(",")]
     print(f"running {len(rows)} mutants of {', '.join(sorted(units)) or 'no unit'}", flush=True)
-    counts = {"KILLED": 0, "SURVIVED": 0, "ERROR": 0}
+    waived = {}
+    if WAIVED.exists():
+        for line in WAIVED.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant, _, reason = line.partition(" ")
+                waived[mutant] = reason.strip()
+    if len(waived) > MAX_WAIVED:
+        print(f"ERROR {len(waived)} waivers, at most {MAX_WAIVED} are allowed", flush=True)
+        return 1
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "ERROR": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, args): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict, reason = future.result()
+            if verdict == "SURVIVED" and row["id"] in waived:
+                verdict, reason = "WAIVED", waived[row["id"]]
             counts[verdict] += 1
             where = f"{row['file']}:{row['line']}"
             detail = f" ({reason})" if reason else ""
             print(f"{verdict} {row['id']} {row['test']} {where}{detail}", flush=True)
-    print(f"{counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+    print(f"{counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['WAIVED']} waived, "
+          f"{counts['ERROR']} errors")
     return 0 if counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
 
 

@@ -208,7 +208,17 @@ module tb_adc_bridge;
     adc_clock_run = 1'b0;
     repeat (600) @(posedge clk);
     expect_count("starvation break", breaks, count_before);
+
+    // Starvation straight after a core reset, the ADC clock still stopped
+    @(posedge clk);
+    rst <= 1'b1;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    count_before = breaks;
+    repeat (600) @(posedge clk);
+    expect_count("starvation after core reset", breaks, count_before);
     adc_clock_run = 1'b1;
+    wait_ack("after core reset with the ADC clock stopped", value);
     repeat (500) @(posedge clk);
 
     // Overflow: slow the core below the ADC rate
