@@ -71,8 +71,9 @@ Reset           What happens
 =============== ===========================================================================
 rst_n           Everything in the core restarts and every register and table returns to its
                 reset value. PREADY is low and TVALID is low while the core is in reset. The
-                receiver is in IDLE afterwards. The ADC domain keeps its AGC loop running
-                with its last configuration until the core sends a new one after GO.
+                receiver is in IDLE afterwards. The ADC domain keeps its AGC loop running,
+                and receives the core's reset configuration as soon as the core leaves
+                reset.
 adc_rst_n       Capture channels restart: DC estimate, AGC code (to its reset value 96) and
                 impulse detector. The core sees the break (by the synchronized reset, by the
                 tag on the first sample after it, and by a starvation timeout counted in core
@@ -220,7 +221,8 @@ Offset  Name             Access Fields (reset value)
 0x018   LFSR             RW     [10:0] POLY (0). [26:16] SEED (0)
 0x01C   TABLE_COUNT      RW     [7:0] CP 2K count (0). [15:8] CP 8K count (0).
                                 [23:16] TPS 2K count (0). [31:24] TPS 8K count (0).
-                                Shadowed like the tables
+                                Shadowed like the tables. A count above its table's
+                                size sets CFG_ERR and blocks GO
 0x020   ADC_RATE         RW     ADC sample rate in Hz (20368500)
 0x024   EL_RATE          RW     Elementary sample rate in Hz (9142857)
 0x028   IF_FREQ          RW     IF in Hz (4570000)
@@ -268,15 +270,17 @@ Offset  Name             Access Fields (reset value)
                                 [19:16] event, [21:20] branch, [31] VALID (0 when empty)
 0x104   HISTORY_LEVEL    RO     [5:0] entries held
 0x108   TPS              RO     TPS FIFO, reading pops one entry: [15:0] symbol index,
-                                [16] bit, [30:17] magnitude, [31] VALID (0 when empty)
+                                [16] bit, [30:17] magnitude (the real part of the DBPSK
+                                sum divided by 256, saturating), [31] VALID (0 when empty)
 0x10C   TPS_LEVEL        RO     [6:0] entries held
 0x400   CP_2K[0..63]     RW     [12:0] continual-pilot carrier, 2K, ascending
 0x500   CP_8K[0..191]    RW     [12:0] continual-pilot carrier, 8K, ascending
 0x800   TPS_2K[0..31]    RW     [12:0] TPS carrier, 2K, ascending
 0x880   TPS_8K[0..95]    RW     [12:0] TPS carrier, 8K, ascending
 0xA00   FIR[s][t]        RW     0xA00 + 0x100 s + 4 t for set s = 0..3 and tap t = 0..48:
-                                [15:0] signed coefficient, 1.0 = 16384. Resets to the
-                                built-in set for guard 1/32, 1/16, 1/8 and 1/4
+                                [15:0] signed coefficient, 1.0 = 16384, read back
+                                sign-extended to 32 bits. Resets to the built-in set for
+                                guard 1/32, 1/16, 1/8 and 1/4
 ======= ================ ====== ============================================================
 
 Counters (COUNTi): 0 lock, 1 loss, 2 branch excluded, 3 branch readmitted,
@@ -299,7 +303,9 @@ and reads go to the shadow bank. COMMIT copies the shadow bank into the active
 bank at the next symbol boundary while the receiver is in TRACK or LOCKED, and
 at once in any other state. GO also makes every table written so far active,
 so the required bring-up order needs no COMMIT. While a COMMIT waits for its
-symbol boundary, STATUS.COMMIT_PENDING is set and table writes fail.
+symbol boundary, STATUS.COMMIT_PENDING is set and table writes (TABLE_COUNT
+included) fail. A pending COMMIT takes effect at once if the receiver leaves
+TRACK and LOCKED first.
 
 From the active lists and the LFSR polynomial and seed the block builds its
 carrier map (continual pilot, TPS and reference sign per carrier) for the
@@ -321,6 +327,16 @@ the ADC domain and enters ACQUIRE. GO is ignored unless the state is IDLE and
 CFG_ERR is clear. ABORT returns the receiver to IDLE at once from any state;
 beats already in the output FIFO are still delivered. A write of GO and ABORT
 together is an ABORT.
+
+TPS
+---
+
+For every symbol the DBPSK decision is the sign of the real part of the sum,
+over the branches valid for that symbol, of each TPS carrier times the
+conjugate of the same carrier in the previous symbol. A negative sum gives the
+bit 1. A symbol's entry enters the TPS FIFO when the next symbol's first TPS
+sum arrives, or 2^18 clk cycles after its last one. An entry that finds the
+64-entry FIFO full is discarded and counted.
 
 Interrupts
 ----------

@@ -315,7 +315,7 @@ module ool_host #(
       .write_strobe    (wstrb),
       .activate_now    (go_request | (commit_request & ~tracking_state)),
       .commit_deferred (commit_request & tracking_state),
-      .symbol_boundary (symbol_boundary),
+      .symbol_boundary (symbol_boundary | ~tracking_state),
       .pass_start      (pass_start),
       .passes_running  ((gstate == GST_LOCKED) | (gstate == GST_DRAIN)),
       .commit_pending  (commit_pending),
