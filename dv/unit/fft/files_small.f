@@ -1,0 +1,2 @@
+-f dv/unit/fft/files.f
+dv/unit/fft/tb_fft_small.sv
