@@ -240,7 +240,7 @@ Offset  Name             Access Fields (reset value)
                                 continual-pilot energy (96). [31:16] ENERGY_FLOOR, window
                                 energy floor in units of 2^16 sample-power LSB (64)
 0x03C   ACQ_CFG          RW     [7:0] INT_MARGIN: the best integer shift must exceed the
-                                runner-up by (16 + INT_MARGIN)/16 (3)
+                                runner-up by (16 + INT_MARGIN)/16 (8)
 0x040   WINDOW           RW     [7:0] BACKOFF, samples ahead of the first path (16).
                                 [15:8] PATH_FRACTION, first-path threshold as x/256 of
                                 the previous profile's peak (32)

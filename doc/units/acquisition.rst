@@ -1,0 +1,250 @@
+Acquisition
+===========
+
+The acquisition unit finds the mode, guard, symbol timing and carrier offset of
+a signal it knows nothing about. It has three steps, each started by the
+supervisor with its own pulse, and a background monitor:
+
+* guard-interval correlation (start) gives the mode, the guard, a symbol start
+  and the fractional carrier offset;
+* the continual-pilot search (search_start) gives the integer carrier offset;
+* the scattered-pilot search (phase_start) gives the pilot phase;
+* while monitor_en is high the guard correlator keeps running and reports
+  another mode or guard.
+
+The top module is ool_acquisition. Its files are listed in rtl/acq.f.
+
+Interface
+---------
+
+==================== ===== ====================================================
+Signal               Dir   Meaning
+==================== ===== ====================================================
+start                in    Pulse. Forget everything and run guard correlation
+s_tap_*              in    One beat per written sample and branch: x(n),
+                           x(n-2048), x(n-8192) and n. Beats of disabled
+                           branches are ignored. At most one beat in two cycles
+det_valid            out   Pulses once per start when a hypothesis is declared
+det_mode, det_guard  out   Declared mode and guard code
+det_start            out   Sample count n of the first sample of an FFT window
+                           (the sample after a guard) of a recent symbol. Add
+                           multiples of N + G to reach later symbols
+det_cfo              out   Fractional carrier offset, signed, in 2^-16 carrier
+                           spacings, positive when the signal sits above its
+                           nominal frequency
+search_start         in    Pulse. Run the integer search on the next two
+                           forward transforms of each enabled branch
+int_valid, int_fail  out   One of them pulses when the search ends
+int_offset           out   Integer offset in carriers, signed, positive when the
+                           signal sits above nominal. Valid with int_valid
+phase_start          in    Pulse. Find the pilot phase in the next forward
+                           transform of each enabled branch
+phase_valid, phase   out   phase = (p - symbol index of that transform) mod 4,
+                           which you add to every symbol index so that index
+                           mod 4 is the pilot pattern
+monitor_en           in    Keep correlating after detection
+mode_mismatch        out   Pulses when a hypothesis other than the detected one
+                           is declared while monitor_en is high
+==================== ===== ====================================================
+
+A new start, search_start or phase_start abandons the step in progress and
+begins again. When FFT_LOG2_MAX = 11 only the 2K hypotheses exist, and 8K taps
+and 8K transforms are ignored. force_mode_en and force_guard_en remove the
+other hypotheses from the declaration, and the correlator runs as before.
+
+Guard-interval correlation
+--------------------------
+
+Each tap beat gives the products x(n) conj(x(n-N)) for N = 2048 and 8192 and
+the energies ``|x(n)|^2 + |x(n-N)|^2``. They are summed over the enabled branches,
+the highest enabled branch closing each sample, and queued in a 16-entry FIFO.
+An engine then spends eight cycles on each sample, one per hypothesis (lag N,
+guard length L = N/32, N/16, N/8 or N/4). Each lag has one delay store of
+products, N/4 deep, read at the four depths and written once per sample. The
+moving sums S (complex) and E (energy) of every hypothesis are updated by the
+product that enters and the one that leaves. Entries written before the last
+start read as zero.
+
+========================= ======================================================
+Quantity                  Format
+========================= ======================================================
+Branch sum of products    27 bits, then shifted right by 8 and saturated to 18
+                          bits signed (energy 19 bits unsigned) for the store
+Moving sums               29 bits signed, energy 30 bits unsigned, exact
+Normalized sums           E is shifted until it fits 16 bits, S by the same
+                          amount: E16, I16, Q16
+Metric                    num = (I16^2 + Q16^2) >> 16, den = E16^2 >> 16,
+                          so num / den = ``|S|^2 / E^2``, at most 1/4
+========================= ======================================================
+
+Metrics are compared by cross multiplication. For each hypothesis a candidate
+peak holds the largest metric seen. When no larger metric has come for half
+a symbol, (N + L)/2 samples, the candidate is released as a peak and a new
+candidate starts. A peak counts when ``|S| > E/16`` (num * 256 > den). A peak that
+counts and lies N + L +/- 6 samples after the previous peak of the same
+hypothesis extends its run. The third peak of a run declares the hypothesis.
+Nothing waits for other hypotheses, so a 2K signal is declared as soon as its
+own peaks repeat. The first hypothesis to declare wins.
+
+At the declared peak, n is the last sample of a symbol, so det_start = n - N +
+1. The normalized sums (I16, Q16) of the three peaks are added and their angle,
+from a 15-stage pipelined CORDIC, is det_cfo. A positive offset f turns the
+product by 2 pi f N / fs, which is exactly 2 pi times the offset in carrier
+spacings.
+
+Integer search
+--------------
+
+The power of each point of a taken transform is ``|Y|^2`` with the block exponent
+applied and scaled by 2^-(log2 N + 6), saturated to 17 bits. An elementary
+sample RMS of 512 gives a mean bin power of 4,096. Powers are added into an
+N-entry accumulator of 20 bits, split into two banks on the bin's top bit. In
+bit-reversed order that bit alternates from point to point, so each bank sees
+the read of a point and, one cycle later, its write, and the other bank serves
+the next point meanwhile. The first transform writes without reading, so the
+banks need no clearing.
+
+When every enabled branch has given two forward transforms of the first size
+seen, the unit reads the continual-pilot table and the accumulator once per
+cycle for every shift s from -S-1 to +S+1 and every pilot carrier k, at bin
+(k - Kc + s) mod N, and sums each shift into a score C(s). The shift is then
+judged by its contrast 2 C(s) - C(s-1) - C(s+1), negative values counting as
+zero, for s from -S to +S. The contrast cancels the mean bin power and the slow
+ripple of the channel across carriers. This is needed because a plain sum keeps
+both, and the data cells of a symbol are the same on every branch, so the
+runner-up often comes within 1.2 to 1.4 of the best, which the default margin
+of 1.5 does not pass. A numpy evaluation of 30 searches per case on the test's
+own vectors at 10 dB showed the contrast found the right shift every time and
+passed the default margin in 29 of 30 (2K, two branches), 25 of 30 (2K, one
+branch) and 24 of 30 (8K, one branch), where the plain sum with the mean
+removed passed 21, 11 and 16 and picked a wrong shift 8 times in the one-branch
+2K case. int_valid pulses when 16 * best > (16 + int_margin) * runner-up, else
+int_fail, and the supervisor retries on the next two symbols.
+
+The search takes (2S + 3) times the pilot count cycles plus about 25: 5,810
+cycles in 2K with S = 63 and 89,390 in 8K with S = 251.
+
+Pilot phase
+-----------
+
+Each point of one forward transform per enabled branch is mapped to its
+carrier k = (bin + Kc) mod N. Active carriers with k mod 3 = 0 add their power
+to pattern p = -k mod 4, which is the pattern with k mod 12 = 3p. The pattern
+with the largest sum wins, ties going to the lower pattern. k mod 3 is taken
+from the sum of the base-4 digits of k.
+
+Timing
+------
+
+Every stage holds one multiply or one wide add. The 12 x 12 products, the
+16 x 16 squares and cross products and the 18 x 18 power squares each have a
+stage of their own. One path runs from a RAM output to a RAM input: the
+accumulator read data, a 20-bit add and the write data of the same bank in the
+next cycle. It holds the macro's clock-to-output time and one adder. The
+margin product is split into two 4-bit partial products and two additions over
+three stages, because a single 28 x 8 multiply did not close.
+
+Synthesis of the unit alone (full build, slow corner, 2,778 ps clock with 50 ps
+of uncertainty and a fifth of the period on every port) has no setup
+violation, with a worst slack of 22 ps on the 12 x 12 tap products. The area
+is 27,300 um2, of which 21,500 um2 are the six 2,048 x 39 and four 256 x 32
+RAM macros.
+
+Memories
+--------
+
+========================= ===================== =============================
+Memory                    Size (full build)     Wrapper
+========================= ===================== =============================
+2K product store          512 x 55              ool_ram_sp
+8K product store          2,048 x 55            ool_ram_sp (not in 2K-only)
+Integer accumulator       2 banks of 4,096 x 20 ool_ram_sp
+Sample queue              16 x 142              ool_fifo_sync
+========================= ===================== =============================
+
+Fixed-point cost
+----------------
+
+The unit writes no cell, so it spends none of the 43 dB fixed-point budget.
+Its errors only change decisions. The CORDIC resolution is about 2^-15 of a
+carrier spacing, far below the noise of det_cfo at 10 dB (about 0.005).
+
+Limits
+------
+
+With a sample-clock offset, samples N apart in the receiver are N (1 + e)
+apart at the transmitter. In 8K at 150 ppm that is 1.2 samples, and over the
+occupied band (0.83 of the sample rate) the correlation falls to nearly zero.
+Guard correlation in 8K therefore needs the sample-clock offset below about
+100 ppm (50 ppm leaves 0.8 of the peak, 100 ppm 0.4). In 2K, 150 ppm leaves
+0.9. The 8K tests run at +/-50 ppm.
+
+The peak marks the end of the guard of the strongest combination of paths.
+When a later path is the stronger on every branch, det_start can be late by up
+to its delay, and the window loop of the tracking unit has to pull it back.
+The first hypothesis to declare wins, without comparing its metric with
+hypotheses that are still short of three peaks.
+
+The 8K signal correlates with itself at lag 2048 through its scattered pilots
+(about 0.2 of the full metric, flat over the symbol). The floor does not reject
+it, the spacing rule does, because its maxima fall at random.
+
+Verification
+------------
+
+dv/unit/acq/tb_acq.sv runs one case per test. Its python script gen_acq.py
+builds elementary-rate streams for four tap branches from the project's
+tables: 16-QAM data, boosted pilots, a two-path channel (0 and -6 dB at G/4,
+own phases per branch), the stated carrier and clock offsets, and noise at
+10 dB SNR in the occupied band, scaled to an RMS of 512 and rounded to 12
+bits. Disabled branches carry noise only. The testbench holds the samples and
+forms the taps, with the sample count starting just below 2^32 so that it
+wraps. It feeds one sample of all four branches every 10 cycles. For the
+searches the script computes the FFT of windows G/8 ahead of the true start,
+with the fractional offset removed (and the integer offset too for the pilot
+phase), in bit-reversed order as 18-bit mantissas with an exponent, including
+transforms of disabled branches and one inverse transform.
+
+The checks are the mode and guard, det_start within +/-16 samples of the first
+path's window start (modulo the symbol period), det_cfo within 0.03 carrier
+spacings, the exact integer offset and pilot phase, one det_valid per start,
+and mode_mismatch exactly when the guard changes. Results of seed 1:
+
+===================== ==== ===== ======== ========== ======= =========== =========
+Test                  Mode Guard Branches Offset     Symbols Start error CFO error
+===================== ==== ===== ======== ========== ======= =========== =========
+acq_2k_g32_b2_plus_s  2K   1/32  2        +S + 0.2   3.9     +0.6        +0.0018
+acq_2k_g16_b1_minus_s 2K   1/16  1        -S - 0.3   3.9     +2.3        +0.0024
+acq_2k_g8_b4          2K   1/8   4        +123.4 kHz 3.9     +0.9        -0.0020
+acq_2k_g4_b4_cold     2K   1/4   4        +250 kHz   3.9     -0.5        -0.0004
+acq_2k_forced         2K   1/8   2        -41 kHz    3.9     +0.7        +0.0011
+acq_2k_guard_change   2K   1/8   2        +5 kHz     4.2     +0.6        0.0000
+acq_8k_g32_b1         8K   1/32  1        -180 kHz   3.8     -1.3        -0.0048
+acq_8k_g16_b2_minus_s 8K   1/16  2        -S + 0.1   3.8     -0.2        -0.0001
+acq_8k_g8_b4_plus_s   8K   1/8   4        +S - 0.25  3.8     +0.1        -0.0002
+acq_8k_g4_b2          8K   1/4   2        +61 kHz    3.8     -0.4        -0.0001
+acq_small_2k_g4_b2    2K   1/4   2        -203 kHz   3.9     +0.5        +0.0033
+acq_2k_reset          2K   1/16  2        +90 kHz    4.9     +0.6        +0.0043
+acq_2k_restart        2K   1/4   1        -2 kHz     4.9     +1.8        -0.0005
+===================== ==== ===== ======== ========== ======= =========== =========
+
+Symbols counts the samples fed between the last start and det_valid, in
+symbols. The start error is in samples and the CFO error in carrier spacings.
+acq_small_2k_g4_b2 runs the 2K-only, two-branch build with branches 2 and 3
+still on the tap and FFT streams. acq_2k_reset asserts rst for four cycles with
+a tap beat on the bus, pulses start in the first cycle after it, and abandons
+the integer search after one transform with a second search_start.
+acq_2k_restart pulses start again after 4,000 samples.
+
+dv/checkers/ool_acquisition_checker.sv is bound into the unit. It asserts the
+spacing of tap beats, single-cycle result pulses with known values, that the
+sample FIFO never overflows and the engine steps through its eight slots in
+order, and that no accumulator bank sees a read and a write in one cycle.
+The testbench retries the integer search up to three times, on the next two
+symbols each time, after int_fail.
+
+2K tests run at 150 ppm (acq_2k_g8_b4 at -150 ppm), 8K tests at +/-50 ppm. The
+integer search took two symbols (one attempt) in every test of seeds 1 to 6,
+and the pilot phase one. The set runs
+in about 45 seconds with two jobs in the team simulator, and acq_2k_g4_b4_cold
+also passes in Verilator. Add +trace to print every released peak.

@@ -1,0 +1,8 @@
+-Irtl
+-f rtl/lib.f
++define+ACQ_SMALL
+-f rtl/acq.f
+dv/models/fakeram7_2048x39.v
+dv/models/fakeram7_256x32.v
+dv/checkers/ool_acquisition_checker.sv
+dv/unit/acq/tb_acq.sv

@@ -1,0 +1,505 @@
+// Acquisition unit test
+
+module tb_acq;
+
+`ifdef ACQ_SMALL
+  localparam int NumBranches = 2;
+  localparam int FftLog2Max = 11;
+`else
+  localparam int NumBranches = 4;
+  localparam int FftLog2Max = 13;
+`endif
+  localparam int MaxSamples = 1 << 17;
+  localparam int MaxWords = 1 << 18;
+  localparam int MaxPilots = 256;
+  localparam int TapBranches = 4;
+  localparam int SampleCycles = 10;
+  localparam int TransformGap = 16;
+  localparam longint WatchdogCycles = 64'd4_000_000;
+
+  string test_name;
+  string root;
+  string gen_args;
+  string folder;
+  int seed;
+  int errors;
+  longint cycle;
+
+  logic clk = 1'b0;
+  logic rst;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  // DUT ports
+  logic [NumBranches-1:0] branch_en;
+  logic force_mode_en;
+  logic force_mode;
+  logic force_guard_en;
+  logic [1:0] force_guard;
+  logic [10:0] search_range_2k;
+  logic [10:0] search_range_8k;
+  logic [7:0] int_margin;
+  logic tap_valid;
+  logic [1:0] tap_branch;
+  logic [31:0] tap_count;
+  logic [11:0] tap_i;
+  logic [11:0] tap_q;
+  logic [11:0] tap_i_2k;
+  logic [11:0] tap_q_2k;
+  logic [11:0] tap_i_8k;
+  logic [11:0] tap_q_8k;
+  logic bin_valid;
+  logic bin_first;
+  logic bin_last;
+  logic [12:0] bin_index;
+  logic [17:0] bin_i;
+  logic [17:0] bin_q;
+  logic [5:0] bin_exp;
+  logic [18:0] bin_tag;
+  logic [3:0] bin_log2n;
+  logic cp_rd_mode;
+  logic [7:0] cp_rd_index;
+  logic [12:0] cp_rd_carrier;
+  logic [7:0] cp_count_2k;
+  logic [7:0] cp_count_8k;
+  logic start;
+  logic det_valid;
+  logic det_mode;
+  logic [1:0] det_guard;
+  logic [31:0] det_start;
+  logic [15:0] det_cfo;
+  logic search_start;
+  logic int_valid;
+  logic int_fail;
+  logic [10:0] int_offset;
+  logic phase_start;
+  logic phase_valid;
+  logic [1:0] phase;
+  logic monitor_en;
+  logic mode_mismatch;
+
+  ool_acquisition #(
+      .NUM_BRANCHES(NumBranches),
+      .FFT_LOG2_MAX(FftLog2Max)
+  ) u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .branch_en      (branch_en),
+      .force_mode_en  (force_mode_en),
+      .force_mode     (force_mode),
+      .force_guard_en (force_guard_en),
+      .force_guard    (force_guard),
+      .search_range_2k(search_range_2k),
+      .search_range_8k(search_range_8k),
+      .int_margin     (int_margin),
+      .s_tap_valid    (tap_valid),
+      .s_tap_branch   (tap_branch),
+      .s_tap_count    (tap_count),
+      .s_tap_i        (tap_i),
+      .s_tap_q        (tap_q),
+      .s_tap_i_2k     (tap_i_2k),
+      .s_tap_q_2k     (tap_q_2k),
+      .s_tap_i_8k     (tap_i_8k),
+      .s_tap_q_8k     (tap_q_8k),
+      .s_bin_valid    (bin_valid),
+      .s_bin_first    (bin_first),
+      .s_bin_last     (bin_last),
+      .s_bin_index    (bin_index),
+      .s_bin_i        (bin_i),
+      .s_bin_q        (bin_q),
+      .s_bin_exp      (bin_exp),
+      .s_bin_tag      (bin_tag),
+      .s_bin_log2n    (bin_log2n),
+      .cp_rd_mode     (cp_rd_mode),
+      .cp_rd_index    (cp_rd_index),
+      .cp_rd_carrier  (cp_rd_carrier),
+      .cp_count_2k    (cp_count_2k),
+      .cp_count_8k    (cp_count_8k),
+      .start          (start),
+      .det_valid      (det_valid),
+      .det_mode       (det_mode),
+      .det_guard      (det_guard),
+      .det_start      (det_start),
+      .det_cfo        (det_cfo),
+      .search_start   (search_start),
+      .int_valid      (int_valid),
+      .int_fail       (int_fail),
+      .int_offset     (int_offset),
+      .phase_start    (phase_start),
+      .phase_valid    (phase_valid),
+      .phase          (phase),
+      .monitor_en     (monitor_en),
+      .mode_mismatch  (mode_mismatch)
+  );
+
+  // Vectors
+  logic [95:0] taps_mem[MaxSamples];
+  logic [79:0] bins_mem[MaxWords];
+  logic [12:0] cp_table[2][MaxPilots];
+  int cp_size[2];
+  longint case_value[string];
+
+  // Continual-pilot table port, one cycle of latency
+  always @(posedge clk) cp_rd_carrier <= cp_table[cp_rd_mode][cp_rd_index];
+
+  task automatic read_pilots(int mode, string path);
+    int fd;
+    int carrier;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    cp_size[mode] = 0;
+    while ($fscanf(
+        fd, "%d", carrier
+    ) == 1) begin
+      cp_table[mode][cp_size[mode]] = 13'(carrier);
+      cp_size[mode]++;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic read_case(string path);
+    int fd;
+    string key;
+    longint value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%s %d", key, value) == 2) case_value[key] = value;
+    $fclose(fd);
+  endtask
+
+  function automatic longint get(string key);
+    if (!case_value.exists(key)) $fatal(1, "case file has no %s", key);
+    return case_value[key];
+  endfunction
+
+  // Detection results as seen at the ports
+  int samples_fed;
+  int det_sample;
+  bit det_seen;
+  int det_count_pulses;
+  logic det_mode_seen;
+  logic [1:0] det_guard_seen;
+  logic [31:0] det_start_seen;
+  logic [15:0] det_cfo_seen;
+  int mismatch_count;
+  int int_pulses;
+  bit int_valid_seen;
+  logic [10:0] int_offset_seen;
+  bit phase_seen;
+  logic [1:0] phase_value_seen;
+
+  always @(posedge clk) begin
+    if (det_valid) begin
+      det_seen <= 1'b1;
+      det_count_pulses <= det_count_pulses + 1;
+      det_sample <= samples_fed;
+      det_mode_seen <= det_mode;
+      det_guard_seen <= det_guard;
+      det_start_seen <= det_start;
+      det_cfo_seen <= det_cfo;
+    end
+    if (mode_mismatch) mismatch_count <= mismatch_count + 1;
+    if (int_valid || int_fail) begin
+      int_pulses <= int_pulses + 1;
+      int_valid_seen <= int_valid;
+      int_offset_seen <= int_offset;
+    end
+    if (phase_valid) begin
+      phase_seen <= 1'b1;
+      phase_value_seen <= phase;
+    end
+  end
+
+  function automatic logic [11:0] tap_field(int index, int branch, bit quadrature);
+    if (index < 0) return 12'd0;
+    return taps_mem[index][24*branch+12*quadrature+:12];
+  endfunction
+
+  // Feed one sample of every tap branch, every other cycle
+  task automatic feed_sample(int index, logic [31:0] count);
+    for (int branch = 0; branch < TapBranches; branch++) begin
+      tap_valid <= 1'b1;
+      tap_branch <= 2'(branch);
+      tap_count <= count;
+      tap_i <= tap_field(index, branch, 0);
+      tap_q <= tap_field(index, branch, 1);
+      tap_i_2k <= tap_field(index - 2048, branch, 0);
+      tap_q_2k <= tap_field(index - 2048, branch, 1);
+      tap_i_8k <= tap_field(index - 8192, branch, 0);
+      tap_q_8k <= tap_field(index - 8192, branch, 1);
+      @(posedge clk);
+      tap_valid <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (SampleCycles - 2 * TapBranches) @(posedge clk);
+  endtask
+
+  // Stream FFT output words, one per cycle, with a gap between transforms
+  task automatic feed_bins(int first, int last);
+    for (int word = first; word < last; word++) begin
+      logic [79:0] value;
+      value = bins_mem[word];
+      bin_valid <= 1'b1;
+      bin_i <= value[17:0];
+      bin_q <= value[35:18];
+      bin_index <= value[48:36];
+      bin_last <= value[49];
+      bin_first <= value[50];
+      bin_exp <= value[56:51];
+      bin_log2n <= value[60:57];
+      bin_tag <= value[79:61];
+      @(posedge clk);
+      if (value[49]) begin
+        bin_valid <= 1'b0;
+        repeat (TransformGap) @(posedge clk);
+      end
+    end
+    bin_valid <= 1'b0;
+  endtask
+
+  // Peak trace (+trace)
+  bit trace;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && u_dut.u_peak.p3_emit_reg) begin
+      $display("[%0d] peak slot %0d count %0d spacing %0d floor %0d run %0d num %0d den %0d", cycle,
+               u_dut.u_peak.p3_slot_reg, u_dut.u_peak.p3_count_reg - 32'(case_value["count_base"]),
+               u_dut.u_peak.spacing_reg, u_dut.u_peak.p3_floor_ok_reg, u_dut.u_peak.p3_run_reg,
+               u_dut.u_peak.p2_num_reg, u_dut.u_peak.p2_den_reg);
+    end
+  end
+
+  // Wait for int_valid or int_fail
+  task automatic wait_int_result(output int cycles);
+    cycles = 0;
+    while (int_pulses == 0 && cycles < 200000) begin
+      @(posedge clk);
+      cycles++;
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    wait (cycle > WatchdogCycles);
+    $error("watchdog expired at cycle %0d", cycle);
+    $display("FAIL %s: watchdog", test_name);
+    $finish;
+  end
+
+  initial begin
+    string command;
+    int status;
+    longint samples;
+    longint count_base;
+    longint monitor_samples;
+    longint window0;
+    longint period;
+    longint offset_x1024;
+    longint error_x1024;
+    int symbol_len;
+    int guard_len;
+    int cfo_error;
+    int wait_cycles;
+    int mode;
+    int start_sample;
+    int reset_at;
+    int restart_at;
+    bit search_restart;
+    int attempts;
+
+    errors = 0;
+    cycle = 0;
+    samples_fed = 0;
+    det_seen = 0;
+    det_count_pulses = 0;
+    mismatch_count = 0;
+    int_pulses = 0;
+    phase_seen = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "acq";
+    if (!$value$plusargs("root=%s", root)) root = "../../..";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
+    search_restart = $test$plusargs("search_restart");
+    if (!$value$plusargs("gen=%s", gen_args)) gen_args = "--mode,2k,--guard,4";
+    for (int i = 0; i < gen_args.len(); i++) begin
+      if (gen_args[i] == ",") gen_args[i] = " ";
+    end
+
+    // Generate vectors
+    folder = "acq_vectors";
+    command = $sformatf("python3 %s/dv/unit/acq/gen_acq.py %s --seed %0d -o %s", root, gen_args,
+                        seed, folder);
+    $display("[%0d] %s: %s", cycle, test_name, command);
+    status = $system(command);
+    if (status != 0) $fatal(1, "vector generator exit %0d", status);
+    read_case({folder, "/case.txt"});
+    read_pilots(0, {root, "/dv/tests/cases/tables/cp_2k.txt"});
+    read_pilots(1, {root, "/dv/tests/cases/tables/cp_8k.txt"});
+    $readmemh({folder, "/taps.hex"}, taps_mem);
+    $readmemh({folder, "/bins.hex"}, bins_mem);
+    samples = get("samples");
+    count_base = get("count_base");
+    monitor_samples = get("monitor_samples");
+    mode = int'(get("mode"));
+    symbol_len = int'(get("symbol_len"));
+    guard_len = int'(get("guard_len"));
+
+    // Configure
+    rst = 1'b1;
+    tap_valid = 1'b0;
+    tap_branch = '0;
+    tap_count = '0;
+    {tap_i, tap_q, tap_i_2k, tap_q_2k, tap_i_8k, tap_q_8k} = '0;
+    bin_valid = 1'b0;
+    {bin_first, bin_last, bin_index, bin_i, bin_q, bin_exp, bin_tag, bin_log2n} = '0;
+    start = 1'b0;
+    search_start = 1'b0;
+    phase_start = 1'b0;
+    monitor_en = 1'b0;
+    branch_en = NumBranches'(get("branch_mask"));
+    force_mode_en = get("force_mode_en") != 0;
+    force_mode = mode[0];
+    force_guard_en = get("force_guard_en") != 0;
+    force_guard = 2'(get("guard"));
+    search_range_2k = 11'(get("range_2k"));
+    search_range_8k = 11'(get("range_8k"));
+    int_margin = 8'(get("margin"));
+    cp_count_2k = 8'(cp_size[0]);
+    cp_count_8k = 8'(cp_size[1]);
+    repeat (8) @(posedge clk);
+    rst <= 1'b0;
+    repeat (4) @(posedge clk);
+
+    // Guard correlation
+    $display("[%0d] %s: guard correlation over %0d samples", cycle, test_name, samples);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    start_sample = 0;
+    for (int index = 0; index < samples; index++) begin
+      // Reset or restart in mid-stream, then start in the first cycle after it
+      if (index == reset_at || index == restart_at) begin
+        $display("[%0d] %s: %s after %0d samples", cycle, test_name,
+                 index == reset_at ? "reset" : "restart", index);
+        if (index == reset_at) begin
+          tap_valid <= 1'b1;
+          rst <= 1'b1;
+          @(posedge clk);
+          tap_valid <= 1'b0;
+          repeat (3) @(posedge clk);
+          rst <= 1'b0;
+          @(posedge clk);
+        end
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+        start_sample = index;
+        if (det_seen) fail("detection before the restart");
+      end
+      feed_sample(index, 32'(count_base + index));
+      samples_fed = index + 1;
+      if (det_seen) begin
+        monitor_en <= 1'b1;
+        if (samples_fed >= det_sample + monitor_samples) break;
+      end
+      if (index % 4096 == 4095) $display("[%0d] %s: %0d samples fed", cycle, test_name, index + 1);
+    end
+    repeat (64) @(posedge clk);
+    monitor_en <= 1'b0;
+
+    if (!det_seen) begin
+      fail("no detection");
+    end else begin
+      window0 = get("window0_x1024");
+      period = get("period_x1024");
+      offset_x1024 = longint'(32'(det_start_seen - 32'(count_base))) * 1024 - window0;
+      error_x1024 = offset_x1024 - ((offset_x1024 + period / 2) / period) * period;
+      if (offset_x1024 + period / 2 < 0) error_x1024 = error_x1024 - period;
+      cfo_error = int'($signed(det_cfo_seen - 16'(get("cfo_expect"))));
+      $display("[%0d] %s: detected mode %0d guard %0d after %0d samples (%0d.%0d symbols)", cycle,
+               test_name, det_mode_seen, det_guard_seen, det_sample, det_sample / symbol_len,
+               (det_sample % symbol_len) * 10 / symbol_len);
+      $display("[%0d] %s: start error %0d/1024 samples, cfo %0d expected %0d", cycle, test_name,
+               error_x1024, $signed(det_cfo_seen), get("cfo_expect"));
+      if (det_mode_seen != mode[0]) fail("wrong mode");
+      if (det_guard_seen != 2'(get("guard"))) fail("wrong guard");
+      if (error_x1024 < -16 * 1024 || error_x1024 > 16 * 1024)
+        fail("symbol start out of tolerance");
+      if (cfo_error < -get("cfo_tolerance") || cfo_error > get("cfo_tolerance"))
+        fail("fractional offset out of tolerance");
+      if (det_count_pulses != 1) fail($sformatf("det_valid pulsed %0d times", det_count_pulses));
+    end
+    if (get("expect_mismatch") != 0 && mismatch_count == 0) fail("no mode mismatch reported");
+    if (get("expect_mismatch") == 0 && mismatch_count != 0)
+      fail($sformatf("%0d unexpected mode mismatches", mismatch_count));
+    $display("[%0d] %s: %0d mode mismatch pulses", cycle, test_name, mismatch_count);
+
+    // Integer search over two transforms of each enabled branch, retried on the
+    // next two symbols after int_fail as the supervisor does
+    attempts = int'(get("attempts"));
+    for (int attempt = 0; attempt < attempts; attempt++) begin
+      $display("[%0d] %s: integer search, attempt %0d", cycle, test_name, attempt + 1);
+      int_pulses = 0;
+      search_start <= 1'b1;
+      @(posedge clk);
+      search_start <= 1'b0;
+      // Abandon the first search after one transform and start again
+      if (search_restart && attempt == 0) begin
+        feed_bins(0, 1 << (get("mode") != 0 ? 13 : 11));
+        $display("[%0d] %s: integer search restarted", cycle, test_name);
+        search_start <= 1'b1;
+        @(posedge clk);
+        search_start <= 1'b0;
+      end
+      feed_bins(int'(get($sformatf("words_%0d", attempt))), int'(get(
+                $sformatf("words_%0d", attempt + 1))));
+      wait_int_result(wait_cycles);
+      if (int_pulses != 1) begin
+        fail($sformatf("integer search gave %0d results", int_pulses));
+        break;
+      end
+      $display(
+          "[%0d] %s: integer search %s offset %0d expected %0d, %0d cycles after the last point",
+          cycle, test_name, int_valid_seen ? "valid" : "failed its margin",
+          $signed(int_offset_seen), get("int_expect"), wait_cycles);
+      if (int_valid_seen) begin
+        $display("[%0d] %s: integer search took %0d symbols", cycle, test_name, 2 * (attempt + 1));
+        if ($signed(int_offset_seen) != get("int_expect")) fail("wrong integer offset");
+        break;
+      end
+      if (attempt == attempts - 1) fail("integer search failed on every attempt");
+    end
+
+    // Scattered-pilot phase over one transform of each enabled branch
+    $display("[%0d] %s: pilot phase", cycle, test_name);
+    phase_start <= 1'b1;
+    @(posedge clk);
+    phase_start <= 1'b0;
+    feed_bins(int'(get($sformatf("words_%0d", attempts))), int'(get(
+              $sformatf("words_%0d", attempts + 1))));
+    wait_cycles = 0;
+    while (!phase_seen && wait_cycles < 1000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!phase_seen) begin
+      fail("no pilot phase");
+    end else begin
+      $display("[%0d] %s: pilot phase %0d expected %0d, 1 symbol", cycle, test_name,
+               phase_value_seen, get("phase_expect"));
+      if (phase_value_seen != 2'(get("phase_expect"))) fail("wrong pilot phase");
+    end
+
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/ool_acq_atan.v
+rtl/ool_acq_power.v
+rtl/ool_acq_guard.v
+rtl/ool_acq_peak.v
+rtl/ool_acq_search.v
+rtl/ool_acq_phase.v
+rtl/ool_acquisition.v

@@ -1,0 +1,404 @@
+// Guard correlation peaks and decision
+
+module ool_acq_peak (
+    clk,
+    rst,
+    start,
+    monitor_en,
+    slot_enable,
+    running,
+    s_metric_valid,
+    s_metric_slot,
+    s_metric_count,
+    s_metric_num,
+    s_metric_den,
+    s_metric_i,
+    s_metric_q,
+    det_valid,
+    det_mode,
+    det_guard,
+    det_start,
+    det_cfo,
+    mode_mismatch
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer SLOTS_N = 8;
+  localparam integer HYP_W = 3;
+  localparam integer METRIC_W = 16;
+  localparam integer PERIOD_W = 14;
+  localparam integer RUN_W = 2;
+  localparam [RUN_W-1:0] RUN_DECLARE = 2'd3;
+  localparam integer PHASE_SUM_W = METRIC_W + 2;
+  localparam integer ANGLE_W = 16;
+
+  // Peak spacing tolerance in samples, and the metric floor: a peak counts when
+  // |S| > E / 2^(FLOOR_LOG2 / 2), so when |S| / (E / 2) exceeds 1/8. The floor
+  // is low so that 8K peaks still count at 100 ppm of sample-clock offset, where
+  // the lag of 8192 drifts by 0.8 samples and keeps about 0.4 of the correlation.
+  localparam integer TOLERANCE = 6;
+  localparam integer FLOOR_LOG2 = 8;
+
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+  localparam [STATE_W-1:0] ST_SEARCH = 2'd1;
+  localparam [STATE_W-1:0] ST_ANGLE = 2'd2;
+  localparam [STATE_W-1:0] ST_DONE = 2'd3;
+
+  input wire clk;
+  input wire rst;
+  input wire start;
+  input wire monitor_en;
+  input wire [SLOTS_N-1:0] slot_enable;
+  output wire running;
+
+  // Normalized metric stream
+  input wire s_metric_valid;
+  input wire [HYP_W-1:0] s_metric_slot;
+  input wire [SAMPLE_CNT_W-1:0] s_metric_count;
+  input wire [METRIC_W-1:0] s_metric_num;
+  input wire [METRIC_W-1:0] s_metric_den;
+  input wire [METRIC_W-1:0] s_metric_i;
+  input wire [METRIC_W-1:0] s_metric_q;
+
+  // Detection
+  output reg det_valid;
+  output reg det_mode;
+  output reg [1:0] det_guard;
+  output reg [SAMPLE_CNT_W-1:0] det_start;
+  output reg [ANGLE_W-1:0] det_cfo;
+  output reg mode_mismatch;
+
+  // Symbol period N + G of a slot
+  function automatic [PERIOD_W-1:0] slot_period;
+    input [HYP_W-1:0] code;
+    reg [PERIOD_W-1:0] size;
+    begin
+      size = code[2] ? (1 << LOG2N_8K) : (1 << LOG2N_2K);
+      slot_period = size + (size >> (5 - code[1:0]));
+    end
+  endfunction
+
+  reg [STATE_W-1:0] state_reg;
+  assign running = state_reg != ST_IDLE;
+
+  // Candidate peak per slot
+  reg best_valid_reg[0:SLOTS_N-1];
+  reg [METRIC_W-1:0] best_num_reg[0:SLOTS_N-1];
+  reg [METRIC_W-1:0] best_den_reg[0:SLOTS_N-1];
+  reg [SAMPLE_CNT_W-1:0] best_count_reg[0:SLOTS_N-1];
+  reg signed [METRIC_W-1:0] best_i_reg[0:SLOTS_N-1];
+  reg signed [METRIC_W-1:0] best_q_reg[0:SLOTS_N-1];
+
+  // Stage 1: fetch the candidate of the slot
+  reg p1_valid_reg;
+  reg [HYP_W-1:0] p1_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] p1_count_reg;
+  reg [METRIC_W-1:0] p1_num_reg;
+  reg [METRIC_W-1:0] p1_den_reg;
+  reg signed [METRIC_W-1:0] p1_i_reg;
+  reg signed [METRIC_W-1:0] p1_q_reg;
+  reg p1_best_valid_reg;
+  reg [METRIC_W-1:0] p1_best_num_reg;
+  reg [METRIC_W-1:0] p1_best_den_reg;
+  reg [SAMPLE_CNT_W-1:0] p1_best_count_reg;
+  reg signed [METRIC_W-1:0] p1_best_i_reg;
+  reg signed [METRIC_W-1:0] p1_best_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= s_metric_valid && running;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_metric_valid) begin
+      p1_slot_reg <= s_metric_slot;
+      p1_count_reg <= s_metric_count;
+      p1_num_reg <= s_metric_num;
+      p1_den_reg <= s_metric_den;
+      p1_i_reg <= s_metric_i;
+      p1_q_reg <= s_metric_q;
+      p1_best_valid_reg <= best_valid_reg[s_metric_slot];
+      p1_best_num_reg <= best_num_reg[s_metric_slot];
+      p1_best_den_reg <= best_den_reg[s_metric_slot];
+      p1_best_count_reg <= best_count_reg[s_metric_slot];
+      p1_best_i_reg <= best_i_reg[s_metric_slot];
+      p1_best_q_reg <= best_q_reg[s_metric_slot];
+    end
+  end
+
+  // Stage 2: compare with the candidate by cross multiplication
+  reg q_valid_reg;
+  reg [HYP_W-1:0] q_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] q_count_reg;
+  reg [METRIC_W-1:0] q_num_reg;
+  reg [METRIC_W-1:0] q_den_reg;
+  reg signed [METRIC_W-1:0] q_i_reg;
+  reg signed [METRIC_W-1:0] q_q_reg;
+  reg [2*METRIC_W-1:0] cross_new_reg;
+  reg [2*METRIC_W-1:0] cross_best_reg;
+  reg [SAMPLE_CNT_W-1:0] age_reg;
+  reg q_best_valid_reg;
+  reg [METRIC_W-1:0] q_best_num_reg;
+  reg [METRIC_W-1:0] q_best_den_reg;
+  reg [SAMPLE_CNT_W-1:0] q_best_count_reg;
+  reg signed [METRIC_W-1:0] q_best_i_reg;
+  reg signed [METRIC_W-1:0] q_best_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      q_valid_reg <= 1'b0;
+    end else begin
+      q_valid_reg <= p1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid_reg) begin
+      q_slot_reg <= p1_slot_reg;
+      q_count_reg <= p1_count_reg;
+      q_num_reg <= p1_num_reg;
+      q_den_reg <= p1_den_reg;
+      q_i_reg <= p1_i_reg;
+      q_q_reg <= p1_q_reg;
+      cross_new_reg <= p1_num_reg * p1_best_den_reg;
+      cross_best_reg <= p1_best_num_reg * p1_den_reg;
+      age_reg <= p1_count_reg - p1_best_count_reg;
+      q_best_valid_reg <= p1_best_valid_reg;
+      q_best_num_reg <= p1_best_num_reg;
+      q_best_den_reg <= p1_best_den_reg;
+      q_best_count_reg <= p1_best_count_reg;
+      q_best_i_reg <= p1_best_i_reg;
+      q_best_q_reg <= p1_best_q_reg;
+    end
+  end
+
+  // Stage 3: keep the larger value, and release a candidate that has held for
+  // half a symbol
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PERIOD_W-1:0] q_period = slot_period(q_slot_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire better = !q_best_valid_reg || (cross_new_reg > cross_best_reg);
+  wire expired = q_best_valid_reg && (age_reg >= {{(SAMPLE_CNT_W - PERIOD_W + 1) {1'b0}},
+                                                    q_period[PERIOD_W-1:1]});
+  wire replace = better || expired;
+  wire emit = !better && expired;
+
+  integer slot;
+  always @(posedge clk) begin
+    if (rst || start) begin
+      for (slot = 0; slot < SLOTS_N; slot = slot + 1) begin
+        best_valid_reg[slot] <= 1'b0;
+      end
+    end else if (q_valid_reg && replace) begin
+      best_valid_reg[q_slot_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_valid_reg && replace) begin
+      best_num_reg[q_slot_reg] <= q_num_reg;
+      best_den_reg[q_slot_reg] <= q_den_reg;
+      best_count_reg[q_slot_reg] <= q_count_reg;
+      best_i_reg[q_slot_reg] <= q_i_reg;
+      best_q_reg[q_slot_reg] <= q_q_reg;
+    end
+  end
+
+  reg p2_emit_reg;
+  reg [HYP_W-1:0] p2_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] p2_count_reg;
+  reg [METRIC_W-1:0] p2_num_reg;
+  reg [METRIC_W-1:0] p2_den_reg;
+  reg signed [METRIC_W-1:0] p2_i_reg;
+  reg signed [METRIC_W-1:0] p2_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      p2_emit_reg <= 1'b0;
+    end else begin
+      p2_emit_reg <= q_valid_reg && emit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_valid_reg && emit) begin
+      p2_slot_reg <= q_slot_reg;
+      p2_count_reg <= q_best_count_reg;
+      p2_num_reg <= q_best_num_reg;
+      p2_den_reg <= q_best_den_reg;
+      p2_i_reg <= q_best_i_reg;
+      p2_q_reg <= q_best_q_reg;
+    end
+  end
+
+  // Repetition state per slot
+  reg [RUN_W-1:0] run_reg[0:SLOTS_N-1];
+  reg [SAMPLE_CNT_W-1:0] last_count_reg[0:SLOTS_N-1];
+  reg signed [PHASE_SUM_W-1:0] phase_i_reg[0:SLOTS_N-1];
+  reg signed [PHASE_SUM_W-1:0] phase_q_reg[0:SLOTS_N-1];
+
+  // Stage 4: spacing from the previous peak and the floor
+  reg p3_emit_reg;
+  reg [HYP_W-1:0] p3_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] p3_count_reg;
+  reg [SAMPLE_CNT_W-1:0] spacing_reg;
+  reg p3_floor_ok_reg;
+  reg signed [METRIC_W-1:0] p3_i_reg;
+  reg signed [METRIC_W-1:0] p3_q_reg;
+  reg [RUN_W-1:0] p3_run_reg;
+  reg signed [PHASE_SUM_W-1:0] p3_phase_i_reg;
+  reg signed [PHASE_SUM_W-1:0] p3_phase_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      p3_emit_reg <= 1'b0;
+    end else begin
+      p3_emit_reg <= p2_emit_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_emit_reg) begin
+      p3_slot_reg <= p2_slot_reg;
+      p3_count_reg <= p2_count_reg;
+      spacing_reg <= p2_count_reg - last_count_reg[p2_slot_reg];
+      p3_floor_ok_reg <= {p2_num_reg, {FLOOR_LOG2{1'b0}}} > {{FLOOR_LOG2{1'b0}}, p2_den_reg};
+      p3_i_reg <= p2_i_reg;
+      p3_q_reg <= p2_q_reg;
+      p3_run_reg <= run_reg[p2_slot_reg];
+      p3_phase_i_reg <= phase_i_reg[p2_slot_reg];
+      p3_phase_q_reg <= phase_q_reg[p2_slot_reg];
+    end
+  end
+
+  // Stage 5: count peaks that repeat at the slot's own spacing
+  wire [PERIOD_W-1:0] p3_period = slot_period(p3_slot_reg);
+  wire [SAMPLE_CNT_W-1:0] period_wide = {{(SAMPLE_CNT_W - PERIOD_W) {1'b0}}, p3_period};
+  wire [SAMPLE_CNT_W-1:0] spacing_low = period_wide - TOLERANCE[SAMPLE_CNT_W-1:0];
+  wire [SAMPLE_CNT_W-1:0] spacing_high = period_wide + TOLERANCE[SAMPLE_CNT_W-1:0];
+  wire spacing_ok = spacing_reg >= spacing_low && spacing_reg <= spacing_high;
+  wire repeat_peak = p3_floor_ok_reg && spacing_ok && p3_run_reg != {RUN_W{1'b0}};
+  wire declare = repeat_peak && p3_run_reg == RUN_DECLARE - 1'b1 && slot_enable[p3_slot_reg];
+  wire signed [PHASE_SUM_W-1:0] phase_i_next = p3_phase_i_reg + {{2{p3_i_reg[METRIC_W-1]}}, p3_i_reg};
+  wire signed [PHASE_SUM_W-1:0] phase_q_next = p3_phase_q_reg + {{2{p3_q_reg[METRIC_W-1]}}, p3_q_reg};
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      for (slot = 0; slot < SLOTS_N; slot = slot + 1) begin
+        run_reg[slot] <= {RUN_W{1'b0}};
+      end
+    end else if (p3_emit_reg) begin
+      if (!p3_floor_ok_reg) begin
+        run_reg[p3_slot_reg] <= {RUN_W{1'b0}};
+      end else if (!repeat_peak) begin
+        run_reg[p3_slot_reg] <= 2'd1;
+      end else if (p3_run_reg != RUN_DECLARE) begin
+        run_reg[p3_slot_reg] <= p3_run_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_emit_reg) begin
+      last_count_reg[p3_slot_reg] <= p3_count_reg;
+      if (!repeat_peak) begin
+        phase_i_reg[p3_slot_reg] <= {{2{p3_i_reg[METRIC_W-1]}}, p3_i_reg};
+        phase_q_reg[p3_slot_reg] <= {{2{p3_q_reg[METRIC_W-1]}}, p3_q_reg};
+      end else if (p3_run_reg != RUN_DECLARE) begin
+        phase_i_reg[p3_slot_reg] <= phase_i_next;
+        phase_q_reg[p3_slot_reg] <= phase_q_next;
+      end
+    end
+  end
+
+  reg p4_declare_reg;
+  reg [HYP_W-1:0] p4_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] p4_count_reg;
+  reg signed [PHASE_SUM_W-1:0] p4_phase_i_reg;
+  reg signed [PHASE_SUM_W-1:0] p4_phase_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      p4_declare_reg <= 1'b0;
+    end else begin
+      p4_declare_reg <= p3_emit_reg && declare;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_emit_reg && declare) begin
+      p4_slot_reg <= p3_slot_reg;
+      p4_count_reg <= p3_count_reg;
+      p4_phase_i_reg <= phase_i_next;
+      p4_phase_q_reg <= phase_q_next;
+    end
+  end
+
+  // Fractional carrier offset from the summed peak phasors
+  wire angle_valid;
+  wire [ANGLE_W-1:0] angle;
+
+  ool_acq_atan #(
+      .IN_W   (PHASE_SUM_W),
+      .ANGLE_W(ANGLE_W)
+  ) u_atan (
+      .clk    (clk),
+      .rst    (rst || start),
+      .s_valid(p4_declare_reg && state_reg == ST_SEARCH),
+      .s_x    (p4_phase_i_reg),
+      .s_y    (p4_phase_q_reg),
+      .m_valid(angle_valid),
+      .m_angle(angle)
+  );
+
+  // Decide
+  wire [SAMPLE_CNT_W-1:0] p4_size = p4_slot_reg[2] ? (1 << LOG2N_8K) : (1 << LOG2N_2K);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= ST_IDLE;
+      det_valid <= 1'b0;
+      mode_mismatch <= 1'b0;
+      det_mode <= MODE_2K;
+      det_guard <= GUARD_1_4;
+      det_start <= {SAMPLE_CNT_W{1'b0}};
+      det_cfo <= {ANGLE_W{1'b0}};
+    end else if (start) begin
+      state_reg <= ST_SEARCH;
+      det_valid <= 1'b0;
+      mode_mismatch <= 1'b0;
+    end else begin
+      det_valid <= 1'b0;
+      mode_mismatch <= 1'b0;
+      case (state_reg)
+        ST_SEARCH: begin
+          if (p4_declare_reg) begin
+            state_reg <= ST_ANGLE;
+            det_mode  <= p4_slot_reg[2];
+            det_guard <= p4_slot_reg[1:0];
+            det_start <= p4_count_reg - p4_size + 1'b1;
+          end
+        end
+        ST_ANGLE: begin
+          if (angle_valid) begin
+            state_reg <= ST_DONE;
+            det_valid <= 1'b1;
+            det_cfo   <= angle;
+          end
+        end
+        ST_DONE: begin
+          mode_mismatch <= p4_declare_reg && monitor_en && p4_slot_reg != {det_mode, det_guard};
+        end
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule
