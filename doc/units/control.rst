@@ -1,0 +1,286 @@
+Supervisor and tracking
+=======================
+
+The supervisor takes the receiver from GO to LOCKED, places every FFT window,
+keeps the symbol metadata, decides which branches take part in each symbol and
+requests the combine passes. Tracking keeps the carrier frequency of each branch,
+the common sample clock and the window position. Neither unit writes a cell, so
+they spend none of the 43 dB fixed-point budget directly. What they cost is the
+residual frequency and timing error that the channel estimator has to follow.
+
+======================== =======================================================
+File                     Contents
+======================== =======================================================
+ool_supervisor.v         Global states, acquisition sequence, loss, drain,
+                         passes and events
+ool_supervisor_seq.v     Window sequencer, symbol index and window offset
+ool_supervisor_meta.v    Metadata table and symbol completion in index order
+ool_supervisor_branch.v  Branch quality check and branch states
+ool_supervisor_history.v Lock history FIFO and its write arbitration
+ool_tracking.v           NCO and rate words, carrier and sample-clock loops
+ool_tracking_mult.v      Shared loop multiplier (16 by 32 bits, three stages)
+ool_tracking_window.v    Window loop from the impulse-response power profile
+ool_atan.v               Pipelined CORDIC arctangent, 20 cycles
+======================== =======================================================
+
+The files are listed in rtl/control.f.
+
+Receiver states
+---------------
+
+After GO (accepted only in IDLE with STEPS_READY) the supervisor enters ACQUIRE
+and waits until the ADC domain is out of reset and capture_cfg_ack has been high
+for 64 cycles. The acquisition then runs these steps.
+
+========= ==================================================================
+Step      Action
+========= ==================================================================
+Hold      Wait for samples and the capture configuration, then pulse
+          acq_start
+Detect    On acq_det_valid record mode, guard and det_start, pulse trk_load
+          (fractional offset) and start issuing windows
+Search    Pulse acq_search_start with the window requests of the first
+          clean symbol
+Integer   acq_int_valid moves on (tracking adds the offset itself),
+          acq_int_fail searches again, four failures restart
+Phase     Pulse acq_phase_start with the requests of the next clean symbol
+Align     On acq_phase_valid add acq_phase to every later symbol index
+Map       Enter TRACK once map_ready is high
+========= ==================================================================
+
+A symbol is clean when its window starts at least 64 samples after the last
+NCO change, which covers the resampler latency. A symbol's windows are
+requested long after the previous symbol has left the FFT, so a start pulse
+given with the requests of a symbol selects exactly that symbol's transforms.
+Every step has a timeout in clk cycles, after which acquisition restarts from
+Hold with an ACQUISITION_FAIL history event. A sample break or overflow in
+ACQUIRE does the same and adds SAMPLE_BREAK.
+
+TRACK enables the loops (trk_enable) and the background mode monitor
+(acq_monitor_en). After four completed symbols in a row with at least one valid
+branch the receiver enters LOCKED, raises LOCK and logs it with the index of the
+first symbol that will be sent. A TRACK that has not locked after 16 symbols
+restarts acquisition. It is bounded in symbols rather than by L because
+branches that fail their first tracked symbol need four symbols to come back.
+
+You can shorten the timeouts for simulation with these parameters.
+
+============== ========= ======================================================
+Parameter      Default   Meaning (clk cycles)
+============== ========= ======================================================
+DETECT_TIMEOUT 8,388,608 Longest wait for acq_det_valid
+STEP_TIMEOUT   4,194,304 Longest wait for the other acquisition steps
+SYMBOL_TIMEOUT 2,097,152 Longest time without a completed symbol in TRACK or
+                         LOCKED before global loss
+DEFAULT_PERIOD 131,072   Drain pacing when no symbol period has been measured
+SETTLE_SAMPLES 64        Samples after an NCO change before a symbol is clean
+============== ========= ======================================================
+
+Window sequencer
+----------------
+
+The grid starts at det_start and advances by N + G samples per symbol. After a
+detection the sequencer skips every symbol whose successor is already complete,
+so at most one window that is already in the buffer is requested. A symbol's
+windows are requested once the latest sample count has passed
+start + N - 1 + 8, one request per enabled branch in branch order, all with the
+same start, log2n and symbol index. The window start is the grid point plus the
+window offset. A move from tracking (win_adj) is collected and applied after
+the current symbol's requests, so every window of a symbol has one start. The
+symbol index advances by exactly one per symbol whatever the move, and only the
+pilot alignment moves it further (by 0 to 3, forward only). After a loss the
+index continues from where it was, so it stays above every index sent.
+
+When a symbol's first window is requested its metadata entry (index mod 16) is
+written: INDEX, MODE, GUARD, OFFSET, PHASE (index mod 4), LIVE, and SEND when
+the receiver is LOCKED. VALID, EXP, BLANK and IMPULSE start at zero. EXP is
+taken from s_bin_exp at the first point of each forward transform, BLANK and
+IMPULSE from the window statistics. CASCADE stays 0 in this release.
+
+Branch validity
+---------------
+
+A branch passes a symbol when all of these hold:
+
+* ``|cp_sum| > THR/256 cp_energy``, compared as
+  ``|cp_sum|^2 > (THR cp_energy/256)^2`` after scaling the three values to 16
+  bits;
+* the window energy exceeds ENERGY_FLOOR x 2^16.
+
+The decision is made eight cycles after s_cp_valid. A passing branch is admitted
+for the symbol unless its window held more than BLANK_LIMIT blanked samples,
+which leaves it out of that symbol only. Symbols complete in index order once
+every requested window is routed and decided, and VALID is final from then.
+
+============ ============================== ===================================
+State        Symbol l passes                Symbol l fails
+============ ============================== ===================================
+VALID        admitted                       not admitted, LOST, EXCLUDED at l
+LOST         run grows, RECOVERING when it  run restarts
+             reaches R
+RECOVERING   admitted and VALID from        LOST
+             s + 3, READMITTED at that
+             symbol
+============ ============================== ===================================
+
+Here s is the first symbol of the passing run. Linear interpolation for symbol
+m uses nodes from m - 3 to m + 3, so s + 3 is the first symbol whose nodes all
+come from passing symbols. A branch whose antenna returns at symbol r still
+fails r (its product is with the dead symbol r - 1), so it is admitted at r + 4.
+A branch enabled while the receiver runs starts in LOST. Branch events are
+logged, counted and raised as interrupts only while LOCKED.
+
+Combine passes and drain
+------------------------
+
+While LOCKED, the pass of symbol m is requested once symbol m + 7 has
+completed, in index order, each symbol with SEND exactly once. A symbol with no
+admitted branch still gets its pass, and the combiner sends it erased.
+
+Global loss is declared in TRACK or LOCKED on any of: sample_break,
+sample_overflow, adc_in_reset, acq_mode_mismatch or SYMBOL_TIMEOUT, and in
+LOCKED also on L completed symbols in a row with no admitted branch. The
+sequencer stops and the receiver enters DRAIN. From LOCKED this raises LOSS and
+logs LOSS with the next unused index, plus SAMPLE_BREAK or MODE_CHANGE for
+those causes. From TRACK it logs ACQUISITION_FAIL instead.
+
+In DRAIN the remaining symbols with SEND are requested with m_pass_drain set,
+one per symbol period. The period is the time between the last two symbols'
+window requests, counted in clk cycles, so pacing never depends on samples, the
+cascade, pass_done or the sink. The first drain pass waits one period. When the
+last captured symbol has been requested the supervisor logs DRAIN_DONE and
+returns to the Hold step, which after an ADC reset waits for capture_cfg_ack.
+
+ABORT returns to IDLE in the next cycle from any state, clears LIVE in every
+metadata entry and withdraws a pass request that has not been accepted.
+
+Lock history
+------------
+
+Events go into a 32-entry FIFO read through hist_data and hist_pop. An event
+that finds the FIFO full is discarded. Up to three events can arise in one
+cycle (a branch event, a state event and its cause), and they are written on
+successive cycles, the branch event first.
+
+Tracking loops
+--------------
+
+Each branch's NCO word is nco_if + cfo + loop, where cfo holds the acquisition
+result and loop the branch's own carrier loop. trk_load sets
+cfo = det_cfo x carrier / 2^16 and clears every loop, int_valid adds
+int_offset x carrier. Here carrier is nco_carrier in 2K and nco_carrier / 4 in
+8K. The rate word starts at rate_nominal.
+
+================= ==============================================================
+Loop              Detector and filter
+================= ==============================================================
+Carrier, per      e = angle(cp_sum) as a fraction of a turn, one carrier per turn
+branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI
+Sample clock,     theta = angle(sum of sp_sum). The drift
+common            d = -(theta_l - theta_l-1) N / (2 pi 12) + (OFFSET_l - OFFSET_l-1)
+                  in samples per symbol. The rate error d rate_nominal / N drives
+                  offset = I + err >> KP, I += err >> KI, both clamped to 202 ppm
+Window, common    First path from the inverse transforms, see below
+================= ==============================================================
+
+The loops update once per symbol, when the first scattered-pilot sum of the
+next symbol arrives. The clock loop sums the pilot products of every branch
+until it has settled (eight symbols in a row below 1/32 sample of drift), and
+from then only of the branches admitted for that symbol. The carrier loops use
+the same selection, so a lost branch holds its frequency and comes back with
+it. timing_drift is the mean of the last two drift values, 1.0 = 256 samples.
+
+Taking N rather than N + G as the symbol length in the clock loop changes only
+its gain (by at most 20 %), not its final value.
+
+Window loop
+-----------
+
+For each inverse transform the power ``|x|^2`` is compared with PATH_FRACTION/256
+of the same branch's previous peak, brought to the current block exponent. The
+first path is the earliest tap above it, counting taps below N/4 + N/32 as late
+(positive delay) and the top N/32 taps as early (negative delay). Other taps
+are images of the pilot grid. The first path of symbol m is referred to the
+common timebase with symbol m's own OFFSET, and the latest value of every
+branch admitted for m is kept. The window target is the earliest of them minus
+BACKOFF. A move is made when the target differs from the current offset by
+more than one sample, limited to G/8, and at most once per inverse transform.
+
+Interface notes
+---------------
+
+================== =============================================================
+Signal             Note
+================== =============================================================
+s_bin_exp          Added to ool_tracking, needed to compare profiles with
+                   different block exponents
+acq_phase          Added to every later index, as the acquisition defines it
+pass_done          Not used, passes are paced by their handshake
+META_TABLE_W       Parameter of both units, 16 x META_W = 2048
+================== =============================================================
+
+Verification
+------------
+
+====================== ===========================================================
+Test                   Checks
+====================== ===========================================================
+supervisor             Detection timeout and restart, one failed integer search,
+                       bring-up to LOCKED with the first tracked symbol failing
+                       on every branch, every window's start and timing,
+                       metadata contents, pilot alignment, an 8-sample window
+                       move, one symbol blanked beyond the limit on one branch, a
+                       branch dropped for ten symbols (excluded at r, admitted at
+                       r + 4), global loss with drain passes that never finish,
+                       relock with a higher index, ADC reset waiting for
+                       capture_cfg_ack, a mode mismatch, a TRACK that never
+                       locks, and ABORT
+supervisor_random_init As supervisor, from a random register state before reset
+tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
+                       with every branch failing its quality check for the first
+                       1,000, four branches with different residual carrier
+                       offsets, then the window loop in 2K with a fading first
+                       path, a 110-sample move and an early echo
+tracking_random_init   As tracking, from a random register state before reset
+tracking_atan          2,000 random vectors from 2^8 to 2^32 in magnitude
+====================== ===========================================================
+
+The supervisor testbench replaces the other units by small models that answer
+its requests. The checker dv/checkers/ool_supervisor_checker.sv is bound to
+ool_supervisor and asserts that tracked metadata indices step by exactly one,
+that indices never go back, that window and pass requests hold until accepted,
+that passes come in increasing order, and that a normal pass is requested only
+after its symbol's validity is decided. A second checker, bound to
+ool_supervisor_history, asserts that no event is overwritten before it reaches
+the FIFO and that the host pops only a valid entry.
+
+Results of seed 1 (make test TEST=supervisor and so on, also with
+SIM=verilator):
+
+============================= =================================================
+Measurement                   Result
+============================= =================================================
+Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
+Drift estimate error, 8K      within 0.01 sample per symbol
+Clock offset after 500 symb.  147.0 ppm of 150
+Clock offset after 1,400      149.7 ppm
+Carrier loops after 1,400     within 0.001 carrier spacing
+Arctangent error              1 LSB of a turn (2^-16) above 2^16, 21 LSB at 2^8
+============================= =================================================
+
+Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
+500 ps of input and output delay, gives these estimates.
+
+============== ====== ========= ============= =========== ====================
+Unit           Cells  Registers Area (um^2)   Slack (ps)  Slack for speed (ps)
+============== ====== ========= ============= =========== ====================
+ool_supervisor 19,476 4,586     2,712         86          1,567
+ool_tracking   27,107 6,700     4,229         3           1,368
+============== ====== ========= ============= =========== ====================
+
+Synthesis spends spare time on area, so the small slack is by choice. The last
+column is its estimate for a build that favours speed.
+
+With the register defaults the clock loop needs about 500 symbols in 8K to
+remove 97 % of a 150 ppm offset. Until then timing_drift carries the rest, which
+the cell router applies to every product across symbols.

@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/ool_atan.v
+rtl/ool_tracking_mult.v
+rtl/ool_tracking_window.v
+rtl/ool_tracking.v
+dv/unit/tracking/tb_tracking.sv

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/ool_atan.v
+dv/unit/tracking/tb_atan.sv

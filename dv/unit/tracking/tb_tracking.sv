@@ -1,0 +1,358 @@
+// Tracking unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_tracking;
+
+  localparam int NB = 4;
+  localparam int META_W = 128;
+  localparam int META_VALID_LSB = 19, META_OFFSET_LSB = 103, META_LIVE = 123;
+  localparam real PI = 3.14159265358979;
+  localparam int WATCHDOG = 2000000;
+
+  // Nominal words for 20.3685 MHz ADC and 64/7 MHz elementary rate
+  localparam logic [31:0] NCO_IF = 32'h396D_0000;
+  localparam logic [31:0] NCO_CARRIER = 32'd941343;
+  localparam logic [31:0] RATE_NOMINAL = 32'd1196012000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  logic mode = 1'b1;
+  logic [1:0] guard = 2'd2;
+  logic load = 1'b0;
+  logic enable = 1'b0;
+  logic [15:0] det_cfo = 16'd0;
+  logic int_valid = 1'b0;
+  logic [10:0] int_offset = 11'd0;
+  logic [16*META_W-1:0] meta_table = '0;
+  logic s_cp_valid = 0, s_sp_valid = 0;
+  logic [1:0] s_cp_branch = 0, s_sp_branch = 0;
+  logic [15:0] s_cp_symbol = 0, s_sp_symbol = 0;
+  logic [31:0] s_cp_sum_i = 0, s_cp_sum_q = 0, s_sp_sum_i = 0, s_sp_sum_q = 0;
+  logic s_bin_valid = 0, s_bin_first = 0, s_bin_last = 0;
+  logic [12:0] s_bin_index = 0;
+  logic [17:0] s_bin_i = 0, s_bin_q = 0;
+  logic [ 5:0] s_bin_exp = 0;
+  logic [18:0] s_bin_tag = 0;
+  logic [ 3:0] s_bin_log2n = 4'd11;
+  logic [32*NB-1:0] nco_freq, cfo;
+  logic [31:0] rate_step, clock_offset;
+  logic win_adj_valid;
+  logic [15:0] win_adj, timing_drift;
+
+  ool_tracking #(
+      .NUM_BRANCHES(NB),
+      .FFT_LOG2_MAX(13)
+  ) dut (
+      .clk           (clk),
+      .rst           (rst),
+      .nco_if        (NCO_IF),
+      .nco_carrier   (NCO_CARRIER),
+      .rate_nominal  (RATE_NOMINAL),
+      .loop_carrier  (16'h0804),
+      .loop_clock    (16'h0703),
+      .window_backoff(8'd16),
+      .path_fraction (8'd32),
+      .mode          (mode),
+      .guard         (guard),
+      .load          (load),
+      .enable        (enable),
+      .det_cfo       (det_cfo),
+      .int_valid     (int_valid),
+      .int_offset    (int_offset),
+      .meta_table    (meta_table),
+      .s_cp_valid    (s_cp_valid),
+      .s_cp_branch   (s_cp_branch),
+      .s_cp_symbol   (s_cp_symbol),
+      .s_cp_sum_i    (s_cp_sum_i),
+      .s_cp_sum_q    (s_cp_sum_q),
+      .s_sp_valid    (s_sp_valid),
+      .s_sp_branch   (s_sp_branch),
+      .s_sp_symbol   (s_sp_symbol),
+      .s_sp_sum_i    (s_sp_sum_i),
+      .s_sp_sum_q    (s_sp_sum_q),
+      .s_bin_valid   (s_bin_valid),
+      .s_bin_first   (s_bin_first),
+      .s_bin_last    (s_bin_last),
+      .s_bin_index   (s_bin_index),
+      .s_bin_i       (s_bin_i),
+      .s_bin_q       (s_bin_q),
+      .s_bin_exp     (s_bin_exp),
+      .s_bin_tag     (s_bin_tag),
+      .s_bin_log2n   (s_bin_log2n),
+      .nco_freq      (nco_freq),
+      .rate_step     (rate_step),
+      .win_adj_valid (win_adj_valid),
+      .win_adj       (win_adj),
+      .timing_drift  (timing_drift),
+      .cfo           (cfo),
+      .clock_offset  (clock_offset)
+  );
+
+  int errors = 0;
+  string test_name;
+  initial if (!$value$plusargs("test=%s", test_name)) test_name = "tracking";
+  int offset_now = 0;
+
+  task automatic fail(input string why);
+    errors++;
+    $error("%s", why);
+  endtask
+
+  task automatic write_meta(input int index, input logic [3:0] valid, input int offset);
+    logic [META_W-1:0] e;
+    e = '0;
+    e[15:0] = index[15:0];
+    e[META_VALID_LSB+:4] = valid;
+    e[META_OFFSET_LSB+:16] = offset[15:0];
+    e[META_LIVE] = 1'b1;
+    meta_table[(index%16)*META_W+:META_W] = e;
+  endtask
+
+  function automatic logic [31:0] to_fixed(input real value);
+    return $rtoi(value);
+  endfunction
+
+  task automatic pulse_load(input logic new_mode, input logic [1:0] new_guard,
+                            input real cfo_carriers);
+    mode <= new_mode;
+    guard <= new_guard;
+    det_cfo <= 16'($rtoi(cfo_carriers * 65536.0));
+    load <= 1'b1;
+    @(posedge clk);
+    load <= 1'b0;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Loops on synthetic pilot products
+  task automatic run_loops();
+    int n, g, index, window_move;
+    real eps_true, tau, carrier_word, corr, resid, drift_model, theta;
+    real freq[NB];
+    real cfo_carriers[NB];
+    real expected_offset;
+    logic [3:0] valid;
+
+    n = 8192;
+    g = 1024;
+    eps_true = 150e-6;
+    freq[0] = 0.020;
+    freq[1] = -0.030;
+    freq[2] = 0.010;
+    freq[3] = 0.0;
+    carrier_word = real'(NCO_CARRIER) / 4.0;
+
+    $display("tracking: load 0.25 carrier and add 3 carriers in 8K");
+    pulse_load(1'b1, 2'd2, 0.25);
+    int_offset <= 11'd3;
+    int_valid  <= 1'b1;
+    @(posedge clk);
+    int_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    for (int b = 0; b < NB; b++) begin
+      real got;
+      got = real'($signed(cfo[32*b+:32])) / carrier_word;
+      if (got < 3.249 || got > 3.251)
+        fail($sformatf("branch %0d cfo %f carriers after load", b, got));
+      if (nco_freq[32*b+:32] != NCO_IF + cfo[32*b+:32]) fail("nco word is not IF plus cfo");
+    end
+    if (rate_step != RATE_NOMINAL) fail("rate does not start at nominal");
+
+    $display("tracking: 150 ppm in 8K, every branch failing its quality check");
+    enable <= 1'b1;
+    tau = 0.0;
+    for (index = 0; index < 1400; index++) begin
+      // Clock: drift left after the loop's correction
+      corr = real'($signed(clock_offset)) / real'(RATE_NOMINAL);
+      drift_model = (eps_true - corr) * (n + g);
+      tau = tau + drift_model;
+      window_move = 0;
+      if (tau > 24.0 || tau < -24.0) begin
+        window_move = $rtoi(tau);
+        offset_now = offset_now + window_move;
+        tau = tau - window_move;
+      end
+      valid = (index < 1000) ? 4'b0000 : 4'b1111;
+      write_meta(index, valid, offset_now);
+      @(posedge clk);
+
+      for (int b = 0; b < NB; b++) begin
+        cfo_carriers[b] = real'($signed(cfo[32*b+:32])) / carrier_word;
+        resid = (3.25 + freq[b]) - cfo_carriers[b];
+        theta = 2.0 * PI * resid * (n + g) / n;
+        s_cp_valid  <= 1'b1;
+        s_cp_branch <= b[1:0];
+        s_cp_symbol <= index[15:0];
+        s_cp_sum_i  <= to_fixed(1.0e7 * $cos(theta));
+        s_cp_sum_q  <= to_fixed(1.0e7 * $sin(theta));
+        @(posedge clk);
+        s_cp_valid <= 1'b0;
+        theta = -2.0 * PI * 12.0 * tau / n;
+        s_sp_valid  <= 1'b1;
+        s_sp_branch <= b[1:0];
+        s_sp_symbol <= index[15:0];
+        s_sp_sum_i  <= to_fixed(2.0e6 * $cos(theta) + 1.0e4 * b);
+        s_sp_sum_q  <= to_fixed(2.0e6 * $sin(theta));
+        @(posedge clk);
+        s_sp_valid <= 1'b0;
+        repeat (4) @(posedge clk);
+      end
+      repeat (60) @(posedge clk);
+
+      // Drift estimate against the model, once the detector has history
+      if (index > 3 && index % 100 == 0) begin
+        real est;
+        est = real'($signed(timing_drift)) / 256.0;
+        $display("tracking: symbol %0d drift model %f estimate %f clock offset %f ppm", index,
+                 drift_model, est, 1.0e6 * real'($signed(clock_offset)) / real'(RATE_NOMINAL));
+        if (est - drift_model > 0.15 || drift_model - est > 0.15)
+          fail($sformatf("drift estimate %f against %f", est, drift_model));
+      end
+    end
+
+    expected_offset = eps_true * RATE_NOMINAL;
+    if (real'($signed(
+            clock_offset
+        )) < 0.97 * expected_offset || real'($signed(
+            clock_offset
+        )) > 1.03 * expected_offset)
+      fail($sformatf("clock offset %0d, expected %f", $signed(clock_offset), expected_offset));
+    if (rate_step != RATE_NOMINAL + clock_offset) fail("rate word is not nominal plus offset");
+    if (!dut.settled_reg) fail("clock loop not settled");
+    for (int b = 0; b < NB; b++) begin
+      real got;
+      got = real'($signed(cfo[32*b+:32])) / carrier_word;
+      $display("tracking: branch %0d carrier offset %f carriers, expected %f", b, got,
+               3.25 + freq[b]);
+      if (got - (3.25 + freq[b]) > 0.002 || (3.25 + freq[b]) - got > 0.002)
+        fail($sformatf("branch %0d carrier loop at %f", b, got));
+    end
+  endtask
+
+  // Window loop on synthetic impulse responses
+  int first_path[NB];
+  int late_path[NB];
+  bit fade[NB];
+
+  task automatic send_profile(input int branch, input int index, input int exponent);
+    int n;
+    n = 2048;
+    for (int k = 0; k < n; k++) begin
+      int  delay;
+      real amplitude;
+      amplitude = 0.0;
+      for (int p = 0; p < 2; p++) begin
+        delay = ((p == 0 ? first_path[branch] : late_path[branch]) - offset_now + n) % n;
+        if (k == delay) amplitude = (p == 0) ? (fade[branch] ? 0.02 : 0.5) : 1.0;
+      end
+      s_bin_valid <= 1'b1;
+      s_bin_first <= (k == 0);
+      s_bin_last <= (k == n - 1);
+      s_bin_index <= k[12:0];
+      s_bin_i <= 18'($rtoi(amplitude * 60000.0 / (1 << exponent)) + ((k * 7) % 5) - 2);
+      s_bin_q <= 18'(((k * 3) % 5) - 2);
+      s_bin_exp <= exponent[5:0];
+      s_bin_tag <= {1'b1, branch[1:0], index[15:0]};
+      s_bin_log2n <= 4'd11;
+      @(posedge clk);
+    end
+    s_bin_valid <= 1'b0;
+    s_bin_first <= 1'b0;
+    s_bin_last  <= 1'b0;
+    repeat (20) @(posedge clk);
+  endtask
+
+  int moves;
+  int largest_move;
+  always @(posedge clk) begin
+    if (win_adj_valid) begin
+      moves++;
+      if ($signed(win_adj) > largest_move) largest_move = $signed(win_adj);
+      if (-$signed(win_adj) > largest_move) largest_move = -$signed(win_adj);
+      offset_now = offset_now + $signed(win_adj);
+      $display("tracking: window move %0d to offset %0d", $signed(win_adj), offset_now);
+    end
+  end
+
+  task automatic run_window();
+    int index, settled_offset;
+    $display("tracking: window loop in 2K, guard 1/4");
+    offset_now = 0;
+    pulse_load(1'b0, 2'd3, 0.0);
+    enable <= 1'b1;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = 40;
+      late_path[b] = 100;
+      fade[b] = 0;
+    end
+
+    // Settle on the first path
+    for (index = 0; index < 24; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    settled_offset = offset_now;
+    if (settled_offset != 40 - 16)
+      fail($sformatf("window offset %0d, expected %0d", settled_offset, 40 - 16));
+
+    // One branch's first path fades in and out, the window holds
+    $display("tracking: first path of branch 2 fades");
+    moves = 0;
+    for (index = 24; index < 64; index++) begin
+      fade[2] = ((index / 6) % 2) == 0;
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != settled_offset || moves != 0)
+      fail($sformatf("window wandered to %0d with %0d moves while a path faded", offset_now, moves
+           ));
+    fade[2] = 0;
+
+    // Every path moves 110 samples later, the window follows G/8 a symbol
+    $display("tracking: paths move 110 samples later");
+    largest_move = 0;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = 150;
+      late_path[b]  = 210;
+    end
+    for (index = 64; index < 88; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != 150 - 16)
+      fail($sformatf("window offset %0d after the late move", offset_now));
+    if (largest_move != 512 / 8)
+      fail($sformatf("largest move %0d, expected the G/8 limit", largest_move));
+
+    // An echo ahead of the window start pulls it early
+    $display("tracking: echo 50 samples ahead of the window");
+    for (int b = 0; b < NB; b++) first_path[b] = 100;
+    for (index = 88; index < 112; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != 100 - 16)
+      fail($sformatf("window offset %0d after the early echo", offset_now));
+  endtask
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("FAIL %s: watchdog", test_name);
+    $finish;
+  end
+
+  initial begin
+    $display("tracking: reset");
+    repeat (10) @(posedge clk);
+    rst <= 1'b0;
+    repeat (10) @(posedge clk);
+    run_loops();
+    run_window();
+    if (errors == 0) $display("PASS %s", test_name);
+    else $error("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,434 @@
+// FFT window placement loop
+
+module ool_tracking_window #(
+    parameter integer NUM_BRANCHES = 4,
+    parameter integer META_TABLE_W = 2048
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    load,
+    input  wire                    enable,
+    input  wire [             1:0] guard,
+    input  wire [             7:0] window_backoff,
+    input  wire [             7:0] path_fraction,
+    input  wire [META_TABLE_W-1:0] meta_table,
+    // Inverse transforms from the FFT
+    input  wire                    s_bin_valid,
+    input  wire                    s_bin_first,
+    input  wire                    s_bin_last,
+    input  wire [            12:0] s_bin_index,
+    input  wire [            17:0] s_bin_i,
+    input  wire [            17:0] s_bin_q,
+    input  wire [             5:0] s_bin_exp,
+    input  wire [            18:0] s_bin_tag,
+    input  wire [             3:0] s_bin_log2n,
+    // Window moves
+    output reg                     win_adj_valid,
+    output reg  [            15:0] win_adj
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer NB = NUM_BRANCHES;
+  localparam integer POWER_W = 37;
+  localparam integer DELAY_W = 16;
+  localparam [DELAY_W-1:0] DEADBAND = 16'd1;
+
+  // Profile pipeline
+  reg                        p0_valid_reg;
+  reg                        p0_first_reg;
+  reg                        p0_last_reg;
+  reg     [            17:0] p0_i_reg;
+  reg     [            17:0] p0_q_reg;
+  reg     [     DELAY_W-1:0] p0_delay_reg;
+  reg                        p0_in_range_reg;
+  reg                        p1_valid_reg;
+  reg                        p1_first_reg;
+  reg                        p1_last_reg;
+  reg     [            35:0] p1_ii_reg;
+  reg     [            35:0] p1_qq_reg;
+  reg     [     DELAY_W-1:0] p1_delay_reg;
+  reg                        p1_in_range_reg;
+  reg                        p2_valid_reg;
+  reg                        p2_last_reg;
+  reg     [     POWER_W-1:0] p2_power_reg;
+  reg     [     DELAY_W-1:0] p2_delay_reg;
+  reg                        p2_in_range_reg;
+
+  // Transform context, taken at its first point
+  reg     [             1:0] cur_branch_reg;
+  reg     [       SYM_W-1:0] cur_symbol_reg;
+  reg     [       EXP_W-1:0] cur_exp_reg;
+  reg     [             3:0] cur_log2n_reg;
+  reg     [             6:0] align_reg;
+  reg                        align_left_reg;
+  reg                        cur_have_reg;
+  reg     [     POWER_W-1:0] threshold_reg;
+  reg     [     POWER_W-1:0] peak_reg;
+  reg     [     DELAY_W-1:0] earliest_reg;
+  reg                        found_reg;
+  reg     [             1:0] last_branch_reg;
+  reg     [       SYM_W-1:0] last_symbol_reg;
+  reg     [       EXP_W-1:0] last_exp_reg;
+  reg                        last_have_reg;
+  reg     [       EXP_W-1:0] done_exp_reg;
+
+  // Per branch history
+  reg     [     POWER_W-1:0] ref_reg           [          0:NB-1];
+  reg     [       EXP_W-1:0] ref_exp_reg       [          0:NB-1];
+  reg     [          NB-1:0] ref_have_reg;
+  reg     [     DELAY_W-1:0] position_reg      [          0:NB-1];
+  reg     [          NB-1:0] position_have_reg;
+
+  // End of transform
+  reg                        done_reg;
+  reg     [             1:0] done_branch_reg;
+  reg     [       SYM_W-1:0] done_symbol_reg;
+  reg     [     POWER_W-1:0] done_peak_reg;
+  reg     [     DELAY_W-1:0] done_earliest_reg;
+  reg                        done_found_reg;
+  reg                        scale_reg;
+  reg     [             7:0] fraction_reg;
+  reg     [       DELAY_W:0] candidate         [0:MAX_BRANCHES-1];
+  reg     [       DELAY_W:0] earliest_pair     [             0:1];
+  reg     [       DELAY_W:0] earliest;
+  reg     [       DELAY_W:0] first_path_reg;
+  reg     [     DELAY_W-1:0] move_reg;
+  reg                        move_have_reg;
+  reg     [             2:0] stage_reg;
+  reg     [             1:0] scale_branch_reg;
+  reg     [       EXP_W-1:0] scale_exp_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  reg     [     POWER_W+7:0] scale_product_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  reg     [     DELAY_W-1:0] target_value_reg;
+  reg     [     DELAY_W-1:0] offset_reg;
+
+  wire                       inverse;
+  wire    [     DELAY_W-1:0] n_points;
+  wire    [     DELAY_W-1:0] index_ext;
+  wire    [     DELAY_W-1:0] late_limit;
+  wire    [     DELAY_W-1:0] early_limit;
+  wire                       late_range;
+  wire                       early_range;
+  wire    [     DELAY_W-1:0] delay_next;
+  wire    [       EXP_W-1:0] exp_diff;
+  wire    [     POWER_W-1:0] threshold_next;
+  wire    [             3:0] done_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [      META_W-1:0] done_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [MAX_BRANCHES-1:0] done_valid_mask;
+  wire    [    OFFSET_W-1:0] done_offset;
+  wire    [     DELAY_W-1:0] guard_len;
+  wire    [     DELAY_W-1:0] step_limit;
+  wire    [     DELAY_W-1:0] move_abs;
+  wire    [     DELAY_W-1:0] move_clamped;
+  integer                    b;
+
+  assign inverse = s_bin_valid && (s_bin_tag[TAG_KIND_LSB] == KIND_INVERSE);
+
+  // Taps beyond a quarter symbol plus N/32 are images of the pilot grid,
+  // and the top N/32 taps are paths that arrive before the window.
+  assign n_points = 16'd1 << s_bin_log2n;
+  assign index_ext = {3'd0, s_bin_index};
+  assign late_limit = (n_points >> 2) + (n_points >> 5);
+  assign early_limit = n_points - (n_points >> 5);
+  assign late_range = index_ext < late_limit;
+  assign early_range = index_ext >= early_limit;
+  assign delay_next = early_range ? index_ext - n_points : index_ext;
+
+  // Input stage
+  always @(posedge clk) begin
+    if (rst) begin
+      p0_valid_reg <= 1'b0;
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p0_valid_reg <= inverse;
+      p1_valid_reg <= p0_valid_reg;
+      p2_valid_reg <= p1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p0_first_reg    <= s_bin_first;
+    p0_last_reg     <= s_bin_last;
+    p0_i_reg        <= s_bin_i;
+    p0_q_reg        <= s_bin_q;
+    p0_delay_reg    <= delay_next;
+    p0_in_range_reg <= late_range || early_range;
+  end
+
+  function [35:0] square;
+    input [17:0] value;
+    reg [35:0] wide;
+    begin
+      wide   = {{18{value[17]}}, value};
+      square = $unsigned($signed(wide) * $signed(wide));
+    end
+  endfunction
+
+  // Power of each tap
+  always @(posedge clk) begin
+    p1_first_reg    <= p0_first_reg;
+    p1_last_reg     <= p0_last_reg;
+    p1_ii_reg       <= square(p0_i_reg);
+    p1_qq_reg       <= square(p0_q_reg);
+    p1_delay_reg    <= p0_delay_reg;
+    p1_in_range_reg <= p0_in_range_reg;
+  end
+
+  always @(posedge clk) begin
+    p2_last_reg     <= p1_last_reg;
+    p2_power_reg    <= {1'b0, p1_ii_reg} + {1'b0, p1_qq_reg};
+    p2_delay_reg    <= p1_delay_reg;
+    p2_in_range_reg <= p1_in_range_reg;
+  end
+
+  function [META_W-1:0] meta_entry;
+    input [META_TABLE_W-1:0] table_bits;
+    input [3:0] entry;
+    integer e;
+    begin
+      meta_entry = {META_W{1'b0}};
+      for (e = 0; e < META_DEPTH; e = e + 1) begin
+        if (entry == e[3:0]) begin
+          meta_entry = table_bits[e*META_W+:META_W];
+        end
+      end
+    end
+  endfunction
+
+  // Threshold from the branch's previous profile, brought to this exponent
+  assign exp_diff = ref_exp_reg[cur_branch_reg] - cur_exp_reg;
+  assign threshold_next = align_left_reg ? shift_up(
+      ref_reg[cur_branch_reg], align_reg
+  ) : (ref_reg[cur_branch_reg] >> align_reg);
+
+  function [POWER_W-1:0] shift_up;
+    input [POWER_W-1:0] value;
+    input [6:0] amount;
+    reg [2*POWER_W-1:0] wide;
+    begin
+      wide = {{POWER_W{1'b0}}, value} << amount;
+      if (amount >= POWER_W[6:0] || wide[2*POWER_W-1:POWER_W] != {POWER_W{1'b0}}) begin
+        shift_up = {POWER_W{1'b1}};
+      end else begin
+        shift_up = wide[POWER_W-1:0];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cur_branch_reg <= 2'd0;
+      cur_symbol_reg <= {SYM_W{1'b0}};
+      cur_exp_reg    <= {EXP_W{1'b0}};
+      cur_log2n_reg  <= LOG2N_2K[3:0];
+      cur_have_reg   <= 1'b0;
+      align_reg      <= 7'd0;
+      align_left_reg <= 1'b0;
+      threshold_reg  <= {POWER_W{1'b1}};
+    end else begin
+      if (inverse && s_bin_first) begin
+        cur_branch_reg <= s_bin_tag[TAG_BRANCH_LSB+:2];
+        cur_symbol_reg <= s_bin_tag[TAG_SYMBOL_LSB+:SYM_W];
+        cur_exp_reg    <= s_bin_exp;
+        cur_log2n_reg  <= s_bin_log2n;
+        cur_have_reg   <= ref_have_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
+      end
+      if (p0_valid_reg && p0_first_reg) begin
+        align_left_reg <= !exp_diff[EXP_W-1];
+        align_reg      <= exp_diff[EXP_W-1] ? {(~exp_diff + 1'b1), 1'b0} : {exp_diff, 1'b0};
+      end
+      if (p1_valid_reg && p1_first_reg) begin
+        threshold_reg <= threshold_next;
+      end
+    end
+  end
+
+  // Keep the context of the transform whose last point is in flight
+  always @(posedge clk) begin
+    if (p0_valid_reg && p0_last_reg) begin
+      last_branch_reg <= cur_branch_reg;
+      last_symbol_reg <= cur_symbol_reg;
+      last_exp_reg    <= cur_exp_reg;
+      last_have_reg   <= cur_have_reg;
+    end
+  end
+
+  // Earliest tap above the threshold and the profile peak
+  always @(posedge clk) begin
+    if (rst) begin
+      peak_reg     <= {POWER_W{1'b0}};
+      earliest_reg <= {DELAY_W{1'b0}};
+      found_reg    <= 1'b0;
+      done_reg     <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      if (p2_valid_reg) begin
+        if (p2_power_reg > peak_reg) begin
+          peak_reg <= p2_power_reg;
+        end
+        if (p2_in_range_reg && p2_power_reg > threshold_reg && (!found_reg || $signed(
+                p2_delay_reg
+            ) < $signed(
+                earliest_reg
+            ))) begin
+          earliest_reg <= p2_delay_reg;
+          found_reg    <= 1'b1;
+        end
+        if (p2_last_reg) begin
+          done_reg  <= 1'b1;
+          peak_reg  <= {POWER_W{1'b0}};
+          found_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg && p2_last_reg) begin
+      done_branch_reg <= last_branch_reg;
+      done_symbol_reg <= last_symbol_reg;
+      done_exp_reg <= last_exp_reg;
+      done_peak_reg <= (p2_power_reg > peak_reg) ? p2_power_reg : peak_reg;
+      done_found_reg    <= last_have_reg && (found_reg || (p2_in_range_reg && p2_power_reg > threshold_reg));
+      done_earliest_reg <= (p2_in_range_reg && p2_power_reg > threshold_reg
+          && (!found_reg || $signed(
+          p2_delay_reg
+      ) < $signed(
+          earliest_reg
+      ))) ? p2_delay_reg : earliest_reg;
+    end
+  end
+
+  // Next threshold of this branch
+  always @(posedge clk) begin
+    fraction_reg <= path_fraction;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scale_reg <= 1'b0;
+    end else begin
+      scale_reg <= done_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (done_reg) begin
+      scale_branch_reg  <= done_branch_reg;
+      scale_exp_reg     <= done_exp_reg;
+      scale_product_reg <= {8'd0, done_peak_reg} * {{POWER_W{1'b0}}, fraction_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || load) begin
+      ref_have_reg <= {NB{1'b0}};
+      for (b = 0; b < NB; b = b + 1) begin
+        ref_reg[b]     <= {POWER_W{1'b0}};
+        ref_exp_reg[b] <= {EXP_W{1'b0}};
+      end
+    end else if (scale_reg) begin
+      ref_reg[scale_branch_reg]      <= scale_product_reg[POWER_W+7:8];
+      ref_exp_reg[scale_branch_reg]  <= scale_exp_reg;
+      ref_have_reg[scale_branch_reg] <= 1'b1;
+    end
+  end
+
+  // First path of each valid branch on the common timebase
+  assign done_entry = done_symbol_reg[3:0];
+  assign done_meta = meta_entry(meta_table, done_entry);
+  assign done_valid_mask = done_meta[META_VALID_LSB+:MAX_BRANCHES];
+  assign done_offset = done_meta[META_OFFSET_LSB+:OFFSET_W];
+
+  always @(posedge clk) begin
+    if (rst || load) begin
+      position_have_reg <= {NB{1'b0}};
+      for (b = 0; b < NB; b = b + 1) begin
+        position_reg[b] <= {DELAY_W{1'b0}};
+      end
+    end else if (done_reg) begin
+      for (b = 0; b < NB; b = b + 1) begin
+        if (!done_valid_mask[b]) begin
+          position_have_reg[b] <= 1'b0;
+        end
+      end
+      if (done_found_reg && done_valid_mask[done_branch_reg]
+          && done_meta[META_INDEX_LSB+:SYM_W] == done_symbol_reg) begin
+        position_reg[done_branch_reg]      <= done_earliest_reg + done_offset;
+        position_have_reg[done_branch_reg] <= 1'b1;
+      end
+    end
+  end
+
+  // Place the window from the earliest branch, as a tree of compares
+  function [DELAY_W:0] earlier;
+    input [DELAY_W:0] first;
+    input [DELAY_W:0] second;
+    begin
+      if (!first[DELAY_W]) begin
+        earlier = second;
+      end else if (!second[DELAY_W]) begin
+        earlier = first;
+      end else begin
+        earlier = ($signed(second[DELAY_W-1:0]) < $signed(first[DELAY_W-1:0])) ? second : first;
+      end
+    end
+  endfunction
+
+  always @(*) begin
+    for (b = 0; b < MAX_BRANCHES; b = b + 1) begin
+      candidate[b] = {DELAY_W + 1{1'b0}};
+    end
+    for (b = 0; b < NB; b = b + 1) begin
+      candidate[b] = {position_have_reg[b], position_reg[b]};
+    end
+    earliest_pair[0] = earlier(candidate[0], candidate[1]);
+    earliest_pair[1] = earlier(candidate[2], candidate[3]);
+    earliest = earlier(earliest_pair[0], earliest_pair[1]);
+  end
+
+  assign guard_len = 16'd1 << ({1'b0, cur_log2n_reg} - 5'd5 + {3'd0, guard});
+  assign step_limit = guard_len >> 3;
+  assign move_abs = move_reg[DELAY_W-1] ? (~move_reg + 1'b1) : move_reg;
+  assign move_clamped = (move_abs <= step_limit) ? move_reg
+      : (move_reg[DELAY_W-1] ? (~step_limit + 1'b1) : step_limit);
+
+  // Earliest path, target, difference and move in successive stages
+  always @(posedge clk) begin
+    if (rst || load) begin
+      stage_reg <= 3'd0;
+    end else begin
+      stage_reg <= {stage_reg[1:0], scale_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    first_path_reg   <= earliest;
+    target_value_reg <= first_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
+    move_reg         <= target_value_reg - offset_reg;
+    move_have_reg    <= first_path_reg[DELAY_W];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offset_reg    <= {DELAY_W{1'b0}};
+      win_adj_valid <= 1'b0;
+      win_adj       <= {DELAY_W{1'b0}};
+    end else begin
+      win_adj_valid <= 1'b0;
+      if (load) begin
+        offset_reg <= {DELAY_W{1'b0}};
+      end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND) begin
+        win_adj_valid <= 1'b1;
+        win_adj       <= move_clamped;
+        offset_reg    <= offset_reg + move_clamped;
+      end
+    end
+  end
+
+endmodule
