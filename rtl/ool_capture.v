@@ -29,61 +29,94 @@ module ool_capture (
   localparam integer WINDOW_LOG2 = 8;
   localparam integer POWER_W = 2 * ADC_W;
   localparam integer POWER_ACC_W = POWER_W + WINDOW_LOG2;
+  localparam integer LEVEL_W = POWER_W + 8;
+  localparam integer BAND_W = POWER_W + 5;
   localparam integer CLIP_RUN = 32;
   localparam integer RUN_W = 6;
+  localparam integer CLIP_GAP = 8;
+  localparam integer CLIP_GAP_W = 4;
   localparam integer COUNT_W = 16;
+  localparam integer TARGET_W = 12;
+  localparam integer DEADBAND_W = 4;
+  localparam integer MULT_W = 4;
+  localparam integer LEARN_W = 4;
+  localparam integer PERIOD_W = CAPCFG_PERIOD_W;
   localparam [GAIN_W-1:0] GAIN_RESET = 8'd96;
   localparam [GAIN_W-1:0] GAIN_MAX = 8'd255;
-  localparam [GAIN_W-1:0] ATTACK_STEP = 8'd8;
+  localparam [GAIN_W-1:0] FINE_STEP = 8'd1;
   localparam [GAIN_W-1:0] COARSE_STEP = 8'd4;
-  localparam integer PERIOD_W = CAPCFG_PERIOD_W;
+  localparam [GAIN_W-1:0] ATTACK_STEP = 8'd8;
+
+  // Gain decisions of one window
+  localparam integer DIR_W = 2;
+  localparam [DIR_W-1:0] DIR_NONE = 2'd0;
+  localparam [DIR_W-1:0] DIR_UP = 2'd1;
+  localparam [DIR_W-1:0] DIR_DOWN = 2'd2;
+  localparam [DIR_W-1:0] DIR_LOST = 2'd3;
+
+  // Impulse-train learner
+  localparam integer INTERVAL_W = 20;
+  localparam integer BURST_W = 8;
+  localparam integer GAP = 32;
+  localparam integer GAP_W = 6;
+  localparam integer TOLERANCE = 8;
+  localparam integer MISS_LIMIT = 3;
+  localparam integer MISS_W = 2;
+  localparam [INTERVAL_W-1:0] INTERVAL_MAX = {INTERVAL_W{1'b1}};
+  localparam [INTERVAL_W-1:0] MARGIN = TOLERANCE[INTERVAL_W-1:0];
+  localparam signed [INTERVAL_W:0] ERROR_HIGH = TOLERANCE[INTERVAL_W:0];
+  localparam signed [INTERVAL_W:0] ERROR_LOW = -ERROR_HIGH;
 
   // Configuration fields
-  wire [11:0] target = cfg[CAPCFG_TARGET_LSB+:12];
-  wire [11:0] loss = cfg[CAPCFG_LOSS_LSB+:12];
-  wire [3:0] deadband = cfg[CAPCFG_DEADBAND_LSB+:4];
-  wire [3:0] multiple = cfg[CAPCFG_IMP_MULT_LSB+:4];
+  wire [TARGET_W-1:0] target = cfg[CAPCFG_TARGET_LSB+:TARGET_W];
+  wire [TARGET_W-1:0] loss = cfg[CAPCFG_LOSS_LSB+:TARGET_W];
+  wire [DEADBAND_W-1:0] deadband = cfg[CAPCFG_DEADBAND_LSB+:DEADBAND_W];
+  wire [MULT_W-1:0] multiple = cfg[CAPCFG_IMP_MULT_LSB+:MULT_W];
   wire blank_enable = cfg[CAPCFG_BLANK_EN];
   wire tracking = cfg[CAPCFG_TRACKING];
   wire [PERIOD_W-1:0] period = cfg[CAPCFG_PERIOD_LSB+:PERIOD_W];
+  wire [LEARN_W-1:0] learn = cfg[CAPCFG_IMP_LEARN_LSB+:LEARN_W];
 
   // Remove DC with a leaky integrator
+  localparam signed [ADC_W-1:0] FULL_SCALE_HIGH = {1'b0, {(ADC_W - 1) {1'b1}}};
+  localparam signed [ADC_W-1:0] FULL_SCALE_LOW = {1'b1, {(ADC_W - 1) {1'b0}}};
+
   reg signed [DC_W-1:0] dc_reg;
   reg signed [ADC_W:0] centred_reg;
+  reg clip_a_reg;
+
+  wire clip_in = (adc_data == FULL_SCALE_HIGH) || (adc_data == FULL_SCALE_LOW);
   wire signed [ADC_W:0] centred_next = $signed(
       {adc_data[ADC_W-1], adc_data}
   ) - $signed(
       dc_reg[DC_W-1-:ADC_W+1] >>> 1
   );
-  reg clip_raw_reg;
 
+  // Freeze the estimate on clipped samples, because an impulse would pull it
   always @(posedge clk) begin
     if (rst) begin
-      dc_reg       <= {DC_W{1'b0}};
-      centred_reg  <= {(ADC_W + 1) {1'b0}};
-      clip_raw_reg <= 1'b0;
+      dc_reg      <= {DC_W{1'b0}};
+      centred_reg <= {(ADC_W + 1) {1'b0}};
+      clip_a_reg  <= 1'b0;
     end else begin
-      dc_reg <= dc_reg + {{(DC_SHIFT - 1) {centred_next[ADC_W]}}, centred_next};
+      if (!clip_in) begin
+        dc_reg <= dc_reg + {{(DC_SHIFT - 1) {centred_next[ADC_W]}}, centred_next};
+      end
       centred_reg <= centred_next;
-      clip_raw_reg <= (adc_data == {1'b0, {(ADC_W - 1) {1'b1}}}) ||
-          (adc_data == {1'b1, {(ADC_W - 1) {1'b0}}});
+      clip_a_reg  <= clip_in;
     end
   end
 
   wire signed [ADC_W-1:0] centred_sat = (centred_reg > $signed(
-      {2'b00, {(ADC_W - 1) {1'b1}}}
-  )) ? {1'b0, {(ADC_W - 1) {1'b1}}} : (centred_reg < $signed(
-      {2'b11, {(ADC_W - 1) {1'b0}}}
-  )) ? {1'b1, {(ADC_W - 1) {1'b0}}} : centred_reg[ADC_W-1:0];
+      {FULL_SCALE_HIGH[ADC_W-1], FULL_SCALE_HIGH}
+  )) ? FULL_SCALE_HIGH : (centred_reg < $signed(
+      {FULL_SCALE_LOW[ADC_W-1], FULL_SCALE_LOW}
+  )) ? FULL_SCALE_LOW : centred_reg[ADC_W-1:0];
 
-  // Detect impulses against the running power of the previous window
-  reg [POWER_W-1:0] power_mean_reg;
-  reg [POWER_W+7:0] impulse_level_reg;
+  // Square the sample
   reg [POWER_W-1:0] square_reg;
   reg signed [ADC_W-1:0] sample_reg;
   reg clip_reg;
-  wire [POWER_W-1:0] square_next = centred_sat * centred_sat;
-  wire impulse = ({8'd0, square_reg} > impulse_level_reg) && (power_mean_reg != {POWER_W{1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -91,16 +124,127 @@ module ool_capture (
       sample_reg <= {ADC_W{1'b0}};
       clip_reg   <= 1'b0;
     end else begin
-      square_reg <= square_next;
+      square_reg <= centred_sat * centred_sat;
       sample_reg <= centred_sat;
-      clip_reg   <= clip_raw_reg;
+      clip_reg   <= clip_a_reg;
     end
   end
 
-  // Blank flagged samples
+  // Detect impulses: clipping or power above MULT^2 times the last window mean
+  reg [POWER_W-1:0] power_mean_reg;
+  reg [LEVEL_W-1:0] impulse_level_reg;
+  reg learned_reg;
+  reg in_window_reg;
+
+  wire level_hit = ({8'd0, square_reg} > impulse_level_reg) && (power_mean_reg != {POWER_W{1'b0}});
+  wire detected = level_hit || clip_reg;
+  wire predicted = learned_reg && in_window_reg;
+  wire flagged = detected || predicted;
+
+  // Measure burst intervals
+  reg [INTERVAL_W-1:0] since_reg;
+  reg [INTERVAL_W-1:0] interval_reg;
+  reg [BURST_W-1:0] burst_length_reg;
+  reg [GAP_W-1:0] quiet_reg;
+  reg [LEARN_W-1:0] agree_reg;
+  reg [MISS_W-1:0] miss_reg;
+  reg [INTERVAL_W-1:0] window_open_reg;
+  reg [INTERVAL_W-1:0] window_close_reg;
+  reg window_end_reg;
+
+  wire burst_start = detected && (quiet_reg == GAP[GAP_W-1:0]);
+  wire burst_accepted = burst_start && (!learned_reg || in_window_reg);
+  wire in_burst = detected && !burst_start;
+  wire since_valid = since_reg != INTERVAL_MAX;
+  wire signed [INTERVAL_W:0] interval_error = $signed(
+      {1'b0, since_reg}
+  ) - $signed(
+      {1'b0, interval_reg}
+  );
+  wire interval_agrees = since_valid &&
+      (interval_error <= ERROR_HIGH) && (interval_error >= ERROR_LOW);
+  wire [LEARN_W-1:0] agree_next = interval_agrees ? agree_reg + 1'b1 : {{(LEARN_W - 1) {1'b0}}, 1'b1};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      since_reg        <= INTERVAL_MAX;
+      interval_reg     <= {INTERVAL_W{1'b0}};
+      burst_length_reg <= {BURST_W{1'b0}};
+      quiet_reg        <= GAP[GAP_W-1:0];
+      agree_reg        <= {LEARN_W{1'b0}};
+      miss_reg         <= {MISS_W{1'b0}};
+      learned_reg      <= 1'b0;
+    end else begin
+      if (detected) begin
+        quiet_reg <= {GAP_W{1'b0}};
+      end else if (quiet_reg != GAP[GAP_W-1:0]) begin
+        quiet_reg <= quiet_reg + 1'b1;
+      end
+
+      if (since_valid) begin
+        since_reg <= since_reg + 1'b1;
+      end
+
+      // Track the length of the current burst
+      if (burst_accepted) begin
+        burst_length_reg <= {BURST_W{1'b0}};
+      end else if (in_burst && (since_reg < {{(INTERVAL_W - BURST_W) {1'b0}}, {BURST_W{1'b1}}})) begin
+        burst_length_reg <= since_reg[BURST_W-1:0];
+      end
+
+      if (learned_reg) begin
+        // Follow the train and forget it after a few missed bursts
+        if (burst_start && in_window_reg) begin
+          since_reg <= {INTERVAL_W{1'b0}};
+          miss_reg  <= {MISS_W{1'b0}};
+          if (interval_agrees) begin
+            interval_reg <= since_reg;
+          end
+        end else if (window_end_reg) begin
+          since_reg <= since_reg - interval_reg + 1'b1;
+          if (miss_reg == MISS_LIMIT[MISS_W-1:0] - 1'b1) begin
+            learned_reg <= 1'b0;
+            agree_reg   <= {LEARN_W{1'b0}};
+            miss_reg    <= {MISS_W{1'b0}};
+          end else begin
+            miss_reg <= miss_reg + 1'b1;
+          end
+        end
+      end else if (burst_start) begin
+        // Count agreeing intervals until the train is learned
+        since_reg <= {INTERVAL_W{1'b0}};
+        if (since_valid) begin
+          interval_reg <= since_reg;
+          agree_reg    <= agree_next;
+          if ((learn != {LEARN_W{1'b0}}) && (agree_next >= learn)) begin
+            learned_reg <= 1'b1;
+            miss_reg    <= {MISS_W{1'b0}};
+          end
+        end
+      end
+    end
+  end
+
+  // Place the window around the next predicted burst
+  always @(posedge clk) begin
+    if (rst) begin
+      window_open_reg  <= {INTERVAL_W{1'b0}};
+      window_close_reg <= {INTERVAL_W{1'b0}};
+      in_window_reg    <= 1'b0;
+      window_end_reg   <= 1'b0;
+    end else begin
+      window_open_reg <= (interval_reg > MARGIN) ? interval_reg - MARGIN : {INTERVAL_W{1'b0}};
+      window_close_reg <= interval_reg + {{(INTERVAL_W - BURST_W) {1'b0}}, burst_length_reg} +
+          MARGIN;
+      in_window_reg <= (since_reg + 1'b1 >= window_open_reg) &&
+          (since_reg + 1'b1 <= window_close_reg);
+      window_end_reg <= learned_reg && (since_reg + 1'b1 == window_close_reg);
+    end
+  end
+
+  // Zero and flag blanked samples
   reg [SAMPLE_W-1:0] out_sample_reg;
   reg out_blank_reg;
-  reg impulse_last_reg;
   reg [COUNT_W-1:0] impulse_count_reg;
   reg [COUNT_W-1:0] clip_count_reg;
 
@@ -108,17 +252,15 @@ module ool_capture (
     if (rst) begin
       out_sample_reg    <= {SAMPLE_W{1'b0}};
       out_blank_reg     <= 1'b0;
-      impulse_last_reg  <= 1'b0;
       impulse_count_reg <= {COUNT_W{1'b0}};
       clip_count_reg    <= {COUNT_W{1'b0}};
     end else begin
-      out_blank_reg    <= impulse && blank_enable;
-      out_sample_reg   <= (impulse && blank_enable) ? {SAMPLE_W{1'b0}} : sample_reg;
-      impulse_last_reg <= impulse;
-      if (impulse && !impulse_last_reg) begin
+      out_blank_reg  <= flagged && blank_enable;
+      out_sample_reg <= (flagged && blank_enable) ? {SAMPLE_W{1'b0}} : sample_reg;
+      if (burst_start) begin
         impulse_count_reg <= impulse_count_reg + 1'b1;
       end
-      if (clip_reg && !impulse) begin
+      if (clip_reg) begin
         clip_count_reg <= clip_count_reg + 1'b1;
       end
     end
@@ -129,6 +271,7 @@ module ool_capture (
   reg [WINDOW_LOG2-1:0] window_count_reg;
   reg window_done_reg;
   reg [RUN_W-1:0] clip_run_reg;
+  reg [CLIP_GAP_W-1:0] clip_gap_reg;
   reg attack_reg;
 
   always @(posedge clk) begin
@@ -137,12 +280,13 @@ module ool_capture (
       window_count_reg  <= {WINDOW_LOG2{1'b0}};
       window_done_reg   <= 1'b0;
       power_mean_reg    <= {POWER_W{1'b0}};
-      impulse_level_reg <= {(POWER_W + 8) {1'b0}};
+      impulse_level_reg <= {LEVEL_W{1'b0}};
       clip_run_reg      <= {RUN_W{1'b0}};
+      clip_gap_reg      <= {CLIP_GAP_W{1'b0}};
       attack_reg        <= 1'b0;
     end else begin
       window_done_reg <= 1'b0;
-      if (!impulse) begin
+      if (!flagged) begin
         window_count_reg <= window_count_reg + 1'b1;
         if (window_count_reg == {WINDOW_LOG2{1'b1}}) begin
           power_mean_reg  <= power_acc_reg[POWER_ACC_W-1:WINDOW_LOG2];
@@ -154,26 +298,34 @@ module ool_capture (
       end
       impulse_level_reg <= power_mean_reg * (multiple * multiple);
 
-      // Only clipping longer than an impulse triggers the fast attack
+      // Count clipped samples outside predicted bursts until the clipping pauses
+      // for CLIP_GAP samples. A tone at the IF crosses zero every few samples
+      // even when it is driven far into the rails, so a run of strictly
+      // consecutive clips would never be seen.
       attack_reg <= 1'b0;
-      if (impulse || !clip_reg) begin
+      if (clip_reg && !predicted) begin
+        clip_gap_reg <= {CLIP_GAP_W{1'b0}};
+        if (clip_run_reg == CLIP_RUN[RUN_W-1:0]) begin
+          clip_run_reg <= {RUN_W{1'b0}};
+          attack_reg   <= 1'b1;
+        end else begin
+          clip_run_reg <= clip_run_reg + 1'b1;
+        end
+      end else if (clip_gap_reg == CLIP_GAP[CLIP_GAP_W-1:0]) begin
         clip_run_reg <= {RUN_W{1'b0}};
-      end else if (clip_run_reg == CLIP_RUN[RUN_W-1:0]) begin
-        clip_run_reg <= {RUN_W{1'b0}};
-        attack_reg   <= 1'b1;
       end else begin
-        clip_run_reg <= clip_run_reg + 1'b1;
+        clip_gap_reg <= clip_gap_reg + 1'b1;
       end
     end
   end
 
-  // Gain decisions against the target power and the dead band
+  // Compare the window mean with the target and the dead band
   reg [POWER_W-1:0] target_power_reg;
   reg [POWER_W-1:0] loss_power_reg;
-  reg [POWER_W+4:0] band_high_reg;
-  reg [POWER_W+4:0] band_low_reg;
-  reg [POWER_W+4:0] coarse_high_reg;
-  reg [POWER_W+4:0] coarse_low_reg;
+  reg [ BAND_W-1:0] band_high_reg;
+  reg [ BAND_W-1:0] band_low_reg;
+  reg [ BAND_W-1:0] coarse_high_reg;
+  reg [ BAND_W-1:0] coarse_low_reg;
 
   always @(posedge clk) begin
     target_power_reg <= target * target;
@@ -184,44 +336,50 @@ module ool_capture (
     coarse_low_reg   <= {1'b0, target_power_reg, 4'd0} >> 1;
   end
 
-  wire [POWER_W+4:0] mean_scaled = {1'b0, power_mean_reg, 4'd0};
+  wire [BAND_W-1:0] mean_scaled = {1'b0, power_mean_reg, 4'd0};
   wire power_lost = power_mean_reg < loss_power_reg;
-  wire too_high = mean_scaled > band_high_reg;
-  wire too_low = mean_scaled < band_low_reg;
-  wire far_high = mean_scaled > coarse_high_reg;
-  wire far_low = mean_scaled < coarse_low_reg;
+  wire far = (mean_scaled > coarse_high_reg) || (mean_scaled < coarse_low_reg);
+  wire [DIR_W-1:0] direction = power_lost ? DIR_LOST :
+      (mean_scaled > band_high_reg) ? DIR_DOWN :
+      (mean_scaled < band_low_reg) ? DIR_UP : DIR_NONE;
 
+  // Step only when two windows in a row agree, so a window that straddles a
+  // loss or a return of the input never moves the code
   reg [GAIN_W-1:0] gain_reg;
   reg [PERIOD_W-1:0] hold_reg;
+  reg [DIR_W-1:0] last_direction_reg;
   reg lost_reg;
 
-  // One step per PERIOD while tracking; coarse steps otherwise
   wire step_allowed = !tracking || (hold_reg == {PERIOD_W{1'b0}});
-  wire [GAIN_W-1:0] step = (!tracking && (far_high || far_low)) ? COARSE_STEP : 8'd1;
+  wire [GAIN_W-1:0] step = (!tracking && far) ? COARSE_STEP : FINE_STEP;
+  wire agreed = (direction == last_direction_reg) &&
+      ((direction == DIR_UP) || (direction == DIR_DOWN));
 
   always @(posedge clk) begin
     if (rst) begin
-      gain_reg <= GAIN_RESET;
-      hold_reg <= {PERIOD_W{1'b0}};
-      lost_reg <= 1'b0;
+      gain_reg           <= GAIN_RESET;
+      hold_reg           <= {PERIOD_W{1'b0}};
+      last_direction_reg <= DIR_NONE;
+      lost_reg           <= 1'b0;
     end else begin
       if (hold_reg != {PERIOD_W{1'b0}}) begin
         hold_reg <= hold_reg - 1'b1;
       end
       if (window_done_reg) begin
-        lost_reg <= power_lost;
+        lost_reg           <= power_lost;
+        last_direction_reg <= direction;
       end
       if (enable && attack_reg) begin
-        gain_reg <= (gain_reg > ATTACK_STEP) ? gain_reg - ATTACK_STEP : {GAIN_W{1'b0}};
-        hold_reg <= period;
-      end else if (enable && window_done_reg && !power_lost && step_allowed) begin
-        if (too_high) begin
+        gain_reg           <= (gain_reg > ATTACK_STEP) ? gain_reg - ATTACK_STEP : {GAIN_W{1'b0}};
+        hold_reg           <= period;
+        last_direction_reg <= DIR_NONE;
+      end else if (enable && window_done_reg && agreed && step_allowed) begin
+        if (direction == DIR_DOWN) begin
           gain_reg <= (gain_reg > step) ? gain_reg - step : {GAIN_W{1'b0}};
-          hold_reg <= period;
-        end else if (too_low) begin
+        end else begin
           gain_reg <= (gain_reg < GAIN_MAX - step) ? gain_reg + step : GAIN_MAX;
-          hold_reg <= period;
         end
+        hold_reg <= period;
       end
     end
   end
@@ -230,7 +388,12 @@ module ool_capture (
   assign m_blank = out_blank_reg;
   assign tuner_gain = gain_reg;
   assign status = {
-    lost_reg, 1'b0, impulse_count_reg, clip_count_reg, power_mean_reg[POWER_W-1-:16], gain_reg
+    lost_reg,
+    learned_reg,
+    impulse_count_reg,
+    clip_count_reg,
+    power_mean_reg[POWER_W-1-:COUNT_W],
+    gain_reg
   };
 
 endmodule

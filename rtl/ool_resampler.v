@@ -48,16 +48,20 @@ module ool_resampler #(
   output wire [SAMPLE_CNT_W-1:0] m_count;
 
   localparam integer NB_SLOTS = 1 << BRANCH_W;
+  localparam integer LAST_INDEX = NB - 1;
+  localparam [BRANCH_W:0] LAST_SLOT = LAST_INDEX[BRANCH_W:0];
+  localparam [BRANCH_W-1:0] LAST_BRANCH = LAST_INDEX[BRANCH_W-1:0];
   localparam integer DATA_W = 18;
   localparam integer DATA_FRAC = 4;
   localparam integer SINE_ADDR_W = 10;
   localparam integer SINE_W = 16;
   localparam integer PHASE_W = SINE_ADDR_W + 2;
   localparam integer MIX_SHIFT = SINE_W - 1 - DATA_FRAC - 1;
-  localparam integer FARROW_TAPS = 6;
-  localparam integer FARROW_TERMS = 5;
+  localparam integer FARROW_TAPS = 2 * FARROW_PIECES;
+  localparam integer FARROW_FILL_W = 4;
   localparam integer PAIR_W = DATA_W + 1;
   localparam integer PRODUCT_W = PAIR_W + COEF_W;
+  localparam integer TERM_SUM_W = PRODUCT_W + 3;
   localparam integer TERM_W = DATA_W + 3;
   localparam integer HORNER_W = DATA_W + 4;
   localparam integer MU_W = 18;
@@ -66,12 +70,10 @@ module ool_resampler #(
   localparam integer PHASE_ACC_W = ACC_FRAC + 3;
   localparam integer HB_TAPS = 39;
   localparam integer HB_CENTRE = 19;
-  localparam integer HB_PAIRS = 10;
   localparam integer HB_SUM_W = PRODUCT_W + 4;
   localparam integer FILL_W = 6;
 
   integer k;
-  genvar g;
 
   // ---------------------------------------------------------------------
   // Beat capture and the common fractional-phase accumulator
@@ -86,7 +88,7 @@ module ool_resampler #(
   reg beat_hb_emit_reg;
   reg [MU_W-1:0] beat_mu_reg;
   reg [PHASE_ACC_W-1:0] time_reg;
-  reg [2:0] farrow_fill_reg;
+  reg [FARROW_FILL_W-1:0] farrow_fill_reg;
   reg [FILL_W-1:0] hb_fill_reg;
   reg hb_phase_reg;
 
@@ -99,9 +101,9 @@ module ool_resampler #(
   wire time_hit = time_shifted < ONE;
   wire [PHASE_ACC_W-1:0] time_next = time_hit ?
       time_shifted + {{(PHASE_ACC_W - RATE_W) {1'b0}}, rate_step} : time_shifted;
-  wire [2:0] farrow_fill_next = s_first ? 3'd1 :
-      (farrow_fill_reg == FARROW_TAPS[2:0]) ? farrow_fill_reg : farrow_fill_reg + 1'b1;
-  wire farrow_ready = farrow_fill_next == FARROW_TAPS[2:0];
+  wire [FARROW_FILL_W-1:0] farrow_fill_next = s_first ? {{(FARROW_FILL_W - 1) {1'b0}}, 1'b1} :
+      (farrow_fill_reg == FARROW_TAPS[FARROW_FILL_W-1:0]) ? farrow_fill_reg : farrow_fill_reg + 1'b1;
+  wire farrow_ready = farrow_fill_next == FARROW_TAPS[FARROW_FILL_W-1:0];
   wire farrow_emit = time_hit && farrow_ready;
   wire [FILL_W-1:0] hb_fill_base = s_first ? {FILL_W{1'b0}} : hb_fill_reg;
   wire [FILL_W-1:0] hb_fill_next = (hb_fill_base == HB_TAPS[FILL_W-1:0]) ? hb_fill_base :
@@ -115,7 +117,7 @@ module ool_resampler #(
       slot_active_reg <= 1'b0;
       slot_reg        <= {(BRANCH_W + 1) {1'b0}};
       time_reg        <= ONE;
-      farrow_fill_reg <= 3'd0;
+      farrow_fill_reg <= {FARROW_FILL_W{1'b0}};
       hb_fill_reg     <= {FILL_W{1'b0}};
       hb_phase_reg    <= 1'b0;
     end else begin
@@ -128,7 +130,7 @@ module ool_resampler #(
         hb_phase_reg    <= farrow_emit ? !hb_phase_base : hb_phase_base;
       end else if (slot_active_reg) begin
         slot_reg        <= slot_reg + 1'b1;
-        slot_active_reg <= slot_reg != NB - 1;
+        slot_active_reg <= slot_reg != LAST_SLOT;
       end
     end
   end
@@ -156,8 +158,8 @@ module ool_resampler #(
   reg [BRANCH_W-1:0] n1_branch_reg;
   reg signed [ADC_W-1:0] n1_x_reg;
   reg n1_blank_reg;
-  reg [1:0] n1_sin_quadrant_reg;
-  reg [1:0] n1_cos_quadrant_reg;
+  reg n1_sin_negative_reg;
+  reg n1_cos_negative_reg;
 
   wire [NCO_W-1:0] slot_phase = phase_reg[slot_branch];
   wire [PHASE_W-1:0] sin_phase = slot_phase[NCO_W-1-:PHASE_W];
@@ -199,8 +201,8 @@ module ool_resampler #(
     n1_branch_reg       <= slot_branch;
     n1_x_reg            <= beat_samples_reg[slot_branch*ADC_W+:ADC_W];
     n1_blank_reg        <= beat_blank_reg[slot_branch];
-    n1_sin_quadrant_reg <= sin_phase[PHASE_W-1-:2];
-    n1_cos_quadrant_reg <= cos_phase[PHASE_W-1-:2];
+    n1_sin_negative_reg <= sin_phase[PHASE_W-1];
+    n1_cos_negative_reg <= cos_phase[PHASE_W-1];
   end
 
   // Apply the quadrant signs: I = x cos, Q = -x sin
@@ -226,8 +228,8 @@ module ool_resampler #(
     n2_branch_reg <= n1_branch_reg;
     n2_x_reg      <= n1_x_reg;
     n2_blank_reg  <= n1_blank_reg;
-    n2_cos_reg    <= n1_cos_quadrant_reg[1] ? -cos_signed : cos_signed;
-    n2_msin_reg   <= n1_sin_quadrant_reg[1] ? sin_signed : -sin_signed;
+    n2_cos_reg    <= n1_cos_negative_reg ? -cos_signed : cos_signed;
+    n2_msin_reg   <= n1_sin_negative_reg ? sin_signed : -sin_signed;
   end
 
   // Multiply
@@ -254,8 +256,11 @@ module ool_resampler #(
 
   // Scale to twice the input with DATA_FRAC fraction bits, so the wanted tone has unity gain
   wire signed [ADC_W+SINE_W-1:0] round_mix = 1 <<< (MIX_SHIFT - 1);
+  // The mixer product has headroom above DATA_W that a unity-gain tone never reaches
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [ADC_W+SINE_W-1:0] mix_i_full = (n3_i_reg + round_mix) >>> MIX_SHIFT;
   wire signed [ADC_W+SINE_W-1:0] mix_q_full = (n3_q_reg + round_mix) >>> MIX_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DATA_W-1:0] mix_i = mix_i_full[DATA_W-1:0];
   wire signed [DATA_W-1:0] mix_q = mix_q_full[DATA_W-1:0];
 
@@ -286,17 +291,17 @@ module ool_resampler #(
   end
 
   // Per-beat decisions ride along with the branch slots
-  reg [3:0] beat_farrow_pipe_reg;
-  reg [MU_W-1:0] beat_mu_pipe_reg[0:3];
-  reg [3:0] beat_push_pipe_reg;
-  reg [3:0] beat_emit_pipe_reg;
+  reg [2:0] beat_farrow_pipe_reg;
+  reg [MU_W-1:0] beat_mu_pipe_reg[0:2];
+  reg [2:0] beat_push_pipe_reg;
+  reg [2:0] beat_emit_pipe_reg;
 
   always @(posedge clk) begin
-    beat_farrow_pipe_reg <= {beat_farrow_pipe_reg[2:0], beat_farrow_reg};
-    beat_push_pipe_reg   <= {beat_push_pipe_reg[2:0], beat_hb_push_reg};
-    beat_emit_pipe_reg   <= {beat_emit_pipe_reg[2:0], beat_hb_emit_reg};
+    beat_farrow_pipe_reg <= {beat_farrow_pipe_reg[1:0], beat_farrow_reg};
+    beat_push_pipe_reg   <= {beat_push_pipe_reg[1:0], beat_hb_push_reg};
+    beat_emit_pipe_reg   <= {beat_emit_pipe_reg[1:0], beat_hb_emit_reg};
     beat_mu_pipe_reg[0]  <= beat_mu_reg;
-    for (k = 1; k < 4; k = k + 1) begin
+    for (k = 1; k < 3; k = k + 1) begin
       beat_mu_pipe_reg[k] <= beat_mu_pipe_reg[k-1];
     end
   end
@@ -308,10 +313,10 @@ module ool_resampler #(
   reg [BRANCH_W-1:0] f1_branch_reg;
   reg f1_blank_reg;
   reg [MU_W-1:0] f1_mu_reg;
-  reg signed [PAIR_W-1:0] f1_sum_i_reg[0:2];
-  reg signed [PAIR_W-1:0] f1_sum_q_reg[0:2];
-  reg signed [PAIR_W-1:0] f1_diff_i_reg[0:2];
-  reg signed [PAIR_W-1:0] f1_diff_q_reg[0:2];
+  reg signed [PAIR_W-1:0] f1_sum_i_reg[0:FARROW_PIECES-1];
+  reg signed [PAIR_W-1:0] f1_sum_q_reg[0:FARROW_PIECES-1];
+  reg signed [PAIR_W-1:0] f1_diff_i_reg[0:FARROW_PIECES-1];
+  reg signed [PAIR_W-1:0] f1_diff_q_reg[0:FARROW_PIECES-1];
 
   function signed [PAIR_W-1:0] widen;
     input [DATA_W-1:0] value;
@@ -334,7 +339,7 @@ module ool_resampler #(
     f1_branch_reg <= n3_branch_reg;
     f1_blank_reg  <= |window_blank;
     f1_mu_reg     <= beat_mu_pipe_reg[2];
-    for (k = 0; k < 3; k = k + 1) begin
+    for (k = 0; k < FARROW_PIECES; k = k + 1) begin
       f1_sum_i_reg[k] <= widen(
           window_i[k*DATA_W+:DATA_W]
       ) + widen(
@@ -358,23 +363,26 @@ module ool_resampler #(
     end
   end
 
-  // Fifteen products per rail
-  wire signed [COEF_W-1:0] farrow_coef[0:3*FARROW_TERMS-1];
+  // Sixteen products per rail
+  localparam integer FARROW_PRODUCTS = FARROW_PIECES * FARROW_TERMS;
+
+  wire signed [COEF_W-1:0] farrow_coef[0:FARROW_PRODUCTS-1];
   assign farrow_coef[0]  = FARROW_0_0;
   assign farrow_coef[1]  = FARROW_0_1;
   assign farrow_coef[2]  = FARROW_0_2;
   assign farrow_coef[3]  = FARROW_0_3;
-  assign farrow_coef[4]  = FARROW_0_4;
-  assign farrow_coef[5]  = FARROW_1_0;
-  assign farrow_coef[6]  = FARROW_1_1;
-  assign farrow_coef[7]  = FARROW_1_2;
-  assign farrow_coef[8]  = FARROW_1_3;
-  assign farrow_coef[9]  = FARROW_1_4;
-  assign farrow_coef[10] = FARROW_2_0;
-  assign farrow_coef[11] = FARROW_2_1;
-  assign farrow_coef[12] = FARROW_2_2;
-  assign farrow_coef[13] = FARROW_2_3;
-  assign farrow_coef[14] = FARROW_2_4;
+  assign farrow_coef[4]  = FARROW_1_0;
+  assign farrow_coef[5]  = FARROW_1_1;
+  assign farrow_coef[6]  = FARROW_1_2;
+  assign farrow_coef[7]  = FARROW_1_3;
+  assign farrow_coef[8]  = FARROW_2_0;
+  assign farrow_coef[9]  = FARROW_2_1;
+  assign farrow_coef[10] = FARROW_2_2;
+  assign farrow_coef[11] = FARROW_2_3;
+  assign farrow_coef[12] = FARROW_3_0;
+  assign farrow_coef[13] = FARROW_3_1;
+  assign farrow_coef[14] = FARROW_3_2;
+  assign farrow_coef[15] = FARROW_3_3;
 
   reg f2_valid_reg;
   reg f2_push_reg;
@@ -382,8 +390,8 @@ module ool_resampler #(
   reg [BRANCH_W-1:0] f2_branch_reg;
   reg f2_blank_reg;
   reg [MU_W-1:0] f2_mu_reg;
-  reg signed [PRODUCT_W-1:0] f2_product_i_reg[0:3*FARROW_TERMS-1];
-  reg signed [PRODUCT_W-1:0] f2_product_q_reg[0:3*FARROW_TERMS-1];
+  reg signed [PRODUCT_W-1:0] f2_product_i_reg[0:FARROW_PRODUCTS-1];
+  reg signed [PRODUCT_W-1:0] f2_product_q_reg[0:FARROW_PRODUCTS-1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -400,7 +408,7 @@ module ool_resampler #(
     f2_branch_reg <= f1_branch_reg;
     f2_blank_reg  <= f1_blank_reg;
     f2_mu_reg     <= f1_mu_reg;
-    for (k = 0; k < 3 * FARROW_TERMS; k = k + 1) begin
+    for (k = 0; k < FARROW_PRODUCTS; k = k + 1) begin
       if ((k % FARROW_TERMS) % 2 == 0) begin
         f2_product_i_reg[k] <= f1_sum_i_reg[k/FARROW_TERMS] * farrow_coef[k];
         f2_product_q_reg[k] <= f1_sum_q_reg[k/FARROW_TERMS] * farrow_coef[k];
@@ -411,27 +419,24 @@ module ool_resampler #(
     end
   end
 
-  // Sum the three pieces of each power and round
+  // Add the pieces of each power in two halves, then round
   reg f3_valid_reg;
   reg f3_push_reg;
   reg f3_emit_reg;
   reg [BRANCH_W-1:0] f3_branch_reg;
   reg f3_blank_reg;
   reg signed [MU_W-1:0] f3_mu_reg;
-  reg signed [TERM_W-1:0] f3_term_i_reg[0:FARROW_TERMS-1];
-  reg signed [TERM_W-1:0] f3_term_q_reg[0:FARROW_TERMS-1];
+  reg signed [TERM_SUM_W-1:0] f3_low_i_reg[0:FARROW_TERMS-1];
+  reg signed [TERM_SUM_W-1:0] f3_low_q_reg[0:FARROW_TERMS-1];
+  reg signed [TERM_SUM_W-1:0] f3_high_i_reg[0:FARROW_TERMS-1];
+  reg signed [TERM_SUM_W-1:0] f3_high_q_reg[0:FARROW_TERMS-1];
 
-  wire signed [PRODUCT_W+1:0] farrow_round = 1 <<< (FARROW_FRAC - 1);
+  wire signed [TERM_SUM_W-1:0] farrow_round = 1 <<< (FARROW_FRAC - 1);
 
-  function signed [TERM_W-1:0] term_of;
-    input signed [PRODUCT_W-1:0] a;
-    input signed [PRODUCT_W-1:0] b;
-    input signed [PRODUCT_W-1:0] c;
-    input signed [PRODUCT_W+1:0] round;
-    reg signed [PRODUCT_W+1:0] total;
+  function signed [TERM_SUM_W-1:0] extend_term;
+    input signed [PRODUCT_W-1:0] value;
     begin
-      total   = a + b + c + round;
-      term_of = total[FARROW_FRAC+TERM_W-1:FARROW_FRAC];
+      extend_term = {{(TERM_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
     end
   endfunction
 
@@ -450,23 +455,73 @@ module ool_resampler #(
     f3_blank_reg  <= f2_blank_reg;
     f3_mu_reg     <= f2_mu_reg;
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      f3_term_i_reg[k] <= term_of(
-          f2_product_i_reg[k],
-          f2_product_i_reg[FARROW_TERMS+k],
-          f2_product_i_reg[2*FARROW_TERMS+k],
-          farrow_round
+      f3_low_i_reg[k] <= extend_term(
+          f2_product_i_reg[k]
+      ) + extend_term(
+          f2_product_i_reg[FARROW_TERMS+k]
       );
-      f3_term_q_reg[k] <= term_of(
-          f2_product_q_reg[k],
-          f2_product_q_reg[FARROW_TERMS+k],
-          f2_product_q_reg[2*FARROW_TERMS+k],
-          farrow_round
+      f3_low_q_reg[k] <= extend_term(
+          f2_product_q_reg[k]
+      ) + extend_term(
+          f2_product_q_reg[FARROW_TERMS+k]
       );
+      f3_high_i_reg[k] <= extend_term(
+          f2_product_i_reg[2*FARROW_TERMS+k]
+      ) + extend_term(
+          f2_product_i_reg[3*FARROW_TERMS+k]
+      ) + farrow_round;
+      f3_high_q_reg[k] <= extend_term(
+          f2_product_q_reg[2*FARROW_TERMS+k]
+      ) + extend_term(
+          f2_product_q_reg[3*FARROW_TERMS+k]
+      ) + farrow_round;
+    end
+  end
+
+  reg f4_valid_reg;
+  reg f4_push_reg;
+  reg f4_emit_reg;
+  reg [BRANCH_W-1:0] f4_branch_reg;
+  reg f4_blank_reg;
+  reg signed [MU_W-1:0] f4_mu_reg;
+  reg signed [TERM_W-1:0] f4_term_i_reg[0:FARROW_TERMS-1];
+  reg signed [TERM_W-1:0] f4_term_q_reg[0:FARROW_TERMS-1];
+
+  // Rounding drops the fraction bits of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  function signed [TERM_W-1:0] term_of;
+    input signed [TERM_SUM_W-1:0] low;
+    input signed [TERM_SUM_W-1:0] high;
+    reg signed [TERM_SUM_W-1:0] total;
+    begin
+      total   = low + high;
+      term_of = total[FARROW_FRAC+TERM_W-1:FARROW_FRAC];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f4_valid_reg <= 1'b0;
+    end else begin
+      f4_valid_reg <= f3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    f4_push_reg   <= f3_push_reg;
+    f4_emit_reg   <= f3_emit_reg;
+    f4_branch_reg <= f3_branch_reg;
+    f4_blank_reg  <= f3_blank_reg;
+    f4_mu_reg     <= f3_mu_reg;
+    for (k = 0; k < FARROW_TERMS; k = k + 1) begin
+      f4_term_i_reg[k] <= term_of(f3_low_i_reg[k], f3_high_i_reg[k]);
+      f4_term_q_reg[k] <= term_of(f3_low_q_reg[k], f3_high_q_reg[k]);
     end
   end
 
   // ---------------------------------------------------------------------
-  // Horner evaluation: multiply then add, four times
+  // Horner evaluation: multiply then add, once per power
   // ---------------------------------------------------------------------
 
   localparam integer HORNER_STAGES = 2 * (FARROW_TERMS - 1);
@@ -495,7 +550,7 @@ module ool_resampler #(
         h_valid_reg[stage] <= 1'b0;
       end
     end else begin
-      h_valid_reg[0] <= f3_valid_reg;
+      h_valid_reg[0] <= f4_valid_reg;
       for (stage = 1; stage < HORNER_STAGES; stage = stage + 1) begin
         h_valid_reg[stage] <= h_valid_reg[stage-1];
       end
@@ -503,20 +558,20 @@ module ool_resampler #(
   end
 
   always @(posedge clk) begin
-    h_push_reg[0] <= f3_push_reg;
-    h_emit_reg[0] <= f3_emit_reg;
-    h_branch_reg[0] <= f3_branch_reg;
-    h_blank_reg[0] <= f3_blank_reg;
-    h_mu_reg[0] <= f3_mu_reg;
+    h_push_reg[0] <= f4_push_reg;
+    h_emit_reg[0] <= f4_emit_reg;
+    h_branch_reg[0] <= f4_branch_reg;
+    h_blank_reg[0] <= f4_blank_reg;
+    h_mu_reg[0] <= f4_mu_reg;
     h_acc_i_reg[0] <= {
-      {(HORNER_W - TERM_W) {f3_term_i_reg[FARROW_TERMS-1][TERM_W-1]}}, f3_term_i_reg[FARROW_TERMS-1]
+      {(HORNER_W - TERM_W) {f4_term_i_reg[FARROW_TERMS-1][TERM_W-1]}}, f4_term_i_reg[FARROW_TERMS-1]
     };
     h_acc_q_reg[0] <= {
-      {(HORNER_W - TERM_W) {f3_term_q_reg[FARROW_TERMS-1][TERM_W-1]}}, f3_term_q_reg[FARROW_TERMS-1]
+      {(HORNER_W - TERM_W) {f4_term_q_reg[FARROW_TERMS-1][TERM_W-1]}}, f4_term_q_reg[FARROW_TERMS-1]
     };
     for (term = 0; term < FARROW_TERMS - 1; term = term + 1) begin
-      h_term_i_reg[0][term] <= f3_term_i_reg[term];
-      h_term_q_reg[0][term] <= f3_term_q_reg[term];
+      h_term_i_reg[0][term] <= f4_term_i_reg[term];
+      h_term_q_reg[0][term] <= f4_term_q_reg[term];
     end
 
     for (stage = 1; stage < HORNER_STAGES; stage = stage + 1) begin
@@ -546,6 +601,8 @@ module ool_resampler #(
     end
   end
 
+  // Rounding drops the fraction bits of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
   function signed [HORNER_W-1:0] horner_add;
     input signed [HORNER_W+MU_W-1:0] product;
     input signed [TERM_W-1:0] lower;
@@ -555,6 +612,7 @@ module ool_resampler #(
       horner_add = total[MU_FRAC+HORNER_W-1:MU_FRAC];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Last add and saturation to the internal width
   reg fo_valid_reg;
@@ -735,6 +793,8 @@ module ool_resampler #(
     end
   end
 
+  wire signed [HB_SUM_W-1:0] hb_round = 1 <<< (HB_FRAC + DATA_FRAC - 1);
+
   always @(posedge clk) begin
     d3_branch_reg <= d2_branch_reg;
     d3_blank_reg <= d2_blank_reg;
@@ -763,9 +823,7 @@ module ool_resampler #(
         d2_product_i_reg[9]
     ) + half_centre(
         d2_centre_i_reg
-    ) + ($signed(
-        1
-    ) <<< (HB_FRAC + DATA_FRAC - 1));
+    ) + hb_round;
     d3_partial_q_reg[0] <= extend_product(
         d2_product_q_reg[0]
     ) + extend_product(
@@ -791,9 +849,7 @@ module ool_resampler #(
         d2_product_q_reg[9]
     ) + half_centre(
         d2_centre_q_reg
-    ) + ($signed(
-        1
-    ) <<< (HB_FRAC + DATA_FRAC - 1));
+    ) + hb_round;
   end
 
   reg d4_valid_reg;
@@ -822,6 +878,8 @@ module ool_resampler #(
   // Drop the fraction bits and saturate to the sample width
   localparam integer OUT_SHIFT = HB_FRAC + DATA_FRAC;
 
+  // Rounding drops the fraction bits of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
   function [SAMPLE_W-1:0] saturate_sample;
     input signed [HB_SUM_W-1:0] value;
     reg signed [HB_SUM_W-OUT_SHIFT-1:0] whole;
@@ -840,6 +898,7 @@ module ool_resampler #(
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg out_valid_reg;
   reg [BRANCH_W-1:0] out_branch_reg;
@@ -855,7 +914,7 @@ module ool_resampler #(
       count_reg     <= {SAMPLE_CNT_W{1'b0}};
     end else begin
       out_valid_reg <= d4_valid_reg;
-      if (d4_valid_reg && (d4_branch_reg == NB - 1)) begin
+      if (d4_valid_reg && (d4_branch_reg == LAST_BRANCH)) begin
         count_reg <= count_reg + 1'b1;
       end
     end

@@ -10,17 +10,55 @@ Capture
 -------
 
 Each channel removes DC with a leaky integrator (time constant 1,024 samples),
-detects impulses, and runs the AGC. A sample whose power exceeds MULT^2 times the
-mean power of the previous 256-sample window is flagged, and it is zeroed and
-flagged at the output when BLANK_EN is set. Flagged samples take no part in the
-power window or the clip run. The AGC compares the window mean with TARGET^2
-scaled by (16 +/- DEADBAND)/16, holds its code while the mean is below LOSS^2,
-steps by one code (four codes far from target) per window, and while TRACKING
-moves at most one code per PERIOD ADC cycles. A clip run of more than 32
-unflagged samples steps the code down by eight at once.
+flags impulses, and runs the AGC. The DC estimate is frozen on clipped samples,
+so an impulse does not pull it.
 
-The periodic impulse-train learner is not built yet, so CAPSTAT_LEARNED reads 0,
-and this unit has no testbench yet.
+A sample is detected as an impulse when it clips or when its power exceeds
+MULT^2 times the mean power of the previous 256-sample window. Detected samples,
+and every sample inside a predicted burst window once a train is learned, are
+flagged. Flagged samples are zeroed and marked by m_blank when BLANK_EN is set,
+and they are left out of the AGC power window whether or not BLANK_EN is set.
+
+The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16.
+It steps only when two windows in a row ask for the same direction, so a window
+that straddles a loss or a return of the input never moves the code. Outside
+TRACKING the step is four codes while the mean is more than a factor of two
+from the target, and one code otherwise. While TRACKING the step is one code and
+the code then holds for PERIOD ADC cycles. The code holds while the window mean
+is below LOSS^2, which sets CAPSTAT_LOSS.
+
+The fast attack steps the code down by eight at once, in any state, when more
+than 32 clipped samples arrive with no pause of 8 unclipped samples. A tone at
+the IF crosses zero every few samples even when it is driven far into the rails,
+so strictly consecutive clips would never be seen. Clipped samples inside a
+predicted burst window do not count, and an unlearned burst shorter than 32
+samples never reaches the limit.
+
+Impulse trains
+~~~~~~~~~~~~~~
+
+A burst starts at a detected sample that follows at least 32 undetected ones.
+The learner measures the interval between burst starts. Two intervals agree
+when they differ by at most 8 samples (0.4 us). When LEARN consecutive intervals
+agree, the train is learned and CAPSTAT_LEARNED is set (LEARN = 0 disables
+learning). From then on each predicted burst opens a window from 8 samples
+before the predicted start to 8 samples after the end of the last burst, and
+every sample in it is flagged. A burst that starts inside the window restarts
+the prediction from its own start, and the interval follows it when it agrees.
+Bursts outside the window are blanked as detected but do not move the
+prediction. After three windows in a row without a detected burst the train is
+forgotten.
+
+================ ===========================================================
+Status field     Meaning
+================ ===========================================================
+GAIN             Tuner gain code, reset 96
+POWER            Upper 16 bits of the last window mean power
+CLIPS            Clipped ADC samples, wrapping
+IMPULSES         Burst starts, wrapping
+LEARNED          An impulse train is learned
+LOSS             The last window mean was below LOSS^2
+================ ===========================================================
 
 ADC bridge
 ----------
@@ -62,37 +100,45 @@ Stage        Design
 NCO          32-bit phase per branch, 12-bit phase into a 1,024-entry
              quarter-wave table of 15-bit magnitudes. I = 2 x cos, Q = -2 x sin,
              18 bits with 4 fraction bits
-Farrow       Six taps, degree four, symmetric kernel in mu - 1/2 (15 products
-             per rail on pre-added pairs, then four Horner steps). One common
+Farrow       Eight taps, cubic, symmetric kernel in mu - 1/2 (16 products per
+             rail on pre-added pairs, then three Horner steps). One common
              accumulator (rate_step, UQ2.30) for all branches
 Half-band    39 taps (10 distinct products per rail), pass 0.208 and stop
              0.292 of its input rate, about 60 dB
 Output       Rounded to 12 bits, saturating, unity gain
 ============ ================================================================
 
-The kernel is a least-squares design (dv/unit/resampler/gen_tables.py, which
-also writes the coefficient header and the sine table) over 8 to 10 MS/s and
-+/-200 ppm. It weights the passband error and every image that folds into the
-band, including the images of the mirror at -2 IF, so no mirror filter runs at
-the ADC rate. The design predicts an in-band error of -47.2 dB at the worst rate.
+The kernel is a least-squares design over 8 to 10 MS/s and +/-200 ppm,
+reweighted towards the worst rate. scripts/gen_resampler_tables.py designs it
+and writes the coefficient header and the sine table. The design weights the
+passband error and every input frequency that the resampler folds onto the
+band, from the wanted signal and from the mirror that the real ADC input leaves
+at -2 IF after the mixer. At low elementary rates a full-strength mirror image
+near 0.65 of the ADC rate folds into the band. A six-tap kernel left it at about
+-49 dB, which with its other images put 8 MS/s at -44.7 dB. The eight-tap cubic
+kernel rejects it without a separate mirror filter at the ADC rate, for the
+same 38 Farrow multipliers. The script predicts -54.5 dB at the worst rate with
+the quantized coefficients.
+
 The pipeline uses 60 multipliers (2 in the mixer, 38 in the Farrow, 20 in the
-half-band). The 4.4 cycles per branch-sample that are available would allow a
-folded version with about 14.
+half-band) and serves one branch per cycle. The 4.4 cycles per branch-sample
+that are available would allow a folded version with about 15.
 
 s_first restarts the fill counts of both filters, so outputs resume only when
 every tap holds a sample from after the break. m_count counts elementary samples
-and is not reset by a break. Blank flags are the OR over the six Farrow taps and
-then over the 39 half-band taps.
+and is not reset by a break. Blank flags are the OR over the eight Farrow taps
+and then over the 39 half-band taps.
 
 Measured error against the double-precision model, over the occupied band
-(0.4163 times the elementary rate), with a break in mid-stream:
+(0.4163 times the elementary rate), with a break in mid-stream (make test, seed
+1):
 
 =============== ============= =====================================
 Rate (MS/s)     Worst branch  Result
 =============== ============= =====================================
-8.0             -44.7 dB      fails the 45 dB limit after the break
-9.142857        -46.8 dB      passes
-10.0            -46.9 dB      passes
+8.0             -53.2 dB      passes the 45 dB limit
+9.142857        -53.1 dB      passes
+10.0 (+200 ppm) -54.5 dB      passes
 =============== ============= =====================================
 
 Symbol buffer
@@ -119,6 +165,14 @@ Tests
 =================== ==========================================================
 Test                What it checks
 =================== ==========================================================
+capture             DC removal, AGC convergence from 25 dB low and 30 dB high
+                    against a tuner model (0.25 dB a code, 2 us settling),
+                    hold during loss and return at the old code, one step
+                    per PERIOD and a steady code in the dead band while
+                    TRACKING, a clipping impulse train while TRACKING that
+                    must not move the code, learning, a weak burst in the
+                    predicted window, forgetting, clip and impulse counts,
+                    fast attack
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build
@@ -129,5 +183,11 @@ resampler_8m, _9m14 In-band error against the double-precision model, with a
 resampler_10m       break in mid-stream (10 MS/s at +200 ppm)
 =================== ==========================================================
 
-Not built yet: impulse-train learning, the capture testbench (clipping impulse
-train while tracking), and the blank-flag check in the resampler test.
+The capture test shortens the impulse train to a 20-sample burst every 3,000
+samples, so it runs in a few seconds. Its bound checker asserts that blanked
+samples are zero, that the code moves only on an attack or a live window, that
+a tracking step is one code and respects the hold, and that the counters move by
+at most one a sample.
+
+Not built yet: the folded resampler, and the blank-flag check in the resampler
+test.

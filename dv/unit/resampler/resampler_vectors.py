@@ -11,6 +11,8 @@ BRANCHES = 4
 TONES = 16
 AMPLITUDE = 150.0
 ONE = 1 << 30
+FARROW_TAPS = 8
+HB_TAPS = 39
 
 
 def steps(el_rate, ppm):
@@ -47,14 +49,14 @@ def output_instants(samples, breaks, rate):
         shifted = 0 if first else time - ONE
         if first:
             fill, hb_fill, hb_phase, farrow = 0, 0, 0, []
-        fill = min(fill + 1, 6)
+        fill = min(fill + 1, FARROW_TAPS)
         hit = shifted < ONE
         time = shifted + rate if hit else shifted
-        if hit and fill == 6:
-            farrow.append(n - 3 + shifted / ONE)
-            hb_fill = min(hb_fill + 1, 39)
-            if hb_phase and hb_fill == 39:
-                result.append((farrow[-20], sum(n >= b for b in breaks) - 1))
+        if hit and fill == FARROW_TAPS:
+            farrow.append(n - FARROW_TAPS // 2 + shifted / ONE)
+            hb_fill = min(hb_fill + 1, HB_TAPS)
+            if hb_phase and hb_fill == HB_TAPS:
+                result.append((farrow[-(HB_TAPS // 2 + 1)], sum(n >= b for b in breaks) - 1))
             hb_phase ^= 1
     return result
 

@@ -1,0 +1,97 @@
+// Capture checker
+
+module ool_capture_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        tracking,
+    input logic        enable,
+    input logic [11:0] m_sample,
+    input logic        m_blank,
+    input logic [ 7:0] gain_reg,
+    input logic [15:0] hold_reg,
+    input logic        attack_reg,
+    input logic        window_done_reg,
+    input logic        power_lost,
+    input logic        learned_reg,
+    input logic        burst_start,
+    input logic [15:0] impulse_count_reg,
+    input logic [15:0] clip_count_reg
+);
+
+  // Blanked samples are zero
+  a_blank_zero :
+  assert property (@(posedge clk) disable iff (rst) m_blank |-> m_sample == 12'd0)
+  else $error("blanked sample is not zero");
+
+  // The code moves only on an attack or on a window with input present
+  a_gain_cause :
+  assert property (@(posedge clk) disable iff (rst) !$stable(
+      gain_reg
+  ) |-> $past(
+      enable
+  ) && ($past(
+      attack_reg
+  ) || ($past(
+      window_done_reg
+  ) && !$past(
+      power_lost
+  ))))
+  else $error("gain code moved without an attack or a live window");
+
+  // While tracking, one fine step at a time and none before the hold ends
+  a_tracking_step :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      tracking
+  ) && !$past(
+      attack_reg
+  ) && !$stable(
+      gain_reg
+  ) |-> ((gain_reg == $past(
+      gain_reg
+  ) + 8'd1) || (gain_reg == $past(
+      gain_reg
+  ) - 8'd1)) && ($past(
+      hold_reg
+  ) == 16'd0))
+  else $error("tracking step larger than one code or inside the hold time");
+
+  // A train is learned only at a burst
+  a_learn_at_burst :
+  assert property (@(posedge clk) disable iff (rst) $rose(learned_reg) |-> $past(burst_start))
+  else $error("impulse train learned without a burst");
+
+  // Counters move by at most one a sample
+  a_impulse_count :
+  assert property (@(posedge clk) disable iff (rst) $stable(
+      impulse_count_reg
+  ) || (impulse_count_reg == $past(
+      impulse_count_reg
+  ) + 16'd1))
+  else $error("impulse counter jumped");
+  a_clip_count :
+  assert property (@(posedge clk) disable iff (rst) $stable(
+      clip_count_reg
+  ) || (clip_count_reg == $past(
+      clip_count_reg
+  ) + 16'd1))
+  else $error("clip counter jumped");
+
+endmodule
+
+bind ool_capture ool_capture_checker u_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .tracking         (tracking),
+    .enable           (enable),
+    .m_sample         (m_sample),
+    .m_blank          (m_blank),
+    .gain_reg         (gain_reg),
+    .hold_reg         (hold_reg),
+    .attack_reg       (attack_reg),
+    .window_done_reg  (window_done_reg),
+    .power_lost       (power_lost),
+    .learned_reg      (learned_reg),
+    .burst_start      (burst_start),
+    .impulse_count_reg(impulse_count_reg),
+    .clip_count_reg   (clip_count_reg)
+);

@@ -1,0 +1,338 @@
+// Capture test
+
+module tb_capture;
+
+  localparam real AdcRate = 20.3685e6;
+  localparam real IfFreq = 4.57e6;
+  localparam real SettleTime = 2.0e-6;
+  localparam int Target = 360;
+  localparam int Loss = 16;
+  localparam int Deadband = 4;
+  localparam int Multiple = 6;
+  localparam int Learn = 3;
+  localparam int Period = 2000;
+  localparam int DcOffset = 60;
+  localparam int Latency = 4;
+  localparam int BurstLength = 20;
+  localparam int TrainInterval = 3000;
+  localparam longint MaxCycles = 1_500_000;
+
+  string test_name;
+  int seed;
+  int errors;
+  longint cycle;
+
+  logic clk = 1'b0;
+  logic rst;
+
+  always #24.548 clk = ~clk;
+
+  logic [57:0] cfg;
+  logic enable;
+  logic [11:0] adc_data;
+  logic [11:0] m_sample;
+  logic m_blank;
+  logic [7:0] tuner_gain;
+  logic [57:0] status;
+
+  ool_capture u_dut (
+      .clk       (clk),
+      .rst       (rst),
+      .cfg       (cfg),
+      .enable    (enable),
+      .adc_data  (adc_data),
+      .m_sample  (m_sample),
+      .m_blank   (m_blank),
+      .tuner_gain(tuner_gain),
+      .status    (status)
+  );
+
+  // Antenna and impulse sources
+  real antenna_rms;
+  real gain_db;
+  real burst_level;
+  bit burst_weak;
+  longint sample_index;
+  int clips_seen;
+  bit injected[$];
+
+  wire [7:0] status_gain = status[7:0];
+  wire [15:0] status_clips = status[39:24];
+  wire [15:0] status_impulses = status[55:40];
+  wire status_learned = status[56];
+  wire status_loss = status[57];
+
+  task automatic fail(string text);
+    errors++;
+    if (errors < 20) $error("%s", text);
+  endtask
+
+  function automatic logic [57:0] make_cfg(bit tracking);
+    logic [57:0] word;
+    word = '0;
+    word[11:0] = 12'(Target);
+    word[23:12] = 12'(Loss);
+    word[27:24] = 4'(Deadband);
+    word[31:28] = 4'(Multiple);
+    word[32] = 1'b1;
+    word[33] = tracking;
+    word[49:34] = 16'(Period);
+    word[53:50] = 4'b0001;
+    word[57:54] = 4'(Learn);
+    return word;
+  endfunction
+
+  function automatic real antenna(longint n);
+    real t;
+    real value;
+    t = real'(n) / AdcRate;
+    value = 0.0;
+    value += $sin(2.0 * 3.14159265 * (IfFreq - 2.1e6) * t + 0.3);
+    value += $sin(2.0 * 3.14159265 * (IfFreq - 0.7e6) * t + 1.9);
+    value += $sin(2.0 * 3.14159265 * (IfFreq + 0.9e6) * t + 4.1);
+    value += $sin(2.0 * 3.14159265 * (IfFreq + 2.3e6) * t + 2.6);
+    return value * antenna_rms / $sqrt(2.0);
+  endfunction
+
+  // Tuner and ADC: the gain settles to the code with a first-order transient
+  always @(posedge clk) begin
+    real wanted_db;
+    real value;
+    int  code;
+    if (rst) begin
+      gain_db = (96 - 160) * 0.25;
+    end else begin
+      wanted_db = (real'(tuner_gain) - 160.0) * 0.25;
+      gain_db   = gain_db + (wanted_db - gain_db) * (1.0 - $exp(-1.0 / (AdcRate * SettleTime)));
+    end
+    value = antenna(sample_index) * $pow(10.0, gain_db / 20.0) + DcOffset;
+    if (burst_level != 0.0) begin
+      value = value + ((sample_index % 2 == 0) ? burst_level : -burst_level);
+    end
+    code = int'(value);
+    if (code > 2047) code = 2047;
+    if (code < -2048) code = -2048;
+    if (code == 2047 || code == -2048) clips_seen++;
+    adc_data <= 12'(code);
+    injected.push_back(burst_level != 0.0);
+    sample_index++;
+  end
+
+  // Check that every burst sample comes out blanked
+  int blank_misses;
+  always @(posedge clk) begin
+    if (injected.size() > Latency) begin
+      if (injected.pop_front() && !m_blank) blank_misses++;
+    end
+  end
+
+  // Measure the output power over unblanked samples
+  real power_sum;
+  real mean_sum;
+  int  power_count;
+
+  always @(posedge clk) begin
+    if (!rst && !m_blank) begin
+      power_sum += real'($signed(m_sample)) ** 2;
+      mean_sum += real'($signed(m_sample));
+      power_count++;
+    end
+  end
+
+  task automatic run(int samples);
+    repeat (samples) @(posedge clk);
+  endtask
+
+  function automatic real measured_db();
+    return 10.0 * $log10(power_sum / power_count / (Target * Target));
+  endfunction
+
+  task automatic start_measure();
+    power_sum = 0.0;
+    mean_sum = 0.0;
+    power_count = 0;
+  endtask
+
+  // Wait until the output power sits in the dead band for several windows
+  task automatic converge(string what, int limit);
+    int  waited;
+    int  good;
+    real level;
+    waited = 0;
+    good   = 0;
+    while (good < 8 && waited < limit) begin
+      start_measure();
+      run(1024);
+      waited += 1024;
+      level = measured_db();
+      if (level < 10.0 * $log10(
+              real'(16 - Deadband) / 16.0
+          ) || level > 10.0 * $log10(
+              real'(16 + Deadband) / 16.0
+          )) begin
+        good = 0;
+      end else begin
+        good++;
+      end
+    end
+    $display("[%0t] %s: code %0d, level %.2f dB after %0d samples", $time, what, tuner_gain, level,
+             waited);
+    if (good < 8) fail($sformatf("%s: AGC did not settle within %0d samples", what, limit));
+  endtask
+
+  // Count gain changes and check the spacing while tracking
+  longint last_change;
+  int changes;
+  logic [7:0] last_gain;
+  bit watch_tracking;
+
+  always @(posedge clk) begin
+    if (!rst && tuner_gain != last_gain) begin
+      if (watch_tracking) begin
+        if (cycle - last_change < Period) fail("tracking steps closer than PERIOD");
+        if (tuner_gain != last_gain + 8'd1 && tuner_gain != last_gain - 8'd1) begin
+          fail($sformatf("tracking step from %0d to %0d", last_gain, tuner_gain));
+        end
+      end
+      last_change = cycle;
+      changes++;
+    end
+    last_gain <= tuner_gain;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $error("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $finish;
+    end
+  end
+
+  task automatic burst(real level);
+    burst_level = level;
+    run(BurstLength);
+    burst_level = 0.0;
+  endtask
+
+  initial begin
+    logic [7:0] code;
+    logic [15:0] impulses;
+    logic [15:0] clips;
+    int clips_before;
+    int bursts;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "capture";
+    errors = 0;
+    cycle = 0;
+    sample_index = 0;
+    burst_level = 0.0;
+    blank_misses = 0;
+    changes = 0;
+    watch_tracking = 1'b0;
+    antenna_rms = 126.0;
+    enable = 1'b1;
+    cfg = make_cfg(1'b0);
+    rst = 1'b1;
+    run(8);
+    rst <= 1'b0;
+
+    // Too low, then DC
+    $display("[%0t] %s: input 25 dB below target", $time, test_name);
+    converge("from too low", 60000);
+    start_measure();
+    run(8192);
+    $display("[%0t] %s: output mean %.2f with an ADC offset of %0d", $time, test_name,
+             mean_sum / power_count, DcOffset);
+    if (mean_sum / power_count > 2.0 || mean_sum / power_count < -2.0) fail("DC not removed");
+
+    // Too high, with sustained clipping
+    $display("[%0t] %s: input 30 dB above target", $time, test_name);
+    code = tuner_gain;
+    antenna_rms = 126.0 * 32.0;
+    run(200);
+    if (tuner_gain > code - 8) fail("no fast attack on sustained clipping");
+    converge("from too high", 60000);
+
+    // Loss and return
+    code = tuner_gain;
+    $display("[%0t] %s: input lost at code %0d", $time, test_name, code);
+    antenna_rms = 0.0;
+    run(20000);
+    if (!status_loss) fail("loss not reported");
+    if (tuner_gain != code) fail($sformatf("code moved to %0d during loss", tuner_gain));
+    antenna_rms = 126.0 * 32.0;
+    run(3000);
+    if (tuner_gain != code)
+      fail($sformatf("code %0d after return, %0d before loss", tuner_gain, code));
+    if (status_loss) fail("loss still reported after return");
+    converge("after return", 20000);
+
+    // Tracking: one step per PERIOD and a stable code inside the dead band
+    cfg = make_cfg(1'b1);
+    run(16);
+    watch_tracking = 1'b1;
+    $display("[%0t] %s: tracking, input up by 2 dB", $time, test_name);
+    antenna_rms = antenna_rms * 1.26;
+    converge("tracking step", 60000);
+    changes = 0;
+    run(30000);
+    if (changes != 0) fail($sformatf("code moved %0d times inside the dead band", changes));
+
+    // Clipping impulse train while tracking
+    code = tuner_gain;
+    impulses = status_impulses;
+    clips = status_clips;
+    clips_before = clips_seen;
+    blank_misses = 0;
+    changes = 0;
+    bursts = 0;
+    $display("[%0t] %s: clipping impulse train every %0d samples", $time, test_name, TrainInterval);
+    for (int k = 0; k < 6; k++) begin
+      burst(4000.0);
+      bursts++;
+      run(TrainInterval - BurstLength);
+    end
+    if (!status_learned) fail("impulse train not learned");
+    if (changes != 0 || tuner_gain != code) fail("impulse train moved the gain code");
+    if (blank_misses != 0) fail($sformatf("%0d burst samples not blanked", blank_misses));
+    if (status_impulses - impulses != 16'(bursts)) begin
+      fail($sformatf("impulse count %0d, expected %0d", status_impulses - impulses, bursts));
+    end
+    if (status_clips - clips != 16'(clips_seen - clips_before)) begin
+      fail($sformatf("clip count %0d, expected %0d", status_clips - clips, clips_seen - clips_before
+           ));
+    end
+
+    // A weak burst inside the predicted window is blanked as well
+    $display("[%0t] %s: weak burst in the predicted window", $time, test_name);
+    impulses = status_impulses;
+    blank_misses = 0;
+    burst(500.0);
+    run(TrainInterval - BurstLength);
+    if (blank_misses != 0) fail("weak burst in the predicted window not blanked");
+    if (status_impulses != impulses) fail("weak burst was detected");
+    burst(4000.0);
+    run(TrainInterval - BurstLength);
+    if (!status_learned) fail("train forgotten after one weak burst");
+
+    // The train stops and is forgotten
+    $display("[%0t] %s: train stops", $time, test_name);
+    run(4 * TrainInterval);
+    if (status_learned) fail("stopped train still learned");
+    if (changes != 0 || tuner_gain != code) fail("gain code moved during the train");
+
+    // Fast attack while tracking
+    watch_tracking = 1'b0;
+    code = tuner_gain;
+    antenna_rms = antenna_rms * 6.0;
+    run(Period / 2);
+    if (tuner_gain > code - 8) fail("no fast attack while tracking");
+    converge("attack while tracking", 200000);
+
+    if (errors == 0) $display("PASS %s", test_name);
+    else $error("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
