@@ -1,0 +1,2 @@
++define+CHAN_EST_8K
+-f dv/unit/chan_est/files.f

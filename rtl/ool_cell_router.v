@@ -1,0 +1,806 @@
+// Cell router
+
+module ool_cell_router #(
+    parameter integer NUM_BRANCHES = 4
+) (
+    clk,
+    rst,
+    meta_table,
+    timing_drift,
+    s_bin_valid,
+    s_bin_first,
+    s_bin_last,
+    s_bin_index,
+    s_bin_i,
+    s_bin_q,
+    s_bin_exp,
+    s_bin_tag,
+    s_bin_log2n,
+    cmap_router_addr,
+    cmap_router_data,
+    m_dlw_valid,
+    m_dlw_branch,
+    m_dlw_slot,
+    m_dlw_carrier,
+    m_dlw_i,
+    m_dlw_q,
+    m_pilot_valid,
+    m_pilot_branch,
+    m_pilot_slot,
+    m_pilot_column,
+    m_pilot_i,
+    m_pilot_q,
+    m_cp_valid,
+    m_cp_branch,
+    m_cp_symbol,
+    m_cp_sum_i,
+    m_cp_sum_q,
+    m_cp_energy,
+    m_tps_valid,
+    m_tps_branch,
+    m_tps_symbol,
+    m_tps_sum_i,
+    m_tps_sum_q,
+    routed_valid,
+    routed_branch,
+    routed_symbol
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer COLUMN_W = 12;
+  localparam integer NODE_SLOT_W = 2;
+  localparam integer FREQ_W = CARRIER_W + 1;
+  localparam integer DELTA_W = OFFSET_W + 1 + 8 + 1;
+  localparam integer PHASE_PRODUCT_W = FREQ_W + DELTA_W;
+  localparam integer PREV_ORDINAL_W = 9;
+  localparam integer PREV_ADDR_W = BRANCH_W + PREV_ORDINAL_W;
+  localparam integer WIDE_W = FFT_DW + 26;
+  localparam integer SHIFT_W = 6;
+  localparam integer TAG_W = 1 + 1 + 1 + 1 + BRANCH_W + SYM_W + 2 * CELL_W;
+  localparam integer PRODUCT_W = 2 * CELL_W;
+  localparam integer SUM_SHIFT = 8;
+
+  input wire clk;
+  input wire rst;
+  input wire [META_DEPTH*META_W-1:0] meta_table;
+  input wire [15:0] timing_drift;
+  input wire s_bin_valid;
+  input wire s_bin_first;
+  input wire s_bin_last;
+  input wire [BIN_W-1:0] s_bin_index;
+  input wire [FFT_DW-1:0] s_bin_i;
+  input wire [FFT_DW-1:0] s_bin_q;
+  input wire [EXP_W-1:0] s_bin_exp;
+  input wire [FFT_TAG_W-1:0] s_bin_tag;
+  input wire [LOG2N_W-1:0] s_bin_log2n;
+  output wire [CARRIER_W-1:0] cmap_router_addr;
+  input wire [CMAP_W-1:0] cmap_router_data;
+  output wire m_dlw_valid;
+  output wire [BRANCH_W-1:0] m_dlw_branch;
+  output wire [SLOT_W-1:0] m_dlw_slot;
+  output wire [CARRIER_W-1:0] m_dlw_carrier;
+  output wire [CELL_W-1:0] m_dlw_i;
+  output wire [CELL_W-1:0] m_dlw_q;
+  output wire m_pilot_valid;
+  output wire [BRANCH_W-1:0] m_pilot_branch;
+  output wire [NODE_SLOT_W-1:0] m_pilot_slot;
+  output wire [COLUMN_W-1:0] m_pilot_column;
+  output wire [CELL_W-1:0] m_pilot_i;
+  output wire [CELL_W-1:0] m_pilot_q;
+  output wire m_cp_valid;
+  output wire [BRANCH_W-1:0] m_cp_branch;
+  output wire [SYM_W-1:0] m_cp_symbol;
+  output wire [ACC_W-1:0] m_cp_sum_i;
+  output wire [ACC_W-1:0] m_cp_sum_q;
+  output wire [ACC_W-1:0] m_cp_energy;
+  output wire m_tps_valid;
+  output wire [BRANCH_W-1:0] m_tps_branch;
+  output wire [SYM_W-1:0] m_tps_symbol;
+  output wire [ACC_W-1:0] m_tps_sum_i;
+  output wire [ACC_W-1:0] m_tps_sum_q;
+  output wire routed_valid;
+  output wire [BRANCH_W-1:0] routed_branch;
+  output wire [SYM_W-1:0] routed_symbol;
+
+  // Transform context, latched on the first point
+  reg ctx_forward_reg;
+  reg [BRANCH_W-1:0] ctx_branch_reg;
+  reg [SYM_W-1:0] ctx_symbol_reg;
+  reg [EXP_W-1:0] ctx_exp_reg;
+  reg ctx_mode_reg;
+  reg [15:0] ctx_drift_reg;
+
+  wire in_forward = s_bin_first ? (s_bin_tag[TAG_KIND_LSB] == KIND_FORWARD) : ctx_forward_reg;
+  wire forward_point = s_bin_valid && in_forward;
+  wire [BRANCH_W-1:0] in_branch = s_bin_first ? s_bin_tag[TAG_BRANCH_LSB+:BRANCH_W] : ctx_branch_reg;
+  wire [SYM_W-1:0] in_symbol = s_bin_first ? s_bin_tag[TAG_SYMBOL_LSB+:SYM_W] : ctx_symbol_reg;
+  wire [EXP_W-1:0] in_exp = s_bin_first ? s_bin_exp : ctx_exp_reg;
+  wire in_mode = s_bin_first ? (s_bin_log2n == LOG2N_8K[LOG2N_W-1:0]) : ctx_mode_reg;
+  wire [15:0] in_drift = s_bin_first ? timing_drift : ctx_drift_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ctx_forward_reg <= 1'b0;
+      ctx_branch_reg <= {BRANCH_W{1'b0}};
+      ctx_symbol_reg <= {SYM_W{1'b0}};
+      ctx_exp_reg    <= {EXP_W{1'b0}};
+      ctx_mode_reg   <= MODE_2K;
+      ctx_drift_reg  <= 16'd0;
+    end else if (s_bin_valid && s_bin_first) begin
+      ctx_forward_reg <= in_forward;
+      ctx_branch_reg <= in_branch;
+      ctx_symbol_reg <= in_symbol;
+      ctx_exp_reg    <= in_exp;
+      ctx_mode_reg   <= in_mode;
+      ctx_drift_reg  <= in_drift;
+    end
+  end
+
+  // Stage 1: register the point
+  reg s1_valid_reg;
+  reg s1_first_reg;
+  reg s1_last_reg;
+  reg [BIN_W-1:0] s1_bin_reg;
+  reg [FFT_DW-1:0] s1_i_reg;
+  reg [FFT_DW-1:0] s1_q_reg;
+  reg [BRANCH_W-1:0] s1_branch_reg;
+  reg [SYM_W-1:0] s1_symbol_reg;
+  reg [EXP_W-1:0] s1_exp_reg;
+  reg s1_mode_reg;
+  reg [15:0] s1_drift_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= forward_point;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_first_reg  <= s_bin_first;
+    s1_last_reg   <= s_bin_last;
+    s1_bin_reg    <= s_bin_index;
+    s1_i_reg      <= s_bin_i;
+    s1_q_reg      <= s_bin_q;
+    s1_branch_reg <= in_branch;
+    s1_symbol_reg <= in_symbol;
+    s1_exp_reg    <= in_exp;
+    s1_mode_reg   <= in_mode;
+    s1_drift_reg  <= in_drift;
+  end
+
+  // Stage 2: carrier index, scale shift, offset difference
+  wire [CARRIER_W-1:0] s1_centre = s1_mode_reg ? CENTRE_8K[CARRIER_W-1:0] : CENTRE_2K[CARRIER_W-1:0];
+  wire [CARRIER_W-1:0] s1_count = s1_mode_reg ? CARRIERS_8K[CARRIER_W-1:0] : CARRIERS_2K[CARRIER_W-1:0];
+  wire [CARRIER_W-1:0] s1_carrier_raw = s1_bin_reg + s1_centre;
+  wire [CARRIER_W-1:0] s1_carrier = s1_mode_reg ? s1_carrier_raw : {2'b00, s1_carrier_raw[10:0]};
+  wire signed [SHIFT_W+1:0] s1_left = $signed(
+      {s1_exp_reg[EXP_W-1], s1_exp_reg}
+  ) - (s1_mode_reg ? 8'sd7 : 8'sd6);
+  wire signed [SHIFT_W+1:0] s1_right = 8'sd25 - s1_left;
+  wire [SHIFT_W-1:0] s1_right_clamped = (s1_right < 0) ? {SHIFT_W{1'b0}} :
+      (s1_right > 8'sd43) ? 6'd43 : s1_right[SHIFT_W-1:0];
+  wire [3:0] s1_entry = s1_symbol_reg[3:0];
+  wire [3:0] s1_prev_entry = s1_symbol_reg[3:0] - 4'd1;
+  wire [OFFSET_W-1:0] s1_offset = meta_table[s1_entry*META_W+META_OFFSET_LSB+:OFFSET_W];
+  wire [OFFSET_W-1:0] s1_prev_offset = meta_table[s1_prev_entry*META_W+META_OFFSET_LSB+:OFFSET_W];
+  wire [OFFSET_W:0] s1_offset_delta = {s1_offset[OFFSET_W-1], s1_offset}
+      - {s1_prev_offset[OFFSET_W-1], s1_prev_offset};
+
+  reg s2_valid_reg;
+  reg s2_first_reg;
+  reg s2_last_reg;
+  reg s2_active_reg;
+  reg [CARRIER_W-1:0] s2_carrier_reg;
+  reg [FFT_DW-1:0] s2_i_reg;
+  reg [FFT_DW-1:0] s2_q_reg;
+  reg [SHIFT_W-1:0] s2_right_reg;
+  reg [BRANCH_W-1:0] s2_branch_reg;
+  reg [SYM_W-1:0] s2_symbol_reg;
+  reg s2_mode_reg;
+  reg [OFFSET_W:0] s2_offset_delta_reg;
+  reg [15:0] s2_drift_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_first_reg        <= s1_first_reg;
+    s2_last_reg         <= s1_last_reg;
+    s2_active_reg       <= s1_carrier < s1_count;
+    s2_carrier_reg      <= s1_carrier;
+    s2_i_reg            <= s1_i_reg;
+    s2_q_reg            <= s1_q_reg;
+    s2_right_reg        <= s1_right_clamped;
+    s2_branch_reg       <= s1_branch_reg;
+    s2_symbol_reg       <= s1_symbol_reg;
+    s2_mode_reg         <= s1_mode_reg;
+    s2_offset_delta_reg <= s1_offset_delta;
+    s2_drift_reg        <= s1_drift_reg;
+  end
+
+  assign cmap_router_addr = s2_carrier_reg;
+
+  // Stage 3: classify, column index, first half of the scale shift
+  // Column index k / 3 by a reciprocal multiply, exact for every k below 2^15
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CARRIER_W+15:0] s2_third_product = s2_carrier_reg * 16'd21846;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [WIDE_W-1:0] s2_wide_i = {s2_i_reg, 26'd0};
+  wire signed [WIDE_W-1:0] s2_wide_q = {s2_q_reg, 26'd0};
+
+  reg s3_valid_reg;
+  reg s3_first_reg;
+  reg s3_last_reg;
+  reg s3_active_reg;
+  reg [CARRIER_W-1:0] s3_carrier_reg;
+  reg [COLUMN_W-1:0] s3_column_reg;
+  reg signed [WIDE_W-1:0] s3_half_i_reg;
+  reg signed [WIDE_W-1:0] s3_half_q_reg;
+  reg [BRANCH_W-1:0] s3_branch_reg;
+  reg [SYM_W-1:0] s3_symbol_reg;
+  reg s3_mode_reg;
+  reg [DELTA_W-1:0] s3_delta_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_first_reg <= s2_first_reg;
+    s3_last_reg <= s2_last_reg;
+    s3_active_reg <= s2_active_reg;
+    s3_carrier_reg <= s2_carrier_reg;
+    s3_column_reg <= s2_third_product[16+:COLUMN_W];
+    s3_half_i_reg <= s2_wide_i >>> s2_right_reg;
+    s3_half_q_reg <= s2_wide_q >>> s2_right_reg;
+    s3_branch_reg <= s2_branch_reg;
+    s3_symbol_reg <= s2_symbol_reg;
+    s3_mode_reg <= s2_mode_reg;
+    s3_delta_reg   <= {{1{s2_offset_delta_reg[OFFSET_W]}}, s2_offset_delta_reg, 8'd0}
+        + {{(DELTA_W - 16) {s2_drift_reg[15]}}, s2_drift_reg};
+  end
+
+  // The carrier map answers for the stage-2 address in this cycle
+  wire s3_cp = cmap_router_data[CMAP_CP];
+  wire s3_tps = cmap_router_data[CMAP_TPS];
+  wire s3_sign = cmap_router_data[CMAP_SIGN];
+  wire [CARRIER_W:0] s3_column_times3 = {1'b0, s3_column_reg, 1'b0} + {2'b00, s3_column_reg};
+  wire s3_on_column = ({1'b0, s3_carrier_reg} == s3_column_times3);
+  wire [1:0] s3_sp_residue = 2'd0 - s3_symbol_reg[1:0];
+  wire s3_sp = s3_active_reg && s3_on_column && (s3_carrier_reg[1:0] == s3_sp_residue);
+  wire s3_product = s3_active_reg && (s3_cp || s3_tps);
+
+  // Ordinal of the continual-pilot or TPS cell within the transform
+  reg [PREV_ORDINAL_W-1:0] ordinal_reg;
+  wire [PREV_ORDINAL_W-1:0] s3_ordinal = s3_first_reg ? {PREV_ORDINAL_W{1'b0}} : ordinal_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ordinal_reg <= {PREV_ORDINAL_W{1'b0}};
+    end else if (s3_valid_reg) begin
+      ordinal_reg <= s3_ordinal + {{(PREV_ORDINAL_W - 1) {1'b0}}, s3_product};
+    end
+  end
+
+  // Stage 4: rounded cell, delay-line write, previous-cell read data
+  localparam signed [WIDE_W-1:0] CELL_MAX = 32767;
+  localparam signed [WIDE_W-1:0] CELL_MIN = -32768;
+  wire signed [WIDE_W-1:0] s3_round_i = (s3_half_i_reg + 1) >>> 1;
+  wire signed [WIDE_W-1:0] s3_round_q = (s3_half_q_reg + 1) >>> 1;
+  wire [CELL_W-1:0] s3_cell_i = (s3_round_i > CELL_MAX) ? CELL_MAX[CELL_W-1:0] :
+      (s3_round_i < CELL_MIN) ? CELL_MIN[CELL_W-1:0] : s3_round_i[CELL_W-1:0];
+  wire [CELL_W-1:0] s3_cell_q = (s3_round_q > CELL_MAX) ? CELL_MAX[CELL_W-1:0] :
+      (s3_round_q < CELL_MIN) ? CELL_MIN[CELL_W-1:0] : s3_round_q[CELL_W-1:0];
+
+  reg s4_valid_reg;
+  reg s4_first_reg;
+  reg s4_last_reg;
+  reg s4_active_reg;
+  reg s4_cp_reg;
+  reg s4_tps_reg;
+  reg s4_sp_reg;
+  reg s4_sign_reg;
+  reg [CARRIER_W-1:0] s4_carrier_reg;
+  reg [COLUMN_W-1:0] s4_column_reg;
+  reg [CELL_W-1:0] s4_cell_i_reg;
+  reg [CELL_W-1:0] s4_cell_q_reg;
+  reg [BRANCH_W-1:0] s4_branch_reg;
+  reg [SYM_W-1:0] s4_symbol_reg;
+  reg s4_mode_reg;
+  reg [DELTA_W-1:0] s4_delta_reg;
+  reg [PREV_ORDINAL_W-1:0] s4_ordinal_reg;
+  reg signed [FREQ_W-1:0] s4_freq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_first_reg <= s3_first_reg;
+    s4_last_reg <= s3_last_reg;
+    s4_active_reg <= s3_active_reg;
+    s4_cp_reg <= s3_active_reg && s3_cp;
+    s4_tps_reg <= s3_active_reg && s3_tps && !s3_cp;
+    s4_sp_reg <= s3_sp;
+    s4_sign_reg <= s3_sign;
+    s4_carrier_reg <= s3_carrier_reg;
+    s4_column_reg <= s3_column_reg;
+    s4_cell_i_reg <= s3_cell_i;
+    s4_cell_q_reg <= s3_cell_q;
+    s4_branch_reg <= s3_branch_reg;
+    s4_symbol_reg <= s3_symbol_reg;
+    s4_mode_reg <= s3_mode_reg;
+    s4_delta_reg <= s3_delta_reg;
+    s4_ordinal_reg <= s3_ordinal;
+    s4_freq_reg <= $signed(
+        {1'b0, s3_carrier_reg}
+    ) - $signed(
+        {1'b0, (s3_mode_reg ? CENTRE_8K[CARRIER_W-1:0] : CENTRE_2K[CARRIER_W-1:0])}
+    );
+  end
+
+  assign m_dlw_valid   = s4_valid_reg && s4_active_reg;
+  assign m_dlw_branch  = s4_branch_reg;
+  assign m_dlw_slot    = s4_symbol_reg[SLOT_W-1:0];
+  assign m_dlw_carrier = s4_carrier_reg;
+  assign m_dlw_i       = s4_cell_i_reg;
+  assign m_dlw_q       = s4_cell_q_reg;
+
+  // Previous symbol's continual-pilot and TPS cells, in arrival order per branch
+  wire [2*CELL_W-1:0] prev_rd_data;
+
+  ool_ram_1r1w #(
+      .DEPTH(NUM_BRANCHES << PREV_ORDINAL_W),
+      .WIDTH(2 * CELL_W)
+  ) u_prev_cells (
+      .clk    (clk),
+      .wr_en  (s4_valid_reg && (s4_cp_reg || s4_tps_reg)),
+      .wr_addr(prev_addr(s4_branch_reg, s4_ordinal_reg)),
+      .wr_data({s4_cell_i_reg, s4_cell_q_reg}),
+      .rd_en  (s3_valid_reg && s3_product),
+      .rd_addr(prev_addr(s3_branch_reg, s3_ordinal)),
+      .rd_data(prev_rd_data)
+  );
+
+  // Fewer than four branches leave the top address bit unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [$clog2(NUM_BRANCHES << PREV_ORDINAL_W)-1:0] prev_addr;
+    input [BRANCH_W-1:0] branch;
+    input [PREV_ORDINAL_W-1:0] ordinal;
+    reg [PREV_ADDR_W-1:0] full;
+    begin
+      full = {branch, ordinal};
+      prev_addr = full[$clog2(NUM_BRANCHES<<PREV_ORDINAL_W)-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 5: pilot value, rotation phase
+  wire signed [CELL_W+1:0] s4_triple_i = $signed(
+      {{2{s4_cell_i_reg[CELL_W-1]}}, s4_cell_i_reg}
+  ) + $signed(
+      {s4_cell_i_reg[CELL_W-1], s4_cell_i_reg, 1'b0}
+  );
+  wire signed [CELL_W+1:0] s4_triple_q = $signed(
+      {{2{s4_cell_q_reg[CELL_W-1]}}, s4_cell_q_reg}
+  ) + $signed(
+      {s4_cell_q_reg[CELL_W-1], s4_cell_q_reg, 1'b0}
+  );
+
+  reg s5_valid_reg;
+  reg s5_first_reg;
+  reg s5_last_reg;
+  reg s5_cp_reg;
+  reg s5_tps_reg;
+  reg s5_sp_reg;
+  reg s5_sign_reg;
+  reg [COLUMN_W-1:0] s5_column_reg;
+  reg signed [CELL_W+1:0] s5_triple_i_reg;
+  reg signed [CELL_W+1:0] s5_triple_q_reg;
+  reg [CELL_W-1:0] s5_cell_i_reg;
+  reg [CELL_W-1:0] s5_cell_q_reg;
+  reg [2*CELL_W-1:0] s5_prev_reg;
+  reg [BRANCH_W-1:0] s5_branch_reg;
+  reg [SYM_W-1:0] s5_symbol_reg;
+  reg s5_mode_reg;
+  // Only the phase modulo one turn is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [PHASE_PRODUCT_W-1:0] s5_phase_product_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s5_valid_reg <= 1'b0;
+    end else begin
+      s5_valid_reg <= s4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s5_first_reg         <= s4_first_reg;
+    s5_last_reg          <= s4_last_reg;
+    s5_cp_reg            <= s4_cp_reg;
+    s5_tps_reg           <= s4_tps_reg;
+    s5_sp_reg            <= s4_sp_reg;
+    s5_sign_reg          <= s4_sign_reg;
+    s5_column_reg        <= s4_column_reg;
+    s5_triple_i_reg      <= s4_triple_i;
+    s5_triple_q_reg      <= s4_triple_q;
+    s5_cell_i_reg        <= s4_cell_i_reg;
+    s5_cell_q_reg        <= s4_cell_q_reg;
+    s5_prev_reg          <= prev_rd_data;
+    s5_branch_reg        <= s4_branch_reg;
+    s5_symbol_reg        <= s4_symbol_reg;
+    s5_mode_reg          <= s4_mode_reg;
+    s5_phase_product_reg <= s4_freq_reg * $signed(s4_delta_reg);
+  end
+
+  // Stage 6: scattered pilot divided by its reference value
+  // Three quarters of a 16-bit cell fits 16 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CELL_W+1:0] s5_pilot_round_i = (s5_triple_i_reg + 18'sd2) >>> 2;
+  wire signed [CELL_W+1:0] s5_pilot_round_q = (s5_triple_q_reg + 18'sd2) >>> 2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CELL_W-1:0] s5_pilot_i = s5_pilot_round_i[CELL_W-1:0];
+  wire [CELL_W-1:0] s5_pilot_q = s5_pilot_round_q[CELL_W-1:0];
+
+  reg pilot_valid_reg;
+  reg [BRANCH_W-1:0] pilot_branch_reg;
+  reg [NODE_SLOT_W-1:0] pilot_slot_reg;
+  reg [COLUMN_W-1:0] pilot_column_reg;
+  reg [CELL_W-1:0] pilot_i_reg;
+  reg [CELL_W-1:0] pilot_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pilot_valid_reg <= 1'b0;
+    end else begin
+      pilot_valid_reg <= s5_valid_reg && s5_sp_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    pilot_branch_reg <= s5_branch_reg;
+    pilot_slot_reg   <= s5_symbol_reg[2+:NODE_SLOT_W];
+    pilot_column_reg <= s5_column_reg;
+    pilot_i_reg      <= s5_sign_reg ? -s5_pilot_i : s5_pilot_i;
+    pilot_q_reg      <= s5_sign_reg ? -s5_pilot_q : s5_pilot_q;
+  end
+
+  assign m_pilot_valid  = pilot_valid_reg;
+  assign m_pilot_branch = pilot_branch_reg;
+  assign m_pilot_slot   = pilot_slot_reg;
+  assign m_pilot_column = pilot_column_reg;
+  assign m_pilot_i      = pilot_i_reg;
+  assign m_pilot_q      = pilot_q_reg;
+
+  // Rotate the older cell into the newer symbol's window basis
+  wire [15:0] s5_phase = s5_mode_reg ? s5_phase_product_reg[LOG2N_8K-8+:16] :
+      s5_phase_product_reg[LOG2N_2K-8+:16];
+
+  wire rot_valid;
+  wire [CELL_W-1:0] rot_i;
+  wire [CELL_W-1:0] rot_q;
+  wire [TAG_W-1:0] rot_tag;
+
+  ool_cordic #(
+      .DATA_W(CELL_W),
+      .TAG_W (TAG_W)
+  ) u_rotate_prev (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s5_valid_reg),
+      .s_i(s5_prev_reg[CELL_W+:CELL_W]),
+      .s_q(s5_prev_reg[0+:CELL_W]),
+      .s_phase(s5_phase),
+      .s_tag({
+        s5_first_reg,
+        s5_last_reg,
+        s5_cp_reg,
+        s5_tps_reg,
+        s5_branch_reg,
+        s5_symbol_reg,
+        s5_cell_i_reg,
+        s5_cell_q_reg
+      }),
+      .m_valid(rot_valid),
+      .m_i(rot_i),
+      .m_q(rot_q),
+      .m_tag(rot_tag)
+  );
+
+  wire rot_first = rot_tag[TAG_W-1];
+  wire rot_last = rot_tag[TAG_W-2];
+  wire rot_cp = rot_tag[TAG_W-3];
+  wire rot_tps = rot_tag[TAG_W-4];
+  wire [BRANCH_W-1:0] rot_branch = rot_tag[2*CELL_W+SYM_W+:BRANCH_W];
+  wire [SYM_W-1:0] rot_symbol = rot_tag[2*CELL_W+:SYM_W];
+  wire signed [CELL_W-1:0] new_i = rot_tag[CELL_W+:CELL_W];
+  wire signed [CELL_W-1:0] new_q = rot_tag[0+:CELL_W];
+  wire signed [CELL_W-1:0] old_i = rot_i;
+  wire signed [CELL_W-1:0] old_q = rot_q;
+
+  // Products: new times conj(old), and both energies
+  reg m1_valid_reg;
+  reg m1_first_reg;
+  reg m1_last_reg;
+  reg m1_cp_reg;
+  reg m1_tps_reg;
+  reg [BRANCH_W-1:0] m1_branch_reg;
+  reg [SYM_W-1:0] m1_symbol_reg;
+  reg signed [PRODUCT_W-1:0] m1_ac_reg;
+  reg signed [PRODUCT_W-1:0] m1_bd_reg;
+  reg signed [PRODUCT_W-1:0] m1_bc_reg;
+  reg signed [PRODUCT_W-1:0] m1_ad_reg;
+  reg signed [PRODUCT_W-1:0] m1_new_ii_reg;
+  reg signed [PRODUCT_W-1:0] m1_new_qq_reg;
+  reg signed [PRODUCT_W-1:0] m1_old_ii_reg;
+  reg signed [PRODUCT_W-1:0] m1_old_qq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m1_valid_reg <= 1'b0;
+    end else begin
+      m1_valid_reg <= rot_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    m1_first_reg  <= rot_first;
+    m1_last_reg   <= rot_last;
+    m1_cp_reg     <= rot_cp;
+    m1_tps_reg    <= rot_tps;
+    m1_branch_reg <= rot_branch;
+    m1_symbol_reg <= rot_symbol;
+    m1_ac_reg     <= new_i * old_i;
+    m1_bd_reg     <= new_q * old_q;
+    m1_bc_reg     <= new_q * old_i;
+    m1_ad_reg     <= new_i * old_q;
+    m1_new_ii_reg <= new_i * new_i;
+    m1_new_qq_reg <= new_q * new_q;
+    m1_old_ii_reg <= old_i * old_i;
+    m1_old_qq_reg <= old_q * old_q;
+  end
+
+  // Sum the parts
+  reg m2_valid_reg;
+  reg m2_first_reg;
+  reg m2_last_reg;
+  reg m2_cp_reg;
+  reg m2_tps_reg;
+  reg [BRANCH_W-1:0] m2_branch_reg;
+  reg [SYM_W-1:0] m2_symbol_reg;
+  reg signed [PRODUCT_W:0] m2_re_reg;
+  reg signed [PRODUCT_W:0] m2_im_reg;
+  reg [PRODUCT_W:0] m2_new_energy_reg;
+  reg [PRODUCT_W:0] m2_old_energy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m2_valid_reg <= 1'b0;
+    end else begin
+      m2_valid_reg <= m1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m2_first_reg      <= m1_first_reg;
+    m2_last_reg       <= m1_last_reg;
+    m2_cp_reg         <= m1_cp_reg;
+    m2_tps_reg        <= m1_tps_reg;
+    m2_branch_reg     <= m1_branch_reg;
+    m2_symbol_reg     <= m1_symbol_reg;
+    m2_re_reg         <= {m1_ac_reg[PRODUCT_W-1], m1_ac_reg} + {m1_bd_reg[PRODUCT_W-1], m1_bd_reg};
+    m2_im_reg         <= {m1_bc_reg[PRODUCT_W-1], m1_bc_reg} - {m1_ad_reg[PRODUCT_W-1], m1_ad_reg};
+    m2_new_energy_reg <= {1'b0, m1_new_ii_reg} + {1'b0, m1_new_qq_reg};
+    m2_old_energy_reg <= {1'b0, m1_old_ii_reg} + {1'b0, m1_old_qq_reg};
+  end
+
+  // Scale the terms
+  reg m3_valid_reg;
+  reg m3_first_reg;
+  reg m3_last_reg;
+  reg m3_cp_reg;
+  reg m3_tps_reg;
+  reg [BRANCH_W-1:0] m3_branch_reg;
+  reg [SYM_W-1:0] m3_symbol_reg;
+  reg [ACC_W-1:0] m3_re_reg;
+  reg [ACC_W-1:0] m3_im_reg;
+  reg [ACC_W-1:0] m3_energy_reg;
+
+  // Terms are scaled down by 2^8 and the energy by a further half
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W+1:0] m2_energy_sum = {1'b0, m2_new_energy_reg} + {1'b0, m2_old_energy_reg};
+  wire signed [PRODUCT_W:0] m2_re_scaled = m2_re_reg >>> SUM_SHIFT;
+  wire signed [PRODUCT_W:0] m2_im_scaled = m2_im_reg >>> SUM_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m3_valid_reg <= 1'b0;
+    end else begin
+      m3_valid_reg <= m2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m3_first_reg <= m2_first_reg;
+    m3_last_reg <= m2_last_reg;
+    m3_cp_reg <= m2_cp_reg;
+    m3_tps_reg <= m2_tps_reg;
+    m3_branch_reg <= m2_branch_reg;
+    m3_symbol_reg <= m2_symbol_reg;
+    m3_re_reg <= m2_re_scaled[ACC_W-1:0];
+    m3_im_reg <= m2_im_scaled[ACC_W-1:0];
+    m3_energy_reg <= {
+      {(ACC_W - PRODUCT_W + SUM_SHIFT - 1) {1'b0}}, m2_energy_sum[PRODUCT_W+1:SUM_SHIFT+1]
+    };
+  end
+
+  // Accumulate per transform, 40 bits wide so that only the report saturates
+  localparam integer SUM_W = 40;
+  localparam signed [SUM_W-1:0] REPORT_MAX = (1 <<< (ACC_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] REPORT_MIN = -(1 <<< (ACC_W - 1));
+
+  wire [SUM_W-1:0] cp_re_sum;
+  wire [SUM_W-1:0] cp_im_sum;
+  wire [SUM_W-1:0] cp_energy_sum;
+  wire [SUM_W-1:0] tps_re_sum;
+  wire [SUM_W-1:0] tps_im_sum;
+
+  function [SUM_W-1:0] widen;
+    input [ACC_W-1:0] value;
+    input use_it;
+    begin
+      widen = use_it ? {{(SUM_W - ACC_W) {value[ACC_W-1]}}, value} : {SUM_W{1'b0}};
+    end
+  endfunction
+
+  function [ACC_W-1:0] report;
+    input [SUM_W-1:0] value;
+    begin
+      if ($signed(value) > REPORT_MAX) begin
+        report = REPORT_MAX[ACC_W-1:0];
+      end else if ($signed(value) < REPORT_MIN) begin
+        report = REPORT_MIN[ACC_W-1:0];
+      end else begin
+        report = value[ACC_W-1:0];
+      end
+    end
+  endfunction
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_cp_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_cp_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_cp_reg)),
+      .sum    (cp_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_cp_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_cp_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_cp_reg)),
+      .sum    (cp_im_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_cp_energy (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_cp_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_energy_reg, m3_cp_reg)),
+      .sum    (cp_energy_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_tps_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_tps_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_tps_reg)),
+      .sum    (tps_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_tps_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_tps_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_tps_reg)),
+      .sum    (tps_im_sum)
+  );
+
+  // Report two cycles after the last term, once the high halves have settled
+  reg last_reg;
+  reg done_reg;
+  reg routed_reg;
+  reg [BRANCH_W-1:0] done_branch_reg;
+  reg [SYM_W-1:0] done_symbol_reg;
+  reg [ACC_W-1:0] cp_re_reg;
+  reg [ACC_W-1:0] cp_im_reg;
+  reg [ACC_W-1:0] cp_energy_reg;
+  reg [ACC_W-1:0] tps_re_reg;
+  reg [ACC_W-1:0] tps_im_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_reg   <= 1'b0;
+      done_reg   <= 1'b0;
+      routed_reg <= 1'b0;
+    end else begin
+      last_reg   <= m3_valid_reg && m3_last_reg;
+      done_reg   <= last_reg;
+      routed_reg <= done_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m3_valid_reg && m3_last_reg) begin
+      done_branch_reg <= m3_branch_reg;
+      done_symbol_reg <= m3_symbol_reg;
+    end
+    if (last_reg) begin
+      cp_re_reg     <= report(cp_re_sum);
+      cp_im_reg     <= report(cp_im_sum);
+      cp_energy_reg <= report(cp_energy_sum);
+      tps_re_reg    <= report(tps_re_sum);
+      tps_im_reg    <= report(tps_im_sum);
+    end
+  end
+
+  assign m_cp_valid    = done_reg;
+  assign m_cp_branch   = done_branch_reg;
+  assign m_cp_symbol   = done_symbol_reg;
+  assign m_cp_sum_i    = cp_re_reg;
+  assign m_cp_sum_q    = cp_im_reg;
+  assign m_cp_energy   = cp_energy_reg;
+  assign m_tps_valid   = done_reg;
+  assign m_tps_branch  = done_branch_reg;
+  assign m_tps_symbol  = done_symbol_reg;
+  assign m_tps_sum_i   = tps_re_reg;
+  assign m_tps_sum_q   = tps_im_reg;
+  assign routed_valid  = routed_reg;
+  assign routed_branch = done_branch_reg;
+  assign routed_symbol = done_symbol_reg;
+
+endmodule

@@ -1,0 +1,196 @@
+// Doppler estimate and interpolation choice
+
+module ool_doppler (
+    clk,
+    rst,
+    pass_start,
+    pass_ended,
+    doppler_thr,
+    s_valid,
+    s_re,
+    s_im,
+    s_energy,
+    cubic
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer TERM_W = 2 * CELL_W + 1;
+  localparam integer SUM_W = 48;
+  localparam integer MANT_W = 17;
+  localparam integer SQUARE_W = 2 * MANT_W;
+  localparam integer LEAD_W = 6;
+  localparam integer COMPARE_W = SQUARE_W - 8;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_NORMALIZE = 3'd1;
+  localparam [2:0] ST_SQUARE = 3'd2;
+  localparam [2:0] ST_IMAG = 3'd3;
+  localparam [2:0] ST_COMPARE = 3'd4;
+  localparam [2:0] ST_GAP = 3'd5;
+  localparam [2:0] ST_DECIDE = 3'd6;
+
+  input wire clk;
+  input wire rst;
+  input wire pass_start;
+  input wire pass_ended;
+  input wire [15:0] doppler_thr;
+  input wire s_valid;
+  input wire [TERM_W-1:0] s_re;
+  input wire [TERM_W-1:0] s_im;
+  input wire [TERM_W-1:0] s_energy;
+  output wire cubic;
+
+  // Correlation of pilots four symbols apart and their mean power, over the pass
+  reg signed [SUM_W-1:0] re_acc_reg;
+  reg signed [SUM_W-1:0] im_acc_reg;
+  reg [SUM_W-1:0] energy_acc_reg;
+
+  always @(posedge clk) begin
+    if (rst || pass_start) begin
+      re_acc_reg     <= {SUM_W{1'b0}};
+      im_acc_reg     <= {SUM_W{1'b0}};
+      energy_acc_reg <= {SUM_W{1'b0}};
+    end else if (s_valid) begin
+      re_acc_reg     <= re_acc_reg + {{(SUM_W - TERM_W) {s_re[TERM_W-1]}}, s_re};
+      im_acc_reg     <= im_acc_reg + {{(SUM_W - TERM_W) {s_im[TERM_W-1]}}, s_im};
+      energy_acc_reg <= energy_acc_reg + {{(SUM_W - TERM_W) {1'b0}}, s_energy};
+    end
+  end
+
+  // Leading one of the energy sum
+  function [LEAD_W-1:0] lead_one;
+    input [SUM_W-1:0] value;
+    integer bit_index;
+    begin
+      lead_one = {LEAD_W{1'b0}};
+      for (bit_index = 0; bit_index < SUM_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          lead_one = bit_index[LEAD_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Thresholds are static, so they are registered before the multiplies
+  reg [7:0] up_threshold_reg;
+  reg [7:0] down_threshold_reg;
+
+  always @(posedge clk) begin
+    up_threshold_reg   <= doppler_thr[7:0];
+    down_threshold_reg <= doppler_thr[15:8];
+  end
+
+  // Decide once per pass: 256 (1 - |rho|^2 / E^2) against the two thresholds
+  reg [2:0] state_reg;
+  reg cubic_reg;
+  reg [LEAD_W-1:0] shift_reg;
+  reg signed [MANT_W-1:0] energy_mant_reg;
+  reg signed [MANT_W-1:0] re_mant_reg;
+  reg signed [MANT_W-1:0] im_mant_reg;
+  reg signed [SQUARE_W-1:0] energy_square_reg;
+  reg signed [SQUARE_W-1:0] re_square_reg;
+  reg signed [SQUARE_W-1:0] im_square_reg;
+  reg signed [SQUARE_W+1:0] partial_reg;
+  reg [COMPARE_W-1:0] gap_reg;
+  reg [COMPARE_W-1:0] up_reg;
+  reg [COMPARE_W-1:0] down_reg;
+
+  wire [LEAD_W-1:0] lead = lead_one(energy_acc_reg);
+  // After the shift the energy fits 16 bits, and |rho| never exceeds it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] energy_shifted = $signed(energy_acc_reg >> shift_reg);
+  wire signed [SUM_W-1:0] re_shifted = re_acc_reg >>> shift_reg;
+  wire signed [SUM_W-1:0] im_shifted = im_acc_reg >>> shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SQUARE_W+1:0] gap = partial_reg - {{2{im_square_reg[SQUARE_W-1]}}, im_square_reg};
+
+  // Both sides are scaled by 2^-16: 256 gap against thr E^2
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SQUARE_W-1:0] energy_square = energy_square_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] energy_square_high = energy_square[SQUARE_W-3:SQUARE_W-18];
+
+  function [23:0] threshold_product;
+    input [15:0] energy;
+    input [7:0] threshold;
+    begin
+      threshold_product = {8'd0, energy} * {16'd0, threshold};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= ST_IDLE;
+      cubic_reg <= 1'b0;
+      shift_reg <= {LEAD_W{1'b0}};
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (pass_ended && (energy_acc_reg != {SUM_W{1'b0}})) begin
+            shift_reg <= (lead > 6'd15) ? lead - 6'd15 : 6'd0;
+            state_reg <= ST_NORMALIZE;
+          end
+        end
+        ST_NORMALIZE: begin
+          state_reg <= ST_SQUARE;
+        end
+        ST_SQUARE: begin
+          state_reg <= ST_IMAG;
+        end
+        ST_IMAG: begin
+          state_reg <= ST_COMPARE;
+        end
+        ST_COMPARE: begin
+          state_reg <= ST_GAP;
+        end
+        ST_GAP: begin
+          state_reg <= ST_DECIDE;
+        end
+        ST_DECIDE: begin
+          if (!cubic_reg && (gap_reg > up_reg)) begin
+            cubic_reg <= 1'b1;
+          end else if (cubic_reg && (gap_reg < down_reg)) begin
+            cubic_reg <= 1'b0;
+          end
+          state_reg <= ST_IDLE;
+        end
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Mantissas share the energy's shift
+  always @(posedge clk) begin
+    if (state_reg == ST_NORMALIZE) begin
+      energy_mant_reg <= energy_shifted[MANT_W-1:0];
+      re_mant_reg     <= re_shifted[MANT_W-1:0];
+      im_mant_reg     <= im_shifted[MANT_W-1:0];
+    end
+    if (state_reg == ST_SQUARE) begin
+      energy_square_reg <= energy_mant_reg * energy_mant_reg;
+      re_square_reg     <= re_mant_reg * re_mant_reg;
+    end
+    if (state_reg == ST_IMAG) begin
+      im_square_reg <= im_mant_reg * im_mant_reg;
+      up_reg <= {
+        {(COMPARE_W - 24) {1'b0}}, threshold_product(energy_square_high, up_threshold_reg)
+      };
+      down_reg <= {
+        {(COMPARE_W - 24) {1'b0}}, threshold_product(energy_square_high, down_threshold_reg)
+      };
+    end
+    if (state_reg == ST_COMPARE) begin
+      partial_reg <= {{2{energy_square_reg[SQUARE_W-1]}}, energy_square_reg}
+          - {{2{re_square_reg[SQUARE_W-1]}}, re_square_reg};
+    end
+    if (state_reg == ST_GAP) begin
+      gap_reg <= (gap < 0) ? {COMPARE_W{1'b0}} : gap[COMPARE_W+7:8];
+    end
+  end
+
+  assign cubic = cubic_reg;
+
+endmodule

@@ -1,0 +1,556 @@
+// Noise variance, weights and MER per branch
+
+module ool_noise_est #(
+    parameter integer NUM_BRANCHES = 4
+) (
+    clk,
+    rst,
+    pass_start,
+    pass_mode,
+    pass_cubic,
+    pass_set,
+    pass_valid_mask,
+    pass_ended,
+    s_valid,
+    s_branch,
+    s_pilot,
+    s_ok,
+    s_sum_i,
+    s_sum_q,
+    s_centre_i,
+    s_centre_q,
+    weights,
+    branch_mer
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer SUM_W = CELL_W + FIR_COEF_W + 5;
+  localparam integer COEF_FRAC = 14;
+  localparam integer RESID_FRAC = 2;
+  localparam integer RESID_W = CELL_W + RESID_FRAC + 2;
+  localparam integer ACC_WIDE_W = 48;
+  localparam integer FACTOR_W = 26;
+  localparam integer FACTOR_FRAC = 22;
+  localparam integer MER_FACTOR_FRAC = 20;
+  localparam integer SIGMA_W = 32;
+  localparam integer PRODUCT_W = ACC_WIDE_W + FACTOR_W;
+  localparam integer DIVIDEND_BITS = 32;
+  localparam integer WEIGHT_BIAS = 12;
+  localparam [WEIGHT_MANT_W-1:0] DEFAULT_MANT = 16'h8000;
+  localparam [WEIGHT_EXP_W-1:0] DEFAULT_EXP = 5'd23;
+
+  // Noise correction per interpolation, mode and set: 16 / (9 nf count) in Q.22, for the
+  // built-in sets. nf is the residual noise factor of the set with the neighbour columns
+  // interpolated linearly (the FIR generator prints it) or by four pilots, count the inner
+  // pilots of a symbol.
+  function [FACTOR_W-1:0] sigma_factor;
+    input cubic;
+    input fft_mode;
+    input [1:0] set;
+    begin
+      case ({
+        cubic, fft_mode, set
+      })
+        4'b0000: sigma_factor = 26'd125407;
+        4'b0001: sigma_factor = 26'd160002;
+        4'b0010: sigma_factor = 26'd328755;
+        4'b0011: sigma_factor = 26'd21793564;
+        4'b0100: sigma_factor = 26'd30685;
+        4'b0101: sigma_factor = 26'd39149;
+        4'b0110: sigma_factor = 26'd80440;
+        4'b0111: sigma_factor = 26'd5332468;
+        4'b1000: sigma_factor = 26'd118829;
+        4'b1001: sigma_factor = 26'd149301;
+        4'b1010: sigma_factor = 26'd295086;
+        4'b1011: sigma_factor = 26'd18871435;
+        4'b1100: sigma_factor = 26'd29075;
+        4'b1101: sigma_factor = 26'd36531;
+        4'b1110: sigma_factor = 26'd72202;
+        default: sigma_factor = 26'd4617479;
+      endcase
+    end
+  endfunction
+
+  input wire clk;
+  input wire rst;
+  input wire pass_start;
+  input wire pass_mode;
+  input wire pass_cubic;
+  input wire [1:0] pass_set;
+  input wire [MAX_BRANCHES-1:0] pass_valid_mask;
+  input wire pass_ended;
+  input wire s_valid;
+  input wire [BRANCH_W-1:0] s_branch;
+  input wire s_pilot;
+  input wire s_ok;
+  input wire [SUM_W-1:0] s_sum_i;
+  input wire [SUM_W-1:0] s_sum_q;
+  input wire [CELL_W-1:0] s_centre_i;
+  input wire [CELL_W-1:0] s_centre_q;
+  output wire [NUM_BRANCHES*WEIGHT_W-1:0] weights;
+  output wire [NUM_BRANCHES*NOISE_W-1:0] branch_mer;
+
+  // Residual at the pilot and estimate power, extra fraction bits kept
+  localparam signed [SUM_W-1:0] RESID_MAX = (1 <<< (RESID_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] RESID_MIN = -(1 <<< (RESID_W - 1));
+  localparam signed [SUM_W-1:0] H_MAX = 32767;
+  localparam signed [SUM_W-1:0] H_MIN = -32768;
+
+  wire signed [SUM_W-1:0] centre_i_wide = $signed(
+      {{(SUM_W - CELL_W) {s_centre_i[CELL_W-1]}}, s_centre_i}
+  ) <<< COEF_FRAC;
+  wire signed [SUM_W-1:0] centre_q_wide = $signed(
+      {{(SUM_W - CELL_W) {s_centre_q[CELL_W-1]}}, s_centre_q}
+  ) <<< COEF_FRAC;
+  wire signed [SUM_W-1:0] resid_i = ($signed(s_sum_i) - centre_i_wide) >>> (COEF_FRAC - RESID_FRAC);
+  wire signed [SUM_W-1:0] resid_q = ($signed(s_sum_q) - centre_q_wide) >>> (COEF_FRAC - RESID_FRAC);
+  wire signed [SUM_W-1:0] estimate_i = $signed(s_sum_i) >>> COEF_FRAC;
+  wire signed [SUM_W-1:0] estimate_q = $signed(s_sum_q) >>> COEF_FRAC;
+
+  reg n1_valid_reg;
+  reg [BRANCH_W-1:0] n1_branch_reg;
+  reg signed [RESID_W-1:0] n1_resid_i_reg;
+  reg signed [RESID_W-1:0] n1_resid_q_reg;
+  reg signed [CELL_W-1:0] n1_estimate_i_reg;
+  reg signed [CELL_W-1:0] n1_estimate_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      n1_valid_reg <= 1'b0;
+    end else begin
+      n1_valid_reg <= s_valid && s_pilot && s_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    n1_branch_reg <= s_branch;
+    n1_resid_i_reg <= (resid_i > RESID_MAX) ? RESID_MAX[RESID_W-1:0] :
+        (resid_i < RESID_MIN) ? RESID_MIN[RESID_W-1:0] : resid_i[RESID_W-1:0];
+    n1_resid_q_reg <= (resid_q > RESID_MAX) ? RESID_MAX[RESID_W-1:0] :
+        (resid_q < RESID_MIN) ? RESID_MIN[RESID_W-1:0] : resid_q[RESID_W-1:0];
+    n1_estimate_i_reg <= (estimate_i > H_MAX) ? H_MAX[CELL_W-1:0] :
+        (estimate_i < H_MIN) ? H_MIN[CELL_W-1:0] : estimate_i[CELL_W-1:0];
+    n1_estimate_q_reg <= (estimate_q > H_MAX) ? H_MAX[CELL_W-1:0] :
+        (estimate_q < H_MIN) ? H_MIN[CELL_W-1:0] : estimate_q[CELL_W-1:0];
+  end
+
+  // Squares
+  reg n2_valid_reg;
+  reg [BRANCH_W-1:0] n2_branch_reg;
+  reg [2*RESID_W-1:0] n2_resid_ii_reg;
+  reg [2*RESID_W-1:0] n2_resid_qq_reg;
+  reg [2*CELL_W-1:0] n2_power_ii_reg;
+  reg [2*CELL_W-1:0] n2_power_qq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      n2_valid_reg <= 1'b0;
+    end else begin
+      n2_valid_reg <= n1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    n2_branch_reg   <= n1_branch_reg;
+    n2_resid_ii_reg <= n1_resid_i_reg * n1_resid_i_reg;
+    n2_resid_qq_reg <= n1_resid_q_reg * n1_resid_q_reg;
+    n2_power_ii_reg <= n1_estimate_i_reg * n1_estimate_i_reg;
+    n2_power_qq_reg <= n1_estimate_q_reg * n1_estimate_q_reg;
+  end
+
+  // Magnitudes
+  reg n3_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BRANCH_W-1:0] n3_branch_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*RESID_W:0] n3_resid_reg;
+  reg [2*CELL_W:0] n3_power_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      n3_valid_reg <= 1'b0;
+    end else begin
+      n3_valid_reg <= n2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    n3_branch_reg <= n2_branch_reg;
+    n3_resid_reg  <= {1'b0, n2_resid_ii_reg} + {1'b0, n2_resid_qq_reg};
+    n3_power_reg  <= {1'b0, n2_power_ii_reg} + {1'b0, n2_power_qq_reg};
+  end
+
+  // Branch index into arrays of NUM_BRANCHES entries
+  localparam integer INDEX_W = (NUM_BRANCHES > 1) ? $clog2(NUM_BRANCHES) : 1;
+
+  wire [INDEX_W-1:0] n3_index = n3_branch_reg[INDEX_W-1:0];
+
+  // Accumulate per branch over the pass
+  wire [ACC_WIDE_W-1:0] resid_acc_reg[0:NUM_BRANCHES-1];
+  wire [ACC_WIDE_W-1:0] power_acc_reg[0:NUM_BRANCHES-1];
+
+  integer index;
+
+  genvar branch;
+  generate
+    for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin : g_acc
+      wire hit = n3_valid_reg && (n3_index == branch[INDEX_W-1:0]);
+
+      ool_split_acc #(
+          .WIDTH(ACC_WIDE_W),
+          .LOW_W(ACC_WIDE_W / 2)
+      ) u_resid (
+          .clk    (clk),
+          .rst    (rst),
+          .clear  (pass_start),
+          .s_valid(hit),
+          .s_first(1'b0),
+          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n3_resid_reg}),
+          .sum    (resid_acc_reg[branch])
+      );
+
+      ool_split_acc #(
+          .WIDTH(ACC_WIDE_W),
+          .LOW_W(ACC_WIDE_W / 2)
+      ) u_power (
+          .clk    (clk),
+          .rst    (rst),
+          .clear  (pass_start),
+          .s_valid(hit),
+          .s_first(1'b0),
+          .s_term ({{(ACC_WIDE_W - 2 * CELL_W - 1) {1'b0}}, n3_power_reg}),
+          .sum    (power_acc_reg[branch])
+      );
+    end
+  endgenerate
+
+  // Per-symbol update, one branch at a time
+  localparam [3:0] UP_IDLE = 4'd0;
+  localparam [3:0] UP_SIGMA = 4'd1;
+  localparam [3:0] UP_MEASURE = 4'd2;
+  localparam [3:0] UP_STEP = 4'd3;
+  localparam [3:0] UP_SMOOTH = 4'd4;
+  localparam [3:0] UP_NORMALIZE = 4'd5;
+  localparam [3:0] UP_DIVIDE = 4'd6;
+  localparam [3:0] UP_WEIGHT = 4'd7;
+  localparam [3:0] UP_MEAN = 4'd8;
+  localparam [3:0] UP_MER = 4'd9;
+  localparam [3:0] UP_STORE = 4'd10;
+  localparam [3:0] UP_NEXT = 4'd11;
+
+  reg [3:0] up_state_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BRANCH_W-1:0] up_branch_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [MAX_BRANCHES-1:0] up_mask_reg;
+  reg [FACTOR_W-1:0] up_factor_reg;
+  reg [FACTOR_W-1:0] up_mean_factor_reg;
+  reg [5:0] up_count_reg;
+  reg [ACC_WIDE_W-1:0] up_multiplicand_reg;
+  reg [ACC_WIDE_W:0] up_high_reg;
+  reg [FACTOR_W-1:0] up_low_reg;
+  reg [SIGMA_W-1:0] up_measured_reg;
+  // The smoothed variance stays positive, so the step's top bits drop out
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [SIGMA_W+1:0] up_step_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SIGMA_W-1:0] up_divisor_reg;
+  reg [5:0] up_lead_reg;
+  // The remainder stays below the divisor and the quotient below 2^17
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [DIVIDEND_BITS:0] up_remainder_reg;
+  reg [DIVIDEND_BITS-1:0] up_quotient_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [WEIGHT_MANT_W-1:0] up_mant_reg;
+  reg [5:0] up_exp_reg;
+
+  reg [FACTOR_W-1:0] pending_factor_reg;
+  reg [FACTOR_W-1:0] pending_mean_factor_reg;
+  reg [MAX_BRANCHES-1:0] pending_mask_reg;
+  reg [ACC_WIDE_W-1:0] resid_hold_reg[0:NUM_BRANCHES-1];
+  reg [ACC_WIDE_W-1:0] power_hold_reg[0:NUM_BRANCHES-1];
+
+  // Keep the pass's factors and sums, so the next pass can start during the update
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_factor_reg      <= {FACTOR_W{1'b0}};
+      pending_mean_factor_reg <= {FACTOR_W{1'b0}};
+      pending_mask_reg        <= {MAX_BRANCHES{1'b0}};
+    end else if (pass_start) begin
+      pending_factor_reg      <= sigma_factor(pass_cubic, pass_mode, pass_set);
+      pending_mean_factor_reg <= pass_mode ? 26'd29747 : 26'd121574;
+      pending_mask_reg        <= pass_valid_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_ended) begin
+      for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
+        resid_hold_reg[index] <= resid_acc_reg[index];
+        power_hold_reg[index] <= power_acc_reg[index];
+      end
+    end
+  end
+
+  reg [SIGMA_W-1:0] sigma_reg[0:NUM_BRANCHES-1];
+  reg [NUM_BRANCHES-1:0] sigma_known_reg;
+  reg [WEIGHT_MANT_W-1:0] weight_mant_reg[0:NUM_BRANCHES-1];
+  reg [WEIGHT_EXP_W-1:0] weight_exp_reg[0:NUM_BRANCHES-1];
+  reg [NOISE_W-1:0] mer_reg[0:NUM_BRANCHES-1];
+
+  // Leading one of the smoothed variance
+  function [5:0] lead_one;
+    input [SIGMA_W-1:0] value;
+    integer bit_index;
+    begin
+      lead_one = 6'd0;
+      for (bit_index = 0; bit_index < SIGMA_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          lead_one = bit_index[5:0];
+        end
+      end
+    end
+  endfunction
+
+  // Serial multiply, one multiplier bit per two cycles, product shifting right. The
+  // wide add is split in halves with the carry registered between them.
+  localparam integer HALF_W = ACC_WIDE_W / 2;
+
+  reg up_half_reg;
+  reg up_carry_reg;
+  reg [HALF_W-1:0] up_sum_low_reg;
+
+  wire [ACC_WIDE_W-1:0] up_addend = up_low_reg[0] ? up_multiplicand_reg : {ACC_WIDE_W{1'b0}};
+  wire [HALF_W:0] up_low_sum = {1'b0, up_high_reg[HALF_W-1:0]} + {1'b0, up_addend[HALF_W-1:0]};
+  wire [ACC_WIDE_W-HALF_W:0] up_high_sum = up_high_reg[ACC_WIDE_W:HALF_W]
+      + {1'b0, up_addend[ACC_WIDE_W-1:HALF_W]} + {{(ACC_WIDE_W - HALF_W) {1'b0}}, up_carry_reg};
+  wire [ACC_WIDE_W:0] up_sum = {up_high_sum, up_sum_low_reg};
+  wire [PRODUCT_W:0] up_product = {up_high_reg, up_low_reg};
+
+  wire [INDEX_W-1:0] up_index = up_branch_reg[INDEX_W-1:0];
+  wire [SIGMA_W-1:0] sigma_now = sigma_reg[up_index];
+  wire [PRODUCT_W:0] sigma_scaled = up_product >> FACTOR_FRAC;
+  wire [DIVIDEND_BITS:0] remainder_shifted = {
+    up_remainder_reg[DIVIDEND_BITS-1:0], up_count_reg == 6'd0
+  };
+  wire [DIVIDEND_BITS+1:0] remainder_less = {1'b0, remainder_shifted}
+      - {{(DIVIDEND_BITS - 14) {1'b0}}, up_divisor_reg[15:0]};
+  wire remainder_fits = !remainder_less[DIVIDEND_BITS+1];
+  wire [PRODUCT_W:0] mean_power = up_product >> MER_FACTOR_FRAC;
+  wire [PRODUCT_W:0] mer_value = up_product >> weight_exp_reg[up_index];
+  wire up_multiply_done = up_half_reg && (up_count_reg == FACTOR_W[5:0]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      up_state_reg       <= UP_IDLE;
+      up_branch_reg      <= {BRANCH_W{1'b0}};
+      up_mask_reg        <= {MAX_BRANCHES{1'b0}};
+      up_factor_reg      <= {FACTOR_W{1'b0}};
+      up_mean_factor_reg <= {FACTOR_W{1'b0}};
+      up_count_reg       <= 6'd0;
+      up_half_reg        <= 1'b0;
+      sigma_known_reg    <= {NUM_BRANCHES{1'b0}};
+      for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
+        sigma_reg[index]       <= {SIGMA_W{1'b0}};
+        weight_mant_reg[index] <= DEFAULT_MANT;
+        weight_exp_reg[index]  <= DEFAULT_EXP;
+        mer_reg[index]         <= {NOISE_W{1'b0}};
+      end
+    end else begin
+      case (up_state_reg)
+        UP_IDLE: begin
+          if (pass_ended) begin
+            up_factor_reg      <= pending_factor_reg;
+            up_mean_factor_reg <= pending_mean_factor_reg;
+            up_mask_reg        <= pending_mask_reg;
+            up_branch_reg      <= {BRANCH_W{1'b0}};
+            up_state_reg       <= UP_SIGMA;
+            up_count_reg       <= 6'd0;
+          end
+        end
+
+        // Residual sum times the correction factor
+        UP_SIGMA: begin
+          if (up_count_reg == 6'd0) begin
+            up_multiplicand_reg <= resid_hold_reg[up_index];
+            up_high_reg         <= {(ACC_WIDE_W + 1) {1'b0}};
+            up_low_reg          <= up_factor_reg;
+            up_count_reg        <= 6'd1;
+            up_half_reg         <= 1'b0;
+          end else begin
+            up_half_reg <= !up_half_reg;
+            if (!up_half_reg) begin
+              up_sum_low_reg <= up_low_sum[HALF_W-1:0];
+              up_carry_reg   <= up_low_sum[HALF_W];
+            end else begin
+              {up_high_reg, up_low_reg} <= {up_sum, up_low_reg} >> 1;
+              up_count_reg <= up_count_reg + 6'd1;
+            end
+            if (up_multiply_done) begin
+              up_state_reg <= UP_MEASURE;
+            end
+          end
+        end
+
+        UP_MEASURE: begin
+          up_measured_reg <= (|sigma_scaled[PRODUCT_W:SIGMA_W]) ? {SIGMA_W{1'b1}} :
+              sigma_scaled[SIGMA_W-1:0];
+          up_state_reg <= UP_STEP;
+        end
+
+        // Smooth over symbols in which the branch is valid, restart after an absence
+        UP_STEP: begin
+          up_step_reg <= ($signed({2'b00, up_measured_reg}) - $signed({2'b00, sigma_now})) >>> 3;
+          if (!up_mask_reg[up_branch_reg]) begin
+            sigma_known_reg[up_index] <= 1'b0;
+            up_state_reg <= UP_NEXT;
+          end else begin
+            up_state_reg <= UP_SMOOTH;
+          end
+        end
+
+        UP_SMOOTH: begin
+          sigma_known_reg[up_index] <= 1'b1;
+          if (!sigma_known_reg[up_index]) begin
+            sigma_reg[up_index] <= up_measured_reg;
+            up_divisor_reg <= up_measured_reg;
+          end else begin
+            sigma_reg[up_index] <= sigma_now + up_step_reg[SIGMA_W-1:0];
+            up_divisor_reg <= sigma_now + up_step_reg[SIGMA_W-1:0];
+          end
+          up_state_reg <= UP_NORMALIZE;
+        end
+
+        // Mantissa in [2^15, 2^16) for the reciprocal
+        UP_NORMALIZE: begin
+          up_lead_reg <= lead_one(up_divisor_reg);
+          if (lead_one(up_divisor_reg) >= 6'd15) begin
+            up_divisor_reg <= up_divisor_reg >> (lead_one(up_divisor_reg) - 6'd15);
+          end else begin
+            up_divisor_reg <= up_divisor_reg << (6'd15 - lead_one(up_divisor_reg));
+          end
+          up_remainder_reg <= {(DIVIDEND_BITS + 1) {1'b0}};
+          up_quotient_reg  <= {DIVIDEND_BITS{1'b0}};
+          up_count_reg     <= 6'd0;
+          up_state_reg     <= UP_DIVIDE;
+        end
+
+        // Restoring division of 2^31 by the mantissa, one bit per cycle
+        UP_DIVIDE: begin
+          if (remainder_fits) begin
+            up_remainder_reg <= remainder_less[DIVIDEND_BITS:0];
+          end else begin
+            up_remainder_reg <= remainder_shifted;
+          end
+          up_quotient_reg <= {up_quotient_reg[DIVIDEND_BITS-2:0], remainder_fits};
+          up_count_reg <= up_count_reg + 6'd1;
+          if (up_count_reg == DIVIDEND_BITS[5:0] - 6'd1) begin
+            up_state_reg <= UP_WEIGHT;
+          end
+        end
+
+        // w = 16 / sigma^2 = q 2^-(lead + 12)
+        UP_WEIGHT: begin
+          if (up_divisor_reg == {SIGMA_W{1'b0}}) begin
+            up_mant_reg <= 16'hffff;
+            up_exp_reg  <= WEIGHT_BIAS[5:0];
+          end else if (up_quotient_reg[16]) begin
+            up_mant_reg <= 16'h8000;
+            up_exp_reg  <= up_lead_reg + WEIGHT_BIAS[5:0] - 6'd1;
+          end else begin
+            up_mant_reg <= up_quotient_reg[15:0];
+            up_exp_reg  <= up_lead_reg + WEIGHT_BIAS[5:0];
+          end
+          up_state_reg <= UP_MEAN;
+          up_count_reg <= 6'd0;
+        end
+
+        // Mean estimate power times 16
+        UP_MEAN: begin
+          if (up_count_reg == 6'd0) begin
+            if (up_exp_reg > 6'd31) begin
+              weight_mant_reg[up_index] <= up_mant_reg >> (up_exp_reg - 6'd31);
+              weight_exp_reg[up_index]  <= 5'd31;
+            end else begin
+              weight_mant_reg[up_index] <= up_mant_reg;
+              weight_exp_reg[up_index]  <= up_exp_reg[WEIGHT_EXP_W-1:0];
+            end
+            up_multiplicand_reg <= power_hold_reg[up_index];
+            up_high_reg         <= {(ACC_WIDE_W + 1) {1'b0}};
+            up_low_reg          <= up_mean_factor_reg;
+            up_count_reg        <= 6'd1;
+            up_half_reg         <= 1'b0;
+          end else begin
+            up_half_reg <= !up_half_reg;
+            if (!up_half_reg) begin
+              up_sum_low_reg <= up_low_sum[HALF_W-1:0];
+              up_carry_reg   <= up_low_sum[HALF_W];
+            end else begin
+              {up_high_reg, up_low_reg} <= {up_sum, up_low_reg} >> 1;
+              up_count_reg <= up_count_reg + 6'd1;
+            end
+            if (up_multiply_done) begin
+              up_state_reg <= UP_MER;
+              up_count_reg <= 6'd0;
+            end
+          end
+        end
+
+        // MER = mean power times the weight
+        UP_MER: begin
+          if (up_count_reg == 6'd0) begin
+            up_multiplicand_reg <= (|mean_power[PRODUCT_W:ACC_WIDE_W]) ? {ACC_WIDE_W{1'b1}} :
+                mean_power[ACC_WIDE_W-1:0];
+            up_high_reg <= {(ACC_WIDE_W + 1) {1'b0}};
+            up_low_reg <= {{(FACTOR_W - WEIGHT_MANT_W) {1'b0}}, weight_mant_reg[up_index]};
+            up_count_reg <= 6'd1;
+            up_half_reg <= 1'b0;
+          end else begin
+            up_half_reg <= !up_half_reg;
+            if (!up_half_reg) begin
+              up_sum_low_reg <= up_low_sum[HALF_W-1:0];
+              up_carry_reg   <= up_low_sum[HALF_W];
+            end else begin
+              {up_high_reg, up_low_reg} <= {up_sum, up_low_reg} >> 1;
+              up_count_reg <= up_count_reg + 6'd1;
+            end
+            if (up_multiply_done) begin
+              up_state_reg <= UP_STORE;
+            end
+          end
+        end
+
+        UP_STORE: begin
+          mer_reg[up_index] <= (|mer_value[PRODUCT_W:NOISE_W]) ? {NOISE_W{1'b1}} :
+              mer_value[NOISE_W-1:0];
+          up_state_reg <= UP_NEXT;
+        end
+
+        UP_NEXT: begin
+          up_count_reg <= 6'd0;
+          if (up_branch_reg == NUM_BRANCHES[BRANCH_W-1:0] - 1'b1) begin
+            up_state_reg <= UP_IDLE;
+          end else begin
+            up_branch_reg <= up_branch_reg + 1'b1;
+            up_state_reg  <= UP_SIGMA;
+          end
+        end
+
+        default: begin
+          up_state_reg <= UP_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Branches without an estimate of their own use the default weight
+  generate
+    for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin : g_out
+      assign weights[branch*WEIGHT_W+:WEIGHT_W] = sigma_known_reg[branch] ?
+          {weight_exp_reg[branch], weight_mant_reg[branch]} : {DEFAULT_EXP, DEFAULT_MANT};
+      assign branch_mer[branch*NOISE_W+:NOISE_W] = mer_reg[branch];
+    end
+  endgenerate
+
+endmodule
