@@ -1,0 +1,337 @@
+Cascade link
+============
+
+Two chips can share one antenna set of eight branches. The slave chip runs
+its combine pass as usual but, instead of sending cells, it packs its partial
+sums (num I, num Q and den in the combiner's block format) into segments and
+sends them over the 16-bit cascade link. The master receives them, checks them
+and keeps up to two symbols in the cascade buffer. When its own combine pass of
+symbol m is due, the master waits a bounded time for the slave's symbol m and
+adds it to its own sums, or combines its own branches alone. The link is one
+way and has no replay, so every fault ends in a dropped symbol, never in a
+retry.
+
+Three modules make up the unit:
+
+=============== ================================================================
+Module          Job
+=============== ================================================================
+ool_casc_tx     Slave side. Buffers the combiner's sums, builds segments with
+                header and CRC-32 and drives the link, one word per forwarded
+                clock.
+ool_casc_rx     Master side. Captures the link, crosses it into the core,
+                parses and checks segments, stages them and copies good ones
+                into the cascade buffer. Serves the combiner's read port and
+                counts drops. Submodules ool_casc_rx_parse and
+                ool_casc_rx_buffer, and ool_casc_crc for the CRC step.
+ool_casc_gate   Sits between the supervisor's pass request and the channel
+                estimator. Holds a pass until its cascade symbol is complete or
+                the deadline passes.
+=============== ================================================================
+
+The segment format and the CRC are given in the interface specification. The
+slave flags (bits [15:8] of word 3) carry the slave's mode in bit 8 (1 for 8K)
+and zeros elsewhere. The receiver does not use them.
+
+Transmitter
+-----------
+
+Every sum that the combiner delivers (one per data carrier) is written into a
+FIFO with its carrier index and a symbol-start mark. A second, four-entry FIFO
+holds the index of every symbol that was admitted. The serializer takes one
+symbol at a time and walks every active carrier, 0 to K-1, in segments of 256
+carriers (the last one shorter). A carrier whose sum is at the head of the FIFO
+is sent with that sum. Any other carrier, a pilot or a TPS cell, goes out with
+three zero words, so the master sees every active carrier covered once.
+
+A segment is started only when all of its sums are in the FIFO, that is, when
+a later carrier has been written or the symbol has ended. Because the valid
+strobe must stay high for a whole segment, the serializer never waits in the
+middle of one. Between segments the link idles for one word.
+
+Words advance on the clock divider's phase strobe, so casc_tx_data and
+casc_tx_valid change half-way between rising edges of casc_tx_clk (clk / 6,
+60 MHz). A new symbol starts no earlier than `period` clk cycles after the
+previous one started (0 turns this pacing off), so the slave sends at most one
+symbol per symbol period even when it drains.
+
+===================== =========================================================
+Quantity              Value
+===================== =========================================================
+FIFO                  2^FFT_LOG2_MAX entries of 63 bits (8,192 or 2,048)
+Link words per symbol 20,640 in 8K (27 segments), 5,164 in 2K (7 segments)
+Link time per symbol  123,840 clk cycles (344 us) in 8K, 30,984 (86 us) in 2K
+===================== =========================================================
+
+The FIFO holds a whole symbol of data carriers (6,048 in 8K, 1,512 in 2K), so
+a pass at full speed never overflows it when the previous symbol has been sent.
+A symbol is admitted at its first sum only if the FIFO has room for two more
+entries. One entry is kept for the symbol's last sum, so every admitted symbol
+is closed. A sum that finds no room is dropped and pulses `overflow`. A
+dropped sum goes out as zeros, so the master combines that cell from its own
+branches alone. A symbol that is not admitted is not sent at all.
+
+Receiver
+--------
+
+Link capture
+~~~~~~~~~~~~
+
+Words are registered on casc_rx_clk and marked as a segment start when valid
+was low in the previous cycle. They cross into the core through a 64-word
+ool_async_fifo. A burst that is already running when casc_rx_rst ends is not
+marked, so its tail is ignored rather than parsed. A word refused by a full
+FIFO marks the next word as a start, which then fails its sync or CRC.
+
+The first word taken after a reset of the receive domain is the one sampled at
+the fourth rising edge of casc_rx_clk at which casc_rx_rst is low (at the
+port, the sixth rising edge after casc_rx_rst_n rises). Earlier words are not
+accepted. The core reads one word per clk cycle, six times the link rate, so
+the FIFO fills only while the parser stalls (see below).
+
+Parsing and staging
+~~~~~~~~~~~~~~~~~~~
+
+A segment begins at a marked word equal to the sync word 0x47A5. The parser
+takes the header, writes each carrier's three words as one 48-bit entry into
+one of two staging banks of 256 entries (ool_ram_sp), and compares the last two
+words with the CRC of everything before them. Only a segment whose CRC
+matches is handed to the copy engine, with its header, so no field of a
+corrupt segment is ever used. The two banks form a queue. When a segment's
+entries must go to a bank that still waits for its copy, the parser stops
+reading the link FIFO until the copy is done (at most 260 cycles, during which
+the link brings 44 words).
+
+============================================== ===========================
+Segment                                        Outcome
+============================================== ===========================
+Marked word other than the sync word           CRC error count
+Marked word before the segment's last word     CRC error count, new segment
+CRC mismatch                                   CRC error count
+Unmarked words after the CRC words             Ignored
+============================================== ===========================
+
+Cascade buffer and acceptance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cascade buffer has two slots, one ool_ram_sp of K x 48 bits each (K = 6,817,
+or 1,705 with FFT_LOG2_MAX = 11). Slave symbol i goes to slot i mod 2. Each
+slot is EMPTY, FILL (carriers 0 to e-1 held), BROKEN (a carrier was missed, so
+the symbol can never complete) or DONE (every active carrier held once). A
+DONE slot is locked while the master's pass reads it.
+
+Both chips align their symbol index mod 4 to the pilot phase, so the slave's
+index i maps to the master's index j = i + offset with offset a multiple of
+four. The offset is learned from the first symbol that completes while a
+non-drain pass request of the master waits (the gate's window) and whose index
+satisfies i mod 4 = m mod 4 for the waiting symbol m. That pass takes the
+symbol and sets offset = m - i. A symbol that completes outside a window
+before the offset is known is discarded without a count.
+
+With the offset known, a good segment of slave symbol i is judged by
+d = i + offset - n, where n is the master symbol after the last one passed.
+
+=============================================== ===============================
+Segment                                         Outcome
+=============================================== ===============================
+Reserved header bits set, or first + count > K  Dropped, misindexed
+d in -4 to -1 (the master has passed it)        Dropped, no count
+d = 2 or 3                                      Dropped, duplicate or early
+d outside -4 to 3                               Dropped, misindexed
+Slot locked or DONE                             Dropped, duplicate or early
+Slot holds i, first carrier = e                 Copied
+Slot holds i, first carrier > e                 Slot BROKEN
+Slot holds i, first carrier < e                 Dropped, duplicate or early
+Slot holds i and is BROKEN                      Dropped, no count
+Slot EMPTY or holds another symbol, first = 0   Slot restarts with i, copied
+Slot EMPTY or holds another symbol, first > 0   Slot restarts with i, BROKEN
+=============================================== ===============================
+
+Before the offset is known the d rules are skipped and the slot rules apply
+alone. A complete symbol is never overwritten: a segment for a slot that holds
+a complete, unused symbol is dropped as early. A copied segment that completes
+its symbol makes the slot DONE when d is 0 or 1. Otherwise the symbol is
+dropped and counted as misindexed (before the offset is known, only when a
+window is open). Drops on arrival are counted once per symbol index.
+
+When the gate releases the pass of master symbol m, the receiver locks slot
+m mod 2 if the pass takes it. Every other slot whose symbol maps to m or below
+is emptied. A pass that goes without its cascade symbol counts once:
+incomplete if the slot held m as BROKEN, late otherwise. After four such passes
+in a row the offset is forgotten and learned again. The lock ends four cycles
+after pass_done, which covers the combiner's last read.
+
+Read port
+~~~~~~~~~
+
+casc_rd_symbol and casc_rd_carrier are registered, the slot RAM is read in the
+next cycle, and casc_rd_data and casc_rd_ok are registered outputs in the third
+cycle after the address, matching DL_READ_LATENCY. casc_rd_ok is high only
+for the symbol of the current accepted pass, and casc_rd_data is zero
+whenever casc_rd_ok is low. The word holds num I in [47:32], num Q in [31:16]
+and den in [15:0].
+
+Combine-pass gate
+-----------------
+
+In master mode with CASC_EN set, the gate holds each pass request of the
+supervisor. In slave mode, or with CASC_EN clear, requests pass straight
+through.
+
+============================== ===============================================
+Request                        m_pass_valid rises
+============================== ===============================================
+Cascade symbol m complete      One cycle after the receiver reports it
+Not complete                   Exactly CASC_DEADLINE cycles after s_pass_valid
+                               rose (a deadline of 0 acts as 1)
+Drain pass                     One cycle after s_pass_valid, never later
+============================== ===============================================
+
+The pass takes its cascade entry if the symbol is complete at the handshake
+and the deadline had not passed when the gate offered the pass. A drain pass
+takes a symbol only if it is already complete. Every wait is counted in clk
+cycles, so a master whose samples stopped still drains. CASC_DEADLINE must
+cover the link time of a symbol (the table above) plus the skew between the
+chips, and still leave the pass time to end before symbol m+8 leaves the FFT.
+
+Resets
+------
+
+A reset of the receive domain alone (casc_rx_rst_n) empties the link FIFO.
+Its synchronized copy in the core flushes the parser and the staging banks,
+empties every unlocked slot and forgets the offset, so every cascade symbol in
+flight is dropped and the master combines its own branches until the offset is
+learned again. A pass that is already reading a locked slot finishes with it.
+Clearing CASC_EN or setting SLAVE does the same on the master side. A core reset
+restarts all three modules.
+
+Drop counts
+-----------
+
+=================== ============================================================
+Counter             Counts
+=================== ============================================================
+CNT_CASC_CRC        Segments with a bad CRC, a bad sync word or cut short
+CNT_CASC_LATE       Master passes without cascade entry, not incomplete
+CNT_CASC_INCOMPLETE Master passes without cascade entry whose symbol had a gap
+CNT_CASC_INDEX      Arriving symbols that cannot be placed by their index
+CNT_CASC_DUPLICATE  Arriving symbols dropped as duplicate or early
+=================== ============================================================
+
+Each count is a one-cycle pulse in count_events at the bit of its counter, and
+irq_drop pulses with every one of them (IRQ_CASC_DROP).
+
+Ports
+-----
+
+ool_casc_rx (parameter FFT_LOG2_MAX):
+
+=============== === ===== ==================================================
+Port            Dir Width Meaning
+=============== === ===== ==================================================
+casc_rx_clk     in  1     Forwarded clock
+casc_rx_rst     in  1     Synchronized receive-domain reset
+casc_rx_data    in  16    Link word
+casc_rx_valid   in  1     Link valid
+clk, rst        in  1     Core clock and reset
+slave, casc_en  in  1     CTRL.SLAVE and CTRL.CASC_EN
+mode            in  1     Receiver mode, sets K
+query_symbol    in  16    Symbol of the pass request the gate holds
+window          in  1     The gate waits for a non-drain pass
+have            out 1     Cascade symbol query_symbol is complete
+release_valid   in  1     The gate releases the pass of query_symbol
+release_accept  in  1     That pass takes its cascade entry
+pass_done       in  1     The estimator finished a pass
+casc_rd_symbol  in  16    Combiner read address, symbol
+casc_rd_carrier in  13    Combiner read address, carrier
+casc_rd_data    out 48    Cascade entry, three cycles later
+casc_rd_ok      out 1     The entry belongs to the accepted pass
+count_events    out 16    Drop counts by cause
+irq_drop        out 1     A cascade symbol or segment was dropped
+=============== === ===== ==================================================
+
+ool_casc_gate:
+
+=================== === ===== ================================================
+Port                Dir Width Meaning
+=================== === ===== ================================================
+clk, rst            in  1     Core clock and reset
+slave, casc_en      in  1     CTRL.SLAVE and CTRL.CASC_EN
+casc_deadline       in  24    CASC_DEADLINE
+s_pass_*            --  --    Request from the supervisor (valid, ready,
+                              symbol, drain)
+m_pass_*            --  --    Request to the channel estimator
+casc_query_symbol   out 16    To the receiver's query_symbol
+casc_window         out 1     To the receiver's window
+casc_have           in  1     From the receiver's have
+casc_release        out 1     To the receiver's release_valid
+casc_release_accept out 1     To the receiver's release_accept
+casc_accepted       out 1     A pass took its cascade entry
+=================== === ===== ================================================
+
+ool_casc_tx (parameter FFT_LOG2_MAX):
+
+============== === ===== ======================================================
+Port           Dir Width Meaning
+============== === ===== ======================================================
+clk, rst       in  1     Core clock and reset
+slave, casc_en in  1     The transmitter runs when both are set
+mode           in  1     Receiver mode, sets K and flag bit 8
+period         in  24    Minimum clk cycles between symbol starts, 0 for none
+phase          in  1     Strobe of the forwarded-clock divider
+s_sum_*        in  --    Slave sums from the combiner (m_sum_* there)
+casc_tx_data   out 16    Link word
+casc_tx_valid  out 1     Link valid
+overflow       out 1     A sum was dropped for lack of room
+============== === ===== ======================================================
+
+Accuracy and timing
+-------------------
+
+The link carries the combiner's block format bit for bit, so the unit spends
+none of the 43 dB MER budget. The receiver's decision on a segment is prepared
+one cycle ahead (the index sum and the carrier compares are registered), and
+the CRC step of 16 bits is one XOR tree per cycle. Synthesized alone at the
+slow corner for 360 MHz before placement, the worst slack is 185 ps in the
+receiver (8K build), 470 ps in the transmitter and 965 ps in the gate.
+
+Tests
+-----
+
+============= ===================================================================
+Test          What it shows
+============= ===================================================================
+cascade       A second-chip model against the receiver and gate: offset
+              learning, CRC error, lost segment, lost last segment, repeated
+              segment, late symbol, misindexed and early symbols, a whole
+              symbol sent twice, an early-draining slave (four symbols back to
+              back), drain with and without a complete symbol, the cascade
+              absent for six passes (each held exactly CASC_DEADLINE), relearning,
+              a receive-domain reset in mid-symbol, a segment starting in the
+              first cycle after that reset, and early symbols while a complete
+              one waits for a busy estimator before the offset is known. Each
+              step checks every read of its pass (ok and data) and the exact
+              counts by cause.
+cascade_loop  Transmitter into receiver over the forwarded clock: six symbols
+              with pilot gaps, master buffer equal to the sums bit for bit and
+              zero on pilots; then three slave passes back to back, where the
+              overflow count equals the carriers read as zero and an
+              unadmitted symbol is late at the master.
+============= ===================================================================
+
+The bound checkers hold the concurrent assertions: ool_casc_rx_checker (a
+segment is staged only if its CRC, recomputed in the checker, matches, no
+staging write into a waiting bank), ool_casc_buffer_checker (no segment
+directed into or written to a complete or locked slot, a complete slot stays
+so until used or retired, copy and read never meet), ool_casc_gate_checker (a
+drain pass is never held, the wait never exceeds the deadline, valid/ready
+rules) and ool_casc_tx_checker (words change only after the phase strobe,
+segment length matches its header).
+
+Not built
+---------
+
+The slave flags are sent but not checked. The metadata CASCADE bit and the
+supervisor's use of accepted cascade symbols for global loss are outside this
+unit (casc_accepted gives the event). The transmitter's FIFO uses the
+register-file wrapper, which maps 8,192 x 63 bits to 64 small macros.

@@ -1,0 +1,101 @@
+// Cascade buffer checker
+
+module ool_casc_buffer_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] slot_state_0,
+    input logic [1:0] slot_state_1,
+    input logic [1:0] slot_lock,
+    input logic       write_valid,
+    input logic       copy_slot,
+    input logic       read_enable,
+    input logic       read_slot,
+    input logic       release_valid,
+    input logic       release_accept,
+    input logic       have,
+    input logic       copy_keep,
+    input logic       copy_complete,
+    input logic       start_copy,
+    input logic       seg_slot,
+    input logic [1:0] free_now,
+    input logic       unlock,
+    input logic       unlock_slot
+);
+
+  localparam logic [1:0] SlotDone = 2'd3;
+
+  wire [1:0] slot_state[2];
+  assign slot_state[0] = slot_state_0;
+  assign slot_state[1] = slot_state_1;
+
+  // A complete symbol the master has not used is never written
+  a_no_write_to_done :
+  assert property (@(posedge clk) disable iff (rst)
+      write_valid |-> slot_state[copy_slot] != SlotDone && !slot_lock[copy_slot])
+  else $error("write into complete slot %0d", $sampled(copy_slot));
+
+  a_no_copy_into_done :
+  assert property (@(posedge clk) disable iff (rst)
+      start_copy |-> slot_state[seg_slot] != SlotDone && !slot_lock[seg_slot])
+  else $error("segment directed into complete slot %0d", $sampled(seg_slot));
+
+  // A complete slot stays complete until the master uses or retires it
+  a_done_kept_0 :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_state[0] == SlotDone && !free_now[0] && !(unlock && unlock_slot == 1'b0)
+      |=> slot_state[0] == SlotDone)
+  else $error("complete slot 0 changed before use");
+
+  a_done_kept_1 :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_state[1] == SlotDone && !free_now[1] && !(unlock && unlock_slot == 1'b1)
+      |=> slot_state[1] == SlotDone)
+  else $error("complete slot 1 changed before use");
+
+  a_no_read_write_meet :
+  assert property (@(posedge clk) disable iff (rst)
+      write_valid && read_enable |-> copy_slot != read_slot)
+  else $error("copy and read meet in one slot");
+
+  a_read_locked :
+  assert property (@(posedge clk) disable iff (rst) read_enable |-> slot_lock[read_slot])
+  else $error("read of an unlocked slot");
+
+  a_accept_needs_have :
+  assert property (@(posedge clk) disable iff (rst) release_valid && release_accept |-> have)
+  else $error("pass accepted without a complete symbol");
+
+  a_locked_is_done :
+  assert property (@(posedge clk) disable iff (rst) slot_lock[0] |-> slot_state[0] == SlotDone)
+  else $error("locked slot 0 not complete");
+
+  a_locked_is_done_1 :
+  assert property (@(posedge clk) disable iff (rst) slot_lock[1] |-> slot_state[1] == SlotDone)
+  else $error("locked slot 1 not complete");
+
+  c_complete :
+  cover property (@(posedge clk) disable iff (rst) copy_keep && copy_complete);
+
+endmodule
+
+bind ool_casc_rx_buffer ool_casc_buffer_checker u_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .slot_state_0  (slot_state_reg[0]),
+    .slot_state_1  (slot_state_reg[1]),
+    .slot_lock     (slot_lock_reg),
+    .write_valid   (write_valid_reg),
+    .copy_slot     (copy_slot_reg),
+    .read_enable   (read_enable),
+    .read_slot     (read_slot_reg),
+    .release_valid (release_valid),
+    .release_accept(release_accept),
+    .have          (have),
+    .copy_keep     (copy_keep),
+    .copy_complete (copy_complete),
+    .start_copy    (start_copy),
+    .seg_slot      (seg_slot),
+    .free_now      (free_now),
+    .unlock        (unlock),
+    .unlock_slot   (unlock_slot)
+);
