@@ -115,6 +115,34 @@ pnr:
 pnr-summary:
 	$(PYTHON) scripts/flow_summary.py $(PNR_DIR)
 
+# Formal proofs: every task of every formal/*.sby, all started at once
+SBY ?= sby
+FORMAL_DIR = $(BUILD)/formal
+FORMAL_PROOFS = $(wildcard formal/*.sby)
+FORMAL_JOBS ?= $(JOBS)
+.PHONY: formal
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  echo "formal $$name: $$($(SBY) --dumptasks $$proof | tr '\n' ' ')"; \
+	  $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 & \
+	done; wait
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  for task in $$($(SBY) --dumptasks $$proof); do \
+	    status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null); \
+	    if [ "$$status" = PASS ]; then \
+	      echo "PASS $$task"; passed=$$((passed + 1)); \
+	    else \
+	      echo "FAIL $$task ($${status:-no result}, see $(FORMAL_DIR)/$${name}_$$task)"; failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
 # Protocol models (outside CI): Murphi files in dv/model/
 RUMUR ?= rumur
 MODEL_CFLAGS = -O2 -mcx16 -pthread

@@ -15,6 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+PROOFS = ROOT / "formal" / "mutants"
 MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "file", "line", "kind", "test", "old", "new"]
 HEADER = [
@@ -188,6 +189,11 @@ def run_one(row, args):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    # A mutant with an equivalence job is proved, not tested
+    job = PROOFS / f"{row['id']}.eqy"
+    if job.exists():
+        return prove_equivalent(row, job, copy)
+
     command = [sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--test", row["test"],
                "--seed", str(args.seed), "--jobs", "1", "--rtl", str(copy / "rtl"),
                "--work", str(copy / "test"), "--build-check"]
@@ -203,6 +209,24 @@ def run_one(row, args):
     if reason.startswith(("build", "timeout", "missing file", "could not start", "runner")):
         return "ERROR", reason
     return "KILLED", reason
+
+
+def prove_equivalent(row, job, copy):
+    work = copy / "proof"
+    work.mkdir(parents=True, exist_ok=True)
+    text = job.read_text().replace("@ROOT@", str(ROOT)).replace("@COPY@", str(copy))
+    (work / "job.eqy").write_text(text)
+    try:
+        result = subprocess.run(["eqy", "-f", "job.eqy"], cwd=work, capture_output=True,
+                                text=True, timeout=900)
+    except FileNotFoundError:
+        return "ERROR", "equivalence checker not found"
+    except subprocess.TimeoutExpired:
+        return "ERROR", "timeout in the equivalence proof"
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "EQUIVALENT", "proved equal to the original"
+    return "ERROR", f"equivalence not proved (exit {result.returncode})"
 
 
 def run(args):
@@ -225,7 +249,7 @@ def run(args):
     if len(waived) > MAX_WAIVED:
         print(f"ERROR {len(waived)} waivers, at most {MAX_WAIVED} are allowed", flush=True)
         return 1
-    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "ERROR": 0}
+    counts = {"KILLED": 0, "EQUIVALENT": 0, "SURVIVED": 0, "WAIVED": 0, "ERROR": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, args): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
@@ -237,8 +261,8 @@ def run(args):
             where = f"{row['file']}:{row['line']}"
             detail = f" ({reason})" if reason else ""
             print(f"{verdict} {row['id']} {row['test']} {where}{detail}", flush=True)
-    print(f"{counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['WAIVED']} waived, "
-          f"{counts['ERROR']} errors")
+    print(f"{counts['KILLED']} killed, {counts['EQUIVALENT']} equivalent, "
+          f"{counts['SURVIVED']} survived, {counts['WAIVED']} waived, {counts['ERROR']} errors")
     return 0 if counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
 
 
