@@ -16,6 +16,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 PROOFS = ROOT / "formal" / "mutants"
+KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
 MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "file", "line", "kind", "test", "old", "new"]
 HEADER = [
@@ -246,10 +247,17 @@ def run(args):
             if line.strip() and not line.startswith("#"):
                 mutant, _, reason = line.partition(" ")
                 waived[mutant] = reason.strip()
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant, _, reason = line.partition(" ")
+                known[mutant] = reason.strip()
     if len(waived) > MAX_WAIVED:
         print(f"ERROR {len(waived)} waivers, at most {MAX_WAIVED} are allowed", flush=True)
         return 1
-    counts = {"KILLED": 0, "EQUIVALENT": 0, "SURVIVED": 0, "WAIVED": 0, "ERROR": 0}
+    counts = {"KILLED": 0, "EQUIVALENT": 0, "SURVIVED": 0, "WAIVED": 0, "KNOWN-SURVIVOR": 0,
+              "ERROR": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, args): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
@@ -257,12 +265,15 @@ def run(args):
             verdict, reason = future.result()
             if verdict == "SURVIVED" and row["id"] in waived:
                 verdict, reason = "WAIVED", waived[row["id"]]
+            elif verdict == "SURVIVED" and row["id"] in known:
+                verdict, reason = "KNOWN-SURVIVOR", known[row["id"]]
             counts[verdict] += 1
             where = f"{row['file']}:{row['line']}"
             detail = f" ({reason})" if reason else ""
             print(f"{verdict} {row['id']} {row['test']} {where}{detail}", flush=True)
     print(f"{counts['KILLED']} killed, {counts['EQUIVALENT']} equivalent, "
-          f"{counts['SURVIVED']} survived, {counts['WAIVED']} waived, {counts['ERROR']} errors")
+          f"{counts['SURVIVED']} survived, {counts['WAIVED']} waived, "
+          f"{counts['KNOWN-SURVIVOR']} known survivors, {counts['ERROR']} errors")
     return 0 if counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
 
 

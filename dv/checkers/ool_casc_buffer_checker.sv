@@ -19,7 +19,8 @@ module ool_casc_buffer_checker (
     input logic       seg_slot,
     input logic [1:0] free_now,
     input logic       unlock,
-    input logic       unlock_slot
+    input logic       unlock_slot,
+    input logic       casc_rd_ok
 );
 
   localparam logic [1:0] SlotDone = 2'd3;
@@ -27,6 +28,15 @@ module ool_casc_buffer_checker (
   wire [1:0] slot_state[2];
   assign slot_state[0] = slot_state_0;
   assign slot_state[1] = slot_state_1;
+
+  // Read port known once out of reset
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  a_read_known :
+  assert property (@(posedge clk) reset_seen && !rst |-> !$isunknown(casc_rd_ok) && !$isunknown(have))
+  else $error("cascade read port unknown after reset");
 
   // A complete symbol the master has not used is never written
   a_no_write_to_done :
@@ -81,6 +91,7 @@ endmodule
 bind ool_casc_rx_buffer ool_casc_buffer_checker u_checker (
     .clk           (clk),
     .rst           (rst),
+    .casc_rd_ok    (casc_rd_ok),
     .slot_state_0  (slot_state_reg[0]),
     .slot_state_1  (slot_state_reg[1]),
     .slot_lock     (slot_lock_reg),

@@ -358,7 +358,10 @@ module tb_cascade;
   initial begin
     void'($value$plusargs("test=%s", test_name));
     $display("%s: start", test_name);
-    repeat (10) @(posedge clk);
+
+    // The shortest core reset the specification allows is one cycle
+    if (test_name == "cascade_x") @(posedge clk);
+    else repeat (10) @(posedge clk);
     rst <= 1'b0;
     repeat (4) @(posedge casc_clk);
     casc_rst <= 1'b0;
