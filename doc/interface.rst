@@ -96,7 +96,8 @@ assumes 0.25 dB per code step. The code resets to 96. The AGC holds its code
 while the branch's input power is below the loss threshold, so a returning
 antenna comes back at its old gain. While the receiver is in TRACK or LOCKED the
 AGC keeps the code inside a dead band and moves at most one step per symbol
-period, except on sustained clipping (longer than an impulse, 32 samples).
+period, except on sustained clipping: more than 32 clipped samples with no
+pause of 8 unclipped samples between them.
 Samples flagged by the impulse detector are excluded from the AGC's power and
 clip measurements.
 
@@ -145,7 +146,10 @@ every 24 clk cycles, measured over any 8,192 cycles, never loses a cell. A
 slower sink loses cells: once the output FIFO (512 beats) is full, further cells
 of that symbol are dropped and counted, and the symbol's closing beat (its last
 data cell, with TLAST) is still delivered from a reserved entry with OVERFLOW
-set.
+set. The reserved entry serves one closing beat at a time: a closing beat is
+delivered when the sink has taken at least one beat since the previous closing
+beat entered the FIFO. A sink that takes nothing for longer than a symbol loses
+later closing beats too, and each such symbol is counted in COUNT14.
 
 Cascade link
 ------------
@@ -174,9 +178,16 @@ format (see the fixed-point specification). A symbol is complete when its
 segments cover every active carrier once. The master drops, and counts by cause,
 a symbol that is corrupt, incomplete, late (not complete by the deadline
 CASC_DEADLINE after its own estimates are ready), early, duplicated or
-misindexed, and then combines its own branches for that symbol. The cascade
-receiver and transmitter are not part of this release: the link idles
-(casc_tx_valid low) and no partial sums are used.
+misindexed, and then combines its own branches for that symbol. CRC errors are
+counted per segment, late and incomplete symbols per master pass that went
+without the cascade, and misindexed, duplicate or early symbols once per index.
+Bit 8 of the slave flags carries the slave's mode.
+
+After casc_rx_rst_n rises, the first word accepted is the one at the sixth
+rising edge of casc_rx_clk. The default CASC_DEADLINE suits 2K. In 8K the link
+needs about 124,000 clk cycles for a symbol's sums, so you must raise the
+deadline accordingly, while still leaving the pass time to end before the next
+symbol's cells arrive.
 
 Register access
 ---------------

@@ -152,6 +152,19 @@ module ool_output_props (
   wire tracked_reading = tracking_reg && fifo_in_flight && tracked_ahead_reg == 10'(fifo_queue_count);
   wire tracked_stored = tracking_reg && tracked_ahead_reg >= fifo_front;
 
+  // Sink progress since the last closing beat entered the FIFO
+  reg beat_taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_taken_reg <= 1'b1;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      beat_taken_reg <= 1'b1;
+    end else if (write && s_cell_last) begin
+      beat_taken_reg <= 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   // Proof forms
   a_no_tvalid_in_reset :
@@ -193,7 +206,7 @@ module ool_output_props (
 `endif
 `ifdef CLOSING_ALWAYS
   a_closing_delivered :
-  assert property (@(posedge clk) !live || !cell_in || !s_cell_last || write);
+  assert property (@(posedge clk) !live || !cell_in || !s_cell_last || !beat_taken_reg || write);
 `endif
 `else
   // Simulation forms
@@ -243,7 +256,7 @@ module ool_output_props (
   assert property (@(posedge clk) live && tracked_in_queue |-> tracked_queued == tracked_beat_reg)
   else $error("followed cell changed in the output queue");
   a_closing_delivered :
-  assert property (@(posedge clk) live && cell_in && s_cell_last |-> write)
+  assert property (@(posedge clk) live && cell_in && s_cell_last && beat_taken_reg |-> write)
   else $error("closing beat of symbol %0d lost", s_cell_symbol);
 `endif
 
