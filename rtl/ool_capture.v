@@ -88,9 +88,9 @@ module ool_capture (
   wire clip_in = (adc_data == FULL_SCALE_HIGH) || (adc_data == FULL_SCALE_LOW);
   wire signed [ADC_W:0] centred_next = $signed(
       {adc_data[ADC_W-1], adc_data}
-  ) - $signed(
-      dc_reg[DC_W-1-:ADC_W+1] >>> 1
-  );
+  ) - ($signed(
+      dc_reg[DC_W-1-:ADC_W+1]
+  ) >>> 1);
 
   // Freeze the estimate on clipped samples, because an impulse would pull it
   always @(posedge clk) begin
