@@ -30,7 +30,7 @@ VERILATOR ?= verilator
 VERILATOR_LINT_FLAGS = --lint-only -Wall --timing --quiet -Irtl rtl/lint_waivers.vlt
 SLANG ?= slang
 SLANG_WAIVERS = $(shell sed -n 's|^// slang: ||p' rtl/lint_waivers.vlt)
-SLANG_FLAGS = --quiet -Weverything --error-limit=50 -I rtl $(SLANG_WAIVERS)
+SLANG_FLAGS = --quiet -Werror --error-limit=50 -I rtl $(SLANG_WAIVERS)
 
 # Simulation in Verilator (make test SIM=verilator, make coverage)
 VERILATOR_SIM_FLAGS = --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -O1

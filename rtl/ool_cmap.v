@@ -152,7 +152,7 @@ module ool_cmap #(
 
   // Map RAMs: two banks for each read port
   wire                   write_now = building_reg & group_end;
-  wire [WORD_ADDR_W-1:0] write_address = carrier_reg[CARRIER_W-1:3];
+  wire [WORD_ADDR_W-1:0] write_address = carrier_reg[WORD_ADDR_W+2:3];
   wire [     WORD_W-1:0] router_word[0:1];
   wire [     WORD_W-1:0] pass_word[0:1];
   reg  [            2:0] router_slot_reg;
@@ -173,7 +173,7 @@ module ool_cmap #(
           .clk  (clk),
           .en   (router_building | (bank_router_reg == bank)),
           .we   (router_building),
-          .addr (router_building ? write_address : router_addr[CARRIER_W-1:3]),
+          .addr (router_building ? write_address : router_addr[WORD_ADDR_W+2:3]),
           .wdata(word_written),
           .rdata(router_word[bank])
       );
@@ -185,7 +185,7 @@ module ool_cmap #(
           .clk  (clk),
           .en   (pass_building | (bank_pass_reg == bank)),
           .we   (pass_building),
-          .addr (pass_building ? write_address : pass_addr[CARRIER_W-1:3]),
+          .addr (pass_building ? write_address : pass_addr[WORD_ADDR_W+2:3]),
           .wdata(word_written),
           .rdata(pass_word[bank])
       );

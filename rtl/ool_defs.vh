@@ -1,7 +1,8 @@
 // Oolite-DEMOD shared definitions
 //
 // Included inside module bodies, so every name here is a localparam of the
-// including module.
+// including module. Each module uses only some of them.
+/* verilator lint_off UNUSEDPARAM */
 
 // Block limits
 localparam integer MAX_BRANCHES = 4;
@@ -189,3 +190,4 @@ localparam integer CMAP_READ_LATENCY = 1;
 localparam integer FIR_SETS = 4;
 localparam integer FIR_TAPS = 49;
 localparam integer FIR_COEF_W = 16;
+/* verilator lint_on UNUSEDPARAM */

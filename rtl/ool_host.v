@@ -114,7 +114,6 @@ module ool_host #(
   localparam [15:0] ADDR_FORCE = 16'h010;
   localparam [15:0] ADDR_SP_CFG = 16'h014;
   localparam [15:0] ADDR_LFSR = 16'h018;
-  localparam [15:0] ADDR_TABLE_COUNT = 16'h01C;
   localparam [15:0] ADDR_ADC_RATE = 16'h020;
   localparam [15:0] ADDR_EL_RATE = 16'h024;
   localparam [15:0] ADDR_IF_FREQ = 16'h028;

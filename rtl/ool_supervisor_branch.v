@@ -71,10 +71,10 @@ module ool_supervisor_branch #(
   reg                    quality_reg;
 
   // Branch state
-  reg     [         1:0] state_reg       [  0:NB-1];
-  reg     [         3:0] run_reg         [  0:NB-1];
-  reg     [   SYM_W-1:0] last_symbol_reg [  0:NB-1];
-  reg     [   SYM_W-1:0] admit_from_reg  [  0:NB-1];
+  reg     [         1:0] state_reg       [0:MAX_BRANCHES-1];
+  reg     [         3:0] run_reg         [0:MAX_BRANCHES-1];
+  reg     [   SYM_W-1:0] last_symbol_reg [0:MAX_BRANCHES-1];
+  reg     [   SYM_W-1:0] admit_from_reg  [0:MAX_BRANCHES-1];
 
   wire    [        31:0] ref_value;
   wire    [        31:0] span;

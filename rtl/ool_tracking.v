@@ -76,6 +76,10 @@ module ool_tracking #(
   localparam [15:0] CALM_DRIFT = 16'd8;
   localparam [15:0] WILD_DRIFT = 16'd128;
 
+  // A drift above 2.5 samples per symbol is beyond the 200 ppm range even for
+  // the longest symbol, so such a measurement is dropped
+  localparam [15:0] DRIFT_LIMIT = 16'd640;
+
   // Frequency state
   reg     [             31:0] carrier_word_reg;
   reg     [             31:0] cfo_word_reg;
@@ -378,8 +382,10 @@ module ool_tracking #(
   assign delta_theta = theta_prev_reg - sp_angle;
   assign drift_scale = (log2n == LOG2N_8K[3:0]) ? 32'd174763 : 32'd43691;
 
+  // Restart the difference chain until tracking runs, because pilots taken
+  // before the pilot phase is known give meaningless angles
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || load || !enable) begin
       theta_have_reg   <= 1'b0;
       theta_prev_reg   <= 16'd0;
       theta_symbol_reg <= {SYM_W{1'b0}};
@@ -428,7 +434,7 @@ module ool_tracking #(
       drift_reg   <= 16'd0;
       calm_reg    <= 4'd0;
       settled_reg <= 1'b0;
-    end else if (drift_ready) begin
+    end else if (drift_ready && (drift_abs <= DRIFT_LIMIT)) begin
       drift_reg <= drift_mean[16:1];
       if (drift_abs < CALM_DRIFT) begin
         if (calm_reg != CALM_SYMBOLS[3:0]) begin
@@ -490,7 +496,7 @@ module ool_tracking #(
           drift_symbol_reg  <= sp_angle_tag;
         end
 
-        if (drift_ready && enable) begin
+        if (drift_ready && enable && (drift_abs <= DRIFT_LIMIT)) begin
           clock_pending_reg <= 1'b1;
           clock_operand_reg <= drift_total_reg;
         end
