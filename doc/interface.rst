@@ -257,7 +257,7 @@ Offset  Name             Access Fields (reset value)
                                 the previous profile's peak (32)
 0x044   CASC_DEADLINE    RW     [23:0] cascade deadline in clk cycles (40000)
 0x048   LOOP_CARRIER     RW     [7:0] KP shift (4). [15:8] KI shift (8)
-0x04C   LOOP_CLOCK       RW     [7:0] KP shift (3). [15:8] KI shift (7)
+0x04C   LOOP_CLOCK       RW     [7:0] KP shift (4). [15:8] KI shift (1)
 0x050   DOPPLER          RW     [7:0] threshold to four-pilot (64). [15:8] threshold back
                                 to linear (48)
 0x054   OUT_HWM          RW     [9:0] output FIFO high-water mark in beats (384)
