@@ -77,10 +77,12 @@ rst_n           Everything in the core restarts and every register and table ret
 adc_rst_n       Capture channels restart: DC estimate, AGC code (to its reset value 96) and
                 impulse detector. The core sees the break (by the synchronized reset, by the
                 tag on the first sample after it, and by a starvation timeout counted in core
-                cycles, BREAK_TIMEOUT) and, in any state but IDLE, declares global loss:
+                cycles, BREAK_TIMEOUT). In TRACK and LOCKED it declares global loss:
                 symbols captured while locked drain, and acquisition restarts once samples
-                resume and the core has sent the complete capture configuration again.
-                Samples on both sides of a break are never joined into one FFT window.
+                resume and the core has sent the complete capture configuration again. In
+                ACQUIRE acquisition restarts the same way, with SAMPLE_BREAK logged but no
+                global loss. Counter 12 counts breaks outside IDLE. Samples on both sides of
+                a break are never joined into one FFT window.
 casc_rx_rst_n   The cascade link is absent. Every cascade symbol in flight is dropped.
 =============== ===========================================================================
 
@@ -130,7 +132,7 @@ TUSER bits   Field    Meaning
 [17]         OVERFLOW Set on the TLAST beat when cells of this symbol were lost
 ============ ======== =========================================================
 
-CSI is the combined sum over contributing branches of |H|^2 / sigma^2, the
+CSI is the combined sum over contributing branches of ``|H|^2 / sigma^2``, the
 per-cell signal-to-noise ratio of the equalized cell. It is zero exactly on
 cells to which no branch contributed (blanked beyond the limit, erased by an
 uncorrectable delay-line word, or from branches that were all invalid), and at
@@ -257,7 +259,10 @@ Offset  Name             Access Fields (reset value)
                                 the previous profile's peak (32)
 0x044   CASC_DEADLINE    RW     [23:0] cascade deadline in clk cycles (40000)
 0x048   LOOP_CARRIER     RW     [7:0] KP shift (4). [15:8] KI shift (8)
-0x04C   LOOP_CLOCK       RW     [7:0] KP shift (4). [15:8] KI shift (1)
+0x04C   LOOP_CLOCK       RW     [7:0] KP shift (3). [15:8] KI shift (7). Used once the
+                                timing drift has stayed below 1/32 sample per symbol for
+                                eight symbols; before that the loop pulls in with fixed
+                                shifts of 4 and 1
 0x050   DOPPLER          RW     [7:0] threshold to four-pilot (64). [15:8] threshold back
                                 to linear (48)
 0x054   OUT_HWM          RW     [9:0] output FIFO high-water mark in beats (384)
@@ -268,7 +273,7 @@ Offset  Name             Access Fields (reset value)
 0x06C   DETECT           RO     [10:0] integer carrier offset, signed. [17:16] pilot phase
 0x070   CLOCK_OFFSET     RO     Farrow rate word minus its nominal value, signed, in units
                                 of 2^-30 input samples per output sample
-0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean |H|^2 / sigma^2, 1.0 = 16
+0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean ``|H|^2 / sigma^2``, 1.0 = 16
 0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
 0x088   BRANCH0_AGC      RO     [7:0] gain code. [31:16] input power
 0x08C   BRANCH0_CLIPS    RO     [15:0] clip count. [31:16] impulse count (ADC domain,

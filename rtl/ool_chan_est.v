@@ -675,7 +675,7 @@ module ool_chan_est #(
   assign pass_ended         = ended_reg;
   assign pass_done          = ended_reg;
   assign interp_cubic       = pass_cubic_reg;
-  assign m_dlr_valid        = beat_valid_reg;
+  assign m_dlr_valid        = beat_valid_reg && beat_use_reg;
   assign m_dlr_branch       = beat_branch_reg;
   assign m_dlr_slot         = pass_symbol[SLOT_W-1:0];
   assign m_dlr_carrier      = beat_carrier_reg;

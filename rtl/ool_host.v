@@ -406,7 +406,7 @@ module ool_host #(
       window_reg        <= {8'd32, 8'd16};
       casc_deadline_reg <= 24'd40000;
       loop_carrier_reg  <= {8'd8, 8'd4};
-      loop_clock_reg    <= {8'd1, 8'd4};
+      loop_clock_reg    <= {8'd7, 8'd3};
       doppler_reg       <= {8'd48, 8'd64};
       out_hwm_reg       <= 10'd384;
       break_timeout_reg <= 24'd2048;

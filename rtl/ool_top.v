@@ -978,7 +978,7 @@ module ool_top #(
       | ({15'd0, dl_corrected} << CNT_SECDED_CORRECTED)
       | ({15'd0, dl_uncorrectable} << CNT_SECDED_UNCORRECTABLE)
       | ({15'd0, smp_overflow} << CNT_SAMPLE_OVERFLOW)
-      | ({15'd0, smp_break} << CNT_SAMPLE_BREAK)
+      | ({15'd0, smp_break & (gstate != GST_IDLE)} << CNT_SAMPLE_BREAK)
       | ({15'd0, tps_overflow} << CNT_TPS_OVERFLOW);
 
   // Host registers, tables and carrier map

@@ -80,6 +80,12 @@ module ool_tracking #(
   // the longest symbol, so such a measurement is dropped
   localparam [15:0] DRIFT_LIMIT = 16'd640;
 
+  // The clock loop pulls in with fixed fast gains and changes to the
+  // register's gains once the drift has stayed calm, because the fast gains
+  // turn the estimate's noise into timing jitter
+  localparam [7:0] FAST_KI_SHIFT = 8'd1;
+  localparam [7:0] FAST_KP_SHIFT = 8'd4;
+
   // Frequency state
   reg     [             31:0] carrier_word_reg;
   reg     [             31:0] cfo_word_reg;
@@ -606,8 +612,8 @@ module ool_tracking #(
     pi1_clock_reg  <= (mult_op == OP_CLOCK);
     pi1_branch_reg <= mult_branch;
     if (mult_op == OP_CLOCK) begin
-      pi1_ki_reg <= gain(clock_error, loop_clock[15:8]);
-      pi1_kp_reg <= gain(clock_error, loop_clock[7:0]);
+      pi1_ki_reg <= gain(clock_error, settled_reg ? loop_clock[15:8] : FAST_KI_SHIFT);
+      pi1_kp_reg <= gain(clock_error, settled_reg ? loop_clock[7:0] : FAST_KP_SHIFT);
     end else begin
       pi1_ki_reg <= gain(mult_product[47:16], loop_carrier[15:8]);
       pi1_kp_reg <= gain(mult_product[47:16], loop_carrier[7:0]);

@@ -482,7 +482,7 @@ module tb_host;
     add_rw(RegWindow, 32'h0000_FFFF, (32'd32 << 8) | 32'd16, "WINDOW");
     add_rw(RegCascDeadline, 32'h00FF_FFFF, 32'd40000, "CASC_DEADLINE");
     add_rw(RegLoopCarrier, 32'h0000_FFFF, (32'd8 << 8) | 32'd4, "LOOP_CARRIER");
-    add_rw(RegLoopClock, 32'h0000_FFFF, (32'd1 << 8) | 32'd4, "LOOP_CLOCK");
+    add_rw(RegLoopClock, 32'h0000_FFFF, (32'd7 << 8) | 32'd3, "LOOP_CLOCK");
     add_rw(RegDoppler, 32'h0000_FFFF, (32'd48 << 8) | 32'd64, "DOPPLER");
     add_rw(RegOutHwm, 32'h0000_03FF, 32'd384, "OUT_HWM");
     add_rw(RegBreakTimeout, 32'h00FF_FFFF, 32'd2048, "BREAK_TIMEOUT");
