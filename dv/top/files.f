@@ -1,0 +1,7 @@
+-f rtl/ool_top.f
+-f dv/models.f
+dv/top/ool_tb_if.sv
+dv/top/ool_tb_pkg.sv
+dv/top/ool_tb_adc.sv
+dv/top/ool_top_checker.sv
+dv/top/tb_top.sv
