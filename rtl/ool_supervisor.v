@@ -47,6 +47,7 @@ module ool_supervisor #(
     input  wire [               1:0] acq_phase,
     output wire                      acq_monitor_en,
     input  wire                      acq_mode_mismatch,
+    input  wire                      trk_settled,
     // Tracking
     output wire                      trk_load,
     output wire                      trk_enable,
@@ -112,7 +113,11 @@ module ool_supervisor #(
   localparam integer NB = NUM_BRANCHES;
   localparam integer HIST_W = BRANCH_W + EVENT_W + SYM_W;
   localparam integer SETTLE_SYMBOLS = 4;
-  localparam integer TRACK_SYMBOLS = 16;
+  localparam integer TRACK_SYMBOLS = 20;
+
+  // Lock once the sample clock has settled, or after enough tracked symbols
+  // for the clock loop's pull-in at the largest offset
+  localparam integer CLOCK_SYMBOLS = 12;
   localparam integer HOLD_CYCLES = 64;
   localparam integer INT_RETRIES = 4;
   localparam [31:0] DETECT_LIMIT = $unsigned(DETECT_TIMEOUT);
@@ -247,6 +252,8 @@ module ool_supervisor #(
 
   // Branches that fail their first tracked symbols need a few symbols to
   // come back, so TRACK is bounded in symbols instead of by L.
+  wire clock_ready = trk_settled || (track_symbols_reg >= CLOCK_SYMBOLS[4:0]);
+
   assign track_expired = (gstate_reg == GST_TRACK) && complete_valid
       && (track_symbols_reg == TRACK_SYMBOLS[4:0] - 5'd1);
   assign loss = tracking_state && (sample_fault || acq_mode_mismatch || nobranch_loss || track_expired
@@ -492,7 +499,7 @@ module ool_supervisor #(
         end
 
         GST_TRACK: begin
-          if (settle_reg == SETTLE_SYMBOLS[2:0] && !issue_valid && !loss) begin
+          if (settle_reg == SETTLE_SYMBOLS[2:0] && clock_ready && !issue_valid && !loss) begin
             gstate_reg             <= GST_LOCKED;
             pass_ptr_reg           <= next_symbol;
             irq_events[IRQ_LOCK]   <= 1'b1;

@@ -337,6 +337,7 @@ module ool_top #(
   wire [      NB*NCO_W-1:0] trk_cfo;
   wire [        RATE_W-1:0] trk_clock_offset;
   wire [              15:0] timing_drift;
+  wire                      trk_settled;
 
   // TPS
   wire                      tps_pop;
@@ -594,7 +595,8 @@ module ool_top #(
       .win_adj         (win_adj),
       .timing_drift    (timing_drift),
       .cfo             (trk_cfo),
-      .clock_offset    (trk_clock_offset)
+      .clock_offset    (trk_clock_offset),
+      .settled         (trk_settled)
   );
 
   // Supervisor and symbol flow
@@ -634,6 +636,7 @@ module ool_top #(
       .acq_phase        (acq_phase),
       .acq_monitor_en   (acq_monitor_en),
       .acq_mode_mismatch(acq_mode_mismatch),
+      .trk_settled      (trk_settled),
       .trk_load         (trk_load),
       .trk_enable       (trk_enable),
       .win_adj_valid    (win_adj_valid),

@@ -53,7 +53,8 @@ module ool_tracking #(
     output wire [               15:0] win_adj,
     output wire [               15:0] timing_drift,
     output wire [32*NUM_BRANCHES-1:0] cfo,
-    output wire [               31:0] clock_offset
+    output wire [               31:0] clock_offset,
+    output wire                       settled
 );
 
   `include "ool_defs.vh"
@@ -72,7 +73,7 @@ module ool_tracking #(
 
   // The loop counts as settled after this many quiet symbols, quiet
   // meaning under 1/32 of a sample of drift per symbol.
-  localparam integer CALM_SYMBOLS = 8;
+  localparam integer CALM_SYMBOLS = 4;
   localparam [15:0] CALM_DRIFT = 16'd8;
   localparam [15:0] WILD_DRIFT = 16'd128;
 
@@ -83,8 +84,9 @@ module ool_tracking #(
   // The clock loop pulls in with fixed fast gains and changes to the
   // register's gains once the drift has stayed calm, because the fast gains
   // turn the estimate's noise into timing jitter
-  localparam [7:0] FAST_KI_SHIFT = 8'd1;
-  localparam [7:0] FAST_KP_SHIFT = 8'd4;
+  localparam [7:0] FAST_KI_SHIFT = 8'd2;
+  localparam [7:0] FAST_KP_SHIFT = 8'd6;
+  localparam [3:0] WARM_ANGLES = 4'd5;
 
   // Frequency state
   reg     [             31:0] carrier_word_reg;
@@ -130,9 +132,9 @@ module ool_tracking #(
   reg     [         SP_W-1:0] sum_q_reg;
 
   // Timing detector
-  reg     [             15:0] theta_prev_reg;
-  reg     [        SYM_W-1:0] theta_symbol_reg;
-  reg                         theta_have_reg;
+  reg     [             15:0] theta_hist_reg  [0:3];
+  reg     [        SYM_W-1:0] theta_symbol_reg[0:3];
+  reg     [              3:0] theta_have_reg;
   reg     [             15:0] drift_reg;
   reg     [        SYM_W-1:0] drift_symbol_reg;
   reg     [              3:0] calm_reg;
@@ -385,34 +387,51 @@ module ool_tracking #(
   );
 
   // Drift in 1/256 sample per symbol is -dtheta N / 3072
-  assign delta_theta = theta_prev_reg - sp_angle;
-  assign drift_scale = (log2n == LOG2N_8K[3:0]) ? 32'd174763 : 32'd43691;
+  // Compare with the symbol four back, which has the same scattered-pilot
+  // comb: combs of neighbouring symbols see a frequency-selective channel
+  // differently, so their angles differ even without any drift
+  wire [ 1:0] theta_slot = sp_angle_tag[1:0];
+  wire [15:0] theta_span = theta_hist_reg[theta_slot] - sp_angle;
+  reg  [ 3:0] warm_reg;
+  wire        theta_ready = theta_have_reg[theta_slot] && (warm_reg == WARM_ANGLES) &&
+      (sp_angle_tag == theta_symbol_reg[theta_slot] + 16'd4);
+
+  assign delta_theta = theta_span;
+  // The scale takes the angle over four symbols to a drift per symbol
+  assign drift_scale = (log2n == LOG2N_8K[3:0]) ? 32'd43691 : 32'd10923;
 
   // Restart the difference chain until tracking runs, because pilots taken
   // before the pilot phase is known give meaningless angles
   always @(posedge clk) begin
     if (rst || load || !enable) begin
-      theta_have_reg   <= 1'b0;
-      theta_prev_reg   <= 16'd0;
-      theta_symbol_reg <= {SYM_W{1'b0}};
+      theta_have_reg <= 4'd0;
+      warm_reg       <= 4'd0;
     end else if (sp_angle_valid) begin
-      theta_have_reg   <= 1'b1;
-      theta_prev_reg   <= sp_angle;
-      theta_symbol_reg <= sp_angle_tag;
+      theta_have_reg[theta_slot] <= 1'b1;
+      if (warm_reg != WARM_ANGLES) begin
+        warm_reg <= warm_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sp_angle_valid) begin
+      theta_hist_reg[theta_slot]   <= sp_angle;
+      theta_symbol_reg[theta_slot] <= sp_angle_tag;
     end
   end
 
   // A window move between the two symbols shifts the estimate by itself
   assign drift_entry = drift_symbol_reg[3:0];
-  assign drift_prev_entry = drift_symbol_reg[3:0] - 4'd1;
+  assign drift_prev_entry = drift_symbol_reg[3:0] - 4'd4;
   assign drift_meta = meta_entry(meta_table, drift_entry);
   assign drift_prev_meta = meta_entry(meta_table, drift_prev_entry);
   assign drift_meta_ok = drift_meta[META_LIVE] && drift_prev_meta[META_LIVE]
       && (drift_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg)
-      && (drift_prev_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg - 1'b1);
+      && (drift_prev_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg - 16'd4);
   assign move = drift_meta_ok ? (drift_meta[META_OFFSET_LSB+:OFFSET_W] - drift_prev_meta[META_OFFSET_LSB+:OFFSET_W])
       : 16'd0;
-  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + {{8{move_reg[15]}}, move_reg, 8'd0};
+  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + {{10{move_reg[15]}}, move_reg, 6'd0};
   assign drift_total = (drift_wide_reg[31:15] == 17'd0 || drift_wide_reg[31:15] == 17'h1FFFF) ? drift_wide_reg[15:0]
       : (drift_wide_reg[31] ? 16'h8000 : 16'h7FFF);
   assign drift_mean = {drift_reg[15], drift_reg} + {drift_total_reg[15], drift_total_reg};
@@ -496,7 +515,7 @@ module ool_tracking #(
           int_operand_reg <= {{5{int_offset[10]}}, int_offset};
         end
 
-        if (sp_angle_valid && theta_have_reg && sp_angle_tag == theta_symbol_reg + 1'b1) begin
+        if (sp_angle_valid && theta_ready) begin
           drift_pending_reg <= 1'b1;
           drift_operand_reg <= delta_theta;
           drift_symbol_reg  <= sp_angle_tag;
@@ -708,6 +727,7 @@ module ool_tracking #(
 
   assign rate_step = rate_step_reg;
   assign clock_offset = rate_offset_reg;
+  assign settled      = settled_reg;
   assign timing_drift = drift_reg;
 
   // Window placement

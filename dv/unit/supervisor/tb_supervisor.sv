@@ -121,6 +121,7 @@ module tb_supervisor;
       .acq_phase        (acq_phase),
       .acq_monitor_en   (acq_monitor_en),
       .acq_mode_mismatch(acq_mode_mismatch),
+      .trk_settled      (1'b1),
       .trk_load         (trk_load),
       .trk_enable       (trk_enable),
       .win_adj_valid    (win_adj_valid),
