@@ -261,8 +261,8 @@ Offset  Name             Access Fields (reset value)
 0x048   LOOP_CARRIER     RW     [7:0] KP shift (4). [15:8] KI shift (8)
 0x04C   LOOP_CLOCK       RW     [7:0] KP shift (3). [15:8] KI shift (7). Used once the
                                 timing drift has stayed below 1/32 sample per symbol for
-                                eight symbols; before that the loop pulls in with fixed
-                                shifts of 4 and 1
+                                four symbols; before that the loop pulls in with fixed
+                                shifts of 6 and 2
 0x050   DOPPLER          RW     [7:0] threshold to four-pilot (64). [15:8] threshold back
                                 to linear (48)
 0x054   OUT_HWM          RW     [9:0] output FIFO high-water mark in beats (384)

@@ -56,7 +56,7 @@ module ool_adc_bridge #(
   localparam integer STATUS_W = NB * CAPSTAT_W;
   localparam integer PACE = 8;
   localparam integer PACE_W = 3;
-  localparam integer HOLDOFF = 8;
+  localparam integer HOLDOFF = 15;
   localparam integer HOLDOFF_W = 4;
   localparam integer TIMEOUT_W = 24;
 
@@ -84,6 +84,8 @@ module ool_adc_bridge #(
   // ---------------------------------------------------------------------
 
   wire fifo_s_ready;
+
+  wire fifo_s_full;
   reg adc_first_reg;
   reg adc_overflow_toggle_reg;
   reg [HOLDOFF_W-1:0] adc_holdoff_reg;
@@ -100,7 +102,9 @@ module ool_adc_bridge #(
   );
 
   wire adc_write = !adc_rst;
-  wire adc_full = adc_write && !fifo_s_ready && !core_rst_at_adc &&
+  // A core reset shorter than an ADC cycle escapes the synchronizer, so only
+  // the FIFO's own full flag counts as an overflow
+  wire adc_full = adc_write && fifo_s_full && !core_rst_at_adc &&
       (adc_holdoff_reg == {HOLDOFF_W{1'b0}});
 
   // Tag the first word after an ADC reset; count the FIFO out of reset before trusting full
@@ -136,6 +140,7 @@ module ool_adc_bridge #(
       .s_rst  (adc_rst),
       .s_valid(adc_write),
       .s_ready(fifo_s_ready),
+      .s_full (fifo_s_full),
       .s_data ({adc_first_reg, adc_blank, adc_samples}),
       .m_clk  (clk),
       .m_rst  (rst),

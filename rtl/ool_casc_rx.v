@@ -62,6 +62,10 @@ module ool_casc_rx #(
   // as a segment start and fails its sync or CRC. Refusals before the FIFO was
   // first ready are the tail of the reset and are not marked.
   wire link_ready;
+  // The link has no back-pressure, so a full FIFO shows up as lost words
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire link_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  ready_seen_reg;
   reg  lost_reg;
 
@@ -92,6 +96,7 @@ module ool_casc_rx #(
       .s_rst  (casc_rx_rst),
       .s_valid(word_valid_reg),
       .s_ready(link_ready),
+      .s_full (link_full),
       .s_data ({link_first, word_data_reg}),
       .m_clk  (clk),
       .m_rst  (rst),

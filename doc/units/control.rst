@@ -177,15 +177,24 @@ Loop              Detector and filter
 Carrier, per      e = angle(cp_sum) as a fraction of a turn, one carrier per turn
 branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI
 Sample clock,     theta = angle(sum of sp_sum). The drift
-common            d = -(theta_l - theta_l-1) N / (2 pi 12) + (OFFSET_l - OFFSET_l-1)
+common            d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
                   in samples per symbol. The rate error d rate_nominal / N drives
                   offset = I + err >> KP, I += err >> KI, both clamped to 202 ppm
 Window, common    First path from the inverse transforms, see below
 ================= ==============================================================
 
 The loops update once per symbol, when the first scattered-pilot sum of the
-next symbol arrives. The clock loop sums the pilot products of every branch
-until it has settled (eight symbols in a row below 1/32 sample of drift), and
+next symbol arrives. The drift compares each symbol with the one four symbols
+earlier, which carries the same scattered-pilot comb, because neighbouring
+combs sample a frequency-selective channel at different carriers and their
+angles differ by far more than the drift. The first five angles after TRACK
+starts only fill the history, and a drift above 2.5 samples per symbol (beyond
+the 200 ppm range) is dropped. Until the clock has settled the loop uses fixed
+shifts (KI 2, KP 6), which pull in a 150 ppm offset within about ten symbols,
+and then the register's gains. The supervisor enters LOCKED once the clock has
+settled or after twelve tracked symbols. The clock loop sums the pilot products
+of every branch until it has settled (four symbols in a row below 1/32 sample
+of drift), and
 from then only of the branches admitted for that symbol. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values, 1.0 = 256 samples.
@@ -281,6 +290,5 @@ ool_tracking   27,107 6,700     4,229         3           1,368
 Synthesis spends spare time on area, so the small slack is by choice. The last
 column is its estimate for a build that favours speed.
 
-With the register defaults the clock loop needs about 500 symbols in 8K to
-remove 97 % of a 150 ppm offset. Until then timing_drift carries the rest, which
-the cell router applies to every product across symbols.
+Before the clock settles, timing_drift carries the remaining drift, which the
+cell router applies to every product across symbols.

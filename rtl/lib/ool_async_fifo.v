@@ -9,6 +9,7 @@ module ool_async_fifo #(
     input  wire             s_rst,
     input  wire             s_valid,
     output wire             s_ready,
+    output wire             s_full,
     input  wire [WIDTH-1:0] s_data,
     // Read side
     input  wire             m_clk,
@@ -73,6 +74,9 @@ module ool_async_fifo #(
   assign full = wr_gray_reg == {~rd_gray_at_s[POINTER_WIDTH-1:POINTER_WIDTH-2],
                                 rd_gray_at_s[POINTER_WIDTH-3:0]};
   assign s_ready = !s_fifo_rst && !s_peer_rst && !full;
+
+  // Full, as opposed to closed by a reset of either side
+  assign s_full = !s_fifo_rst && !s_peer_rst && full;
   assign write = s_valid && s_ready;
   assign wr_bin_next = wr_bin_reg + 1'b1;
 

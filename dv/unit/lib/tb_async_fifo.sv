@@ -81,6 +81,7 @@ module tb_async_fifo;
         .s_rst  (s_rst),
         .s_valid(s_valid),
         .s_ready(s_ready),
+        .s_full (),
         .s_data (s_data),
         .m_clk  (m_clk),
         .m_rst  (m_rst),
