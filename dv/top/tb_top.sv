@@ -715,7 +715,9 @@ module tb_top;
       wait_symbols(1, ok);
       if (!ok) return;
     end
-    wait_symbols(2, ok);
+
+    // Measure after the relocked loops have had the same time as at the first lock
+    wait_symbols(10, ok);
     read_history();
     expect_events('{EventLock, EventLoss, EventDrainDone, EventLock}, "reset_adc");
     if (count_events(EventSampleBreak) == 0) $display("reset_adc: no SAMPLE_BREAK event logged");
@@ -725,7 +727,7 @@ module tb_top;
     check_counter(CountLock, 2, "lock");
     check_counter(CountLoss, 1, "loss");
     check_counter(CountSampleBreak, -1, "sample break");
-    check_mer(1, 0, 10.0, 0);
+    check_mer(4, 0, 10.0, 0);
   endtask
 
   // Cascade receive reset in mid-traffic, then a COMMIT while LOCKED
