@@ -1,0 +1,88 @@
+Known issues
+============
+
+This list holds every failing test, missed target, feature not yet built and
+weakness known today, one line each with its reason. Tests named here still run
+in ``make test`` and are reported as known failures (dv/known_failures.txt).
+
+Failing tests and missed targets
+--------------------------------
+
+========================== ==========================================================================
+Item                       Reason
+========================== ==========================================================================
+reset_adc                  After an ADC reset the receiver drains and relocks, but the cells after
+                           the relock match the transmitted cells at no alignment (about -1 to
+                           -6 dB MER against 10 dB). The drained cells before it are right.
+tracking,                  The carrier loops settle 0.003 to 0.004 carriers from their targets
+tracking_random_init       against the test's 0.002 since the clock loop compares pilot combs
+                           four symbols apart. Not yet analysed.
+Target 1 (four branches)   No test runs 8K with four branches against the model yet. The
+                           one-branch tests pass (README table).
+Target 2 (combined gain)   No test measures the four-branch MRC gain yet.
+360 MHz at full size       ``make synth`` misses 2,778 ps by 360 ps. The worst paths are the
+                           resampler's Farrow products and the Doppler accumulator of the channel
+                           estimator.
+========================== ==========================================================================
+
+Not built yet
+-------------
+
+========================== ==========================================================================
+Item                       Reason
+========================== ==========================================================================
+Layout and sign-off        ``make pnr`` and the equivalence check of a routed netlist have not been
+                           run on the full design. The flow scripts exist and were run on a small
+                           stand-in block only.
+Supervisor cascade rule    An accepted cascade symbol does not yet count as a valid branch in the
+                           global-loss rule, and the CASCADE metadata bit stays 0.
+Slave pacing               The cascade transmitter's own one-symbol-per-period pacing is off (its
+                           period input is tied to 0); the supervisor paces drain passes instead.
+Later work                 ICI cancellation, the soft demapper, echoes beyond the guard, clock
+                           gating of excluded branches and three-chip cascades, as the requirements
+                           defer them.
+========================== ==========================================================================
+
+Weaknesses
+----------
+
+========================== ==========================================================================
+Item                       Reason
+========================== ==========================================================================
+8K acquisition at 150 ppm  Guard correlation at lag 8,192 loses its peak beyond about 50 ppm (the
+                           unit tests run 8K at 50 ppm). The tracking loops handle 150 ppm in 8K
+                           once acquired (tracking test), but cold acquisition in 8K at the
+                           requirement's full clock range is not met.
+FFT SQNR at low peak       8K forward transforms of windows whose peak sits just above half range
+                           reach 44.8 to 47.1 dB, below the FFT's 50 dB share of the MER budget,
+                           because the symbol buffer scales by powers of two.
+Channel estimator timing   Synthesized alone the estimator misses 360 MHz by up to 83 ps on stages
+                           with one 16x16 multiply (frequency filter, pilot products, Doppler).
+Noise estimate, guard 1/4  The per-branch MER estimate reads 10 to 12 dB low with the guard 1/4
+                           filter set, whose own error dominates the pilot residual. Weights stay
+                           right relative to each other only for similar channels.
+Loaded FIR sets            Host-loaded filter sets keep the built-in noise correction factor of
+                           their set number.
+Returning branch weight    A readmitted branch's first symbol uses a default weight of 2^-8.
+Readmission nodes          Metadata VALID means admitted, so the passing symbols just before a
+                           readmission count as invalid nodes and the interpolator falls back.
+Drain handshake            A drain pass request waits without a timeout for the channel estimator
+                           to accept it.
+Event logging              Branch exclusion and readmission are logged only while LOCKED.
+Window loop range          The window loop sees echoes up to N/4 + N/32 late and N/32 early.
+AGC overload               With a four-tone input 12 dB over target while tracking, the fast
+                           attack does not fire and the AGC corrects one code per symbol period.
+Resampler area             The resampler uses 60 multipliers where its throughput needs about 15.
+Host table area            The shadow and active tables are flops and make up a large share of the
+                           synthesized cells; they belong in RAM.
+Cascade                    Offset learning needs a symbol that completes while a pass waits; a
+                           symbol resent after use is dropped without a count; the 8K receiver
+                           met 360 MHz by 185 ps before placement; the transmitter buffer maps to
+                           64 small macros.
+Surviving mutants          M022 and M028 survive beyond the two waivers (dv/mutants/
+                           known_survivors.txt). Both change a reset value that no reachable state
+                           reads; no equivalence proof has closed on them.
+Reference model            The model's tracking runs away on the faded 12 dB two-path case (use
+                           ``--genie``), its band-edge clamp costs about 1 dB, and its frequency
+                           filter design differs from the RTL's default sets.
+========================== ==========================================================================
