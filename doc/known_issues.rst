@@ -82,6 +82,14 @@ Cascade                    Offset learning needs a symbol that completes while a
 Surviving mutants          M022 and M028 survive beyond the two waivers (dv/mutants/
                            known_survivors.txt). Both change a reset value that no reachable state
                            reads; no equivalence proof has closed on them.
+Top-level corner cases     The requirements' corner cases (an echo at the guard edge moving the
+                           window, an impulse across a symbol boundary, a switch from 8K to 2K and
+                           a branch dying in mid-symbol) and the cascade have no top-level test
+                           yet. Several are covered by unit tests (doc/verification.rst).
+One-branch build           A top-level compile with NUM_BRANCHES = 1 was once reported not to
+                           elaborate. A later simulator compile of ool_top at that size passed,
+                           and the one-branch tests use the four-branch build with one branch
+                           enabled.
 Reference model            The model's tracking runs away on the faded 12 dB two-path case (use
                            ``--genie``), its band-edge clamp costs about 1 dB, and its frequency
                            filter design differs from the RTL's default sets.

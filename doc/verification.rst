@@ -229,3 +229,9 @@ Not yet tested
   across a symbol boundary, the integer offset at its search limit, a switch
   from 8K to 2K and a branch dying mid-symbol.
 * A write to IRQ_STATUS or a counter in the same cycle as its event.
+
+Some of these are exercised by unit tests instead: impulse blanking and the AGC
+dead band (capture), TPS FIFO overflow (tps), SECDED errors (delay_line), an
+IRQ_STATUS or counter write in the cycle of its event (host_regs), the integer
+offset at the search limit (acq tests), forced modes (acq_2k_forced) and the
+cascade faults with a second-chip model (cascade).
