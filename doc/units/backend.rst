@@ -194,8 +194,9 @@ carrier order, first flag, CSI zero exactly on cells without a contribution)
 and ool_output_checker (AXI4-Stream rules, FIFO level, OVERFLOW only on
 TLAST).
 
-Not built
----------
+Cascade path
+------------
 
-The cascade path is in place but untested against a cascade receiver, which is
-not part of this release. The top level ties casc_rd_ok low.
+The cascade read port is driven by the cascade receiver (doc/units/cascade.rst).
+The combiner's own test drives it from a model, and the cascade tests check the
+receiver's side of the same timing. No top-level test runs a second chip yet.
