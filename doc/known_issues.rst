@@ -81,7 +81,9 @@ Cascade                    Offset learning needs a symbol that completes while a
                            64 small macros.
 Surviving mutants          M022 and M028 survive beyond the two waivers (dv/mutants/
                            known_survivors.txt). Both change a reset value that no reachable state
-                           reads; no equivalence proof has closed on them.
+                           reads; no equivalence proof has closed on them. The supervisor and
+                           tracking mutants (M022, M023, M031) stay out of CI until the tracking
+                           tests pass again.
 Top-level corner cases     The requirements' corner cases (an echo at the guard edge moving the
                            window, an impulse across a symbol boundary, a switch from 8K to 2K and
                            a branch dying in mid-symbol) and the cascade have no top-level test

@@ -185,7 +185,11 @@ def run_one(row, args):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "ERROR", "line gone"
+        # Follow the line when edits above it moved it, to the nearest copy
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return "ERROR", "line gone"
+        number = min(matches, key=lambda match: abs(match - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
