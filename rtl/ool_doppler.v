@@ -17,6 +17,8 @@ module ool_doppler (
 
   localparam integer TERM_W = 2 * CELL_W + 1;
   localparam integer SUM_W = 48;
+  localparam integer LOW_W = 24;
+  localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer MANT_W = 17;
   localparam integer SQUARE_W = 2 * MANT_W;
   localparam integer LEAD_W = 6;
@@ -25,7 +27,7 @@ module ool_doppler (
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_NORMALIZE = 3'd1;
   localparam [2:0] ST_SQUARE = 3'd2;
-  localparam [2:0] ST_IMAG = 3'd3;
+  localparam [2:0] ST_THRESHOLD = 3'd3;
   localparam [2:0] ST_COMPARE = 3'd4;
   localparam [2:0] ST_GAP = 3'd5;
   localparam [2:0] ST_DECIDE = 3'd6;
@@ -41,22 +43,67 @@ module ool_doppler (
   input wire [TERM_W-1:0] s_energy;
   output wire cubic;
 
-  // Correlation of pilots four symbols apart and their mean power, over the pass
-  reg signed [SUM_W-1:0] re_acc_reg;
-  reg signed [SUM_W-1:0] im_acc_reg;
-  reg [SUM_W-1:0] energy_acc_reg;
+  // Correlation of pilots four symbols apart and their mean power, over the pass.
+  // Each 48-bit sum is kept as two 24-bit halves with the low half's carry
+  // registered and added into the high half one cycle later, so no stage holds
+  // more than a 24-bit add. The sum at any cycle is {high + carry, low}.
+  reg [LOW_W-1:0] re_low_reg;
+  reg [HIGH_W-1:0] re_high_reg;
+  reg re_carry_reg;
+  reg [LOW_W-1:0] im_low_reg;
+  reg [HIGH_W-1:0] im_high_reg;
+  reg im_carry_reg;
+  reg [LOW_W-1:0] energy_low_reg;
+  reg [HIGH_W-1:0] energy_high_reg;
+  reg energy_carry_reg;
+
+  // Terms as seen by each half; the high halves take the sign extension
+  wire [LOW_W-1:0] re_term_low = s_valid ? s_re[LOW_W-1:0] : {LOW_W{1'b0}};
+  wire [LOW_W-1:0] im_term_low = s_valid ? s_im[LOW_W-1:0] : {LOW_W{1'b0}};
+  wire [LOW_W-1:0] energy_term_low = s_valid ? s_energy[LOW_W-1:0] : {LOW_W{1'b0}};
+  wire [HIGH_W-1:0] re_term_high =
+      s_valid ? {{(SUM_W - TERM_W) {s_re[TERM_W-1]}}, s_re[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
+  wire [HIGH_W-1:0] im_term_high =
+      s_valid ? {{(SUM_W - TERM_W) {s_im[TERM_W-1]}}, s_im[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
+  wire [HIGH_W-1:0] energy_term_high =
+      s_valid ? {{(SUM_W - TERM_W) {1'b0}}, s_energy[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
+
+  wire [LOW_W:0] re_low_sum = {1'b0, re_low_reg} + {1'b0, re_term_low};
+  wire [LOW_W:0] im_low_sum = {1'b0, im_low_reg} + {1'b0, im_term_low};
+  wire [LOW_W:0] energy_low_sum = {1'b0, energy_low_reg} + {1'b0, energy_term_low};
 
   always @(posedge clk) begin
     if (rst || pass_start) begin
-      re_acc_reg     <= {SUM_W{1'b0}};
-      im_acc_reg     <= {SUM_W{1'b0}};
-      energy_acc_reg <= {SUM_W{1'b0}};
-    end else if (s_valid) begin
-      re_acc_reg     <= re_acc_reg + {{(SUM_W - TERM_W) {s_re[TERM_W-1]}}, s_re};
-      im_acc_reg     <= im_acc_reg + {{(SUM_W - TERM_W) {s_im[TERM_W-1]}}, s_im};
-      energy_acc_reg <= energy_acc_reg + {{(SUM_W - TERM_W) {1'b0}}, s_energy};
+      re_low_reg       <= {LOW_W{1'b0}};
+      re_high_reg      <= {HIGH_W{1'b0}};
+      re_carry_reg     <= 1'b0;
+      im_low_reg       <= {LOW_W{1'b0}};
+      im_high_reg      <= {HIGH_W{1'b0}};
+      im_carry_reg     <= 1'b0;
+      energy_low_reg   <= {LOW_W{1'b0}};
+      energy_high_reg  <= {HIGH_W{1'b0}};
+      energy_carry_reg <= 1'b0;
+    end else begin
+      re_low_reg <= re_low_sum[LOW_W-1:0];
+      re_carry_reg <= re_low_sum[LOW_W];
+      re_high_reg <= re_high_reg + re_term_high + {{(HIGH_W - 1) {1'b0}}, re_carry_reg};
+      im_low_reg <= im_low_sum[LOW_W-1:0];
+      im_carry_reg <= im_low_sum[LOW_W];
+      im_high_reg <= im_high_reg + im_term_high + {{(HIGH_W - 1) {1'b0}}, im_carry_reg};
+      energy_low_reg <= energy_low_sum[LOW_W-1:0];
+      energy_carry_reg <= energy_low_sum[LOW_W];
+      energy_high_reg  <= energy_high_reg + energy_term_high
+          + {{(HIGH_W - 1) {1'b0}}, energy_carry_reg};
     end
   end
+
+  // Sums with the pending carry folded in: an increment of the high half only
+  wire [HIGH_W-1:0] re_high = re_high_reg + {{(HIGH_W - 1) {1'b0}}, re_carry_reg};
+  wire [HIGH_W-1:0] im_high = im_high_reg + {{(HIGH_W - 1) {1'b0}}, im_carry_reg};
+  wire [HIGH_W-1:0] energy_high = energy_high_reg + {{(HIGH_W - 1) {1'b0}}, energy_carry_reg};
+  wire signed [SUM_W-1:0] re_acc = {re_high, re_low_reg};
+  wire signed [SUM_W-1:0] im_acc = {im_high, im_low_reg};
+  wire [SUM_W-1:0] energy_acc = {energy_high, energy_low_reg};
 
   // Leading one of the energy sum
   function [LEAD_W-1:0] lead_one;
@@ -96,12 +143,12 @@ module ool_doppler (
   reg [COMPARE_W-1:0] up_reg;
   reg [COMPARE_W-1:0] down_reg;
 
-  wire [LEAD_W-1:0] lead = lead_one(energy_acc_reg);
+  wire [LEAD_W-1:0] lead = lead_one(energy_acc);
   // After the shift the energy fits 16 bits, and |rho| never exceeds it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] energy_shifted = $signed(energy_acc_reg >> shift_reg);
-  wire signed [SUM_W-1:0] re_shifted = re_acc_reg >>> shift_reg;
-  wire signed [SUM_W-1:0] im_shifted = im_acc_reg >>> shift_reg;
+  wire signed [SUM_W-1:0] energy_shifted = $signed(energy_acc >> shift_reg);
+  wire signed [SUM_W-1:0] re_shifted = re_acc >>> shift_reg;
+  wire signed [SUM_W-1:0] im_shifted = im_acc >>> shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [SQUARE_W+1:0] gap = partial_reg - {{2{im_square_reg[SQUARE_W-1]}}, im_square_reg};
 
@@ -127,7 +174,7 @@ module ool_doppler (
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (pass_ended && (energy_acc_reg != {SUM_W{1'b0}})) begin
+          if (pass_ended && (energy_acc != {SUM_W{1'b0}})) begin
             shift_reg <= (lead > 6'd15) ? lead - 6'd15 : 6'd0;
             state_reg <= ST_NORMALIZE;
           end
@@ -136,9 +183,9 @@ module ool_doppler (
           state_reg <= ST_SQUARE;
         end
         ST_SQUARE: begin
-          state_reg <= ST_IMAG;
+          state_reg <= ST_THRESHOLD;
         end
-        ST_IMAG: begin
+        ST_THRESHOLD: begin
           state_reg <= ST_COMPARE;
         end
         ST_COMPARE: begin
@@ -172,9 +219,9 @@ module ool_doppler (
     if (state_reg == ST_SQUARE) begin
       energy_square_reg <= energy_mant_reg * energy_mant_reg;
       re_square_reg     <= re_mant_reg * re_mant_reg;
+      im_square_reg     <= im_mant_reg * im_mant_reg;
     end
-    if (state_reg == ST_IMAG) begin
-      im_square_reg <= im_mant_reg * im_mant_reg;
+    if (state_reg == ST_THRESHOLD) begin
       up_reg <= {
         {(COMPARE_W - 24) {1'b0}}, threshold_product(energy_square_high, up_threshold_reg)
       };
