@@ -130,6 +130,14 @@ mer_2k           One branch, 2K guard 1/4, static   Target 1, TPS         MER no
                                                                           sent
 mer_8k           As mer_2k in 8K guard 1/8, 20      Target 1, TPS         As mer_2k
                  symbols
+mer_8k_4b        Four branches, 8K guard 1/8,       Target 1, TPS         Combined MER no more than 0.3 dB
+                 static two-path at 25 dB, 20                             below the model's combined MER, TPS
+                 symbols after two skipped                                as in mer_2k
+mrc_gain         Four branches, 2K guard 1/4, AWGN  Target 2, ABORT       Four-branch MER within 0.5 dB of the
+                 at 15 dB on each with independent                        one-branch MER plus 10·log10(4), LOCK
+                 noise. Branch 0 alone, ABORT, then                       and no LOSS in each run
+                 the case replayed with all four,
+                 10 symbols after two skipped each
 reset_core       Core reset while locked and        Clocks and resets,    Registers at reset values, no beat
                  streaming                                                while IDLE, relock after a new
                                                                           bring-up
@@ -161,9 +169,14 @@ window and clock loops do not hold in the faded two-path channel at 12 dB. On
 the static case the model excludes the branch from its first dead symbol and
 readmits it four symbols after its return.
 
-The mer tests compare one branch against the model. Target 1 is stated for
-four branches, so the one-branch figure is informational, but the test still
-fails beyond 0.3 dB.
+The mer_2k and mer_8k tests compare one branch against the model. Target 1 is
+stated for four branches, so their one-branch figures are informational, but
+the tests still fail beyond 0.3 dB. mer_8k_4b measures target 1 itself. A
+design MER above the model's passes.
+
+mrc_gain takes both MER figures from the design, so the model's own combining
+gain plays no part in its result. The ADC model replays the case from its
+first sample for the second run.
 
 One-branch tests enable branch 0 alone (BRANCH_EN = 1) in the full
 four-branch build, so every test compiles the same design. A separate
@@ -188,6 +201,8 @@ apb_regs       none         400,000             3 s
 acquire_cold   40           4,500,000           35 s
 mer_2k         44           5,000,000           40 s
 mer_8k         50           18,500,000          2.5 min
+mer_8k_4b      56           21,000,000          3 min
+mrc_gain       44 (twice)   10,000,000          50 s
 reset_core     60           7,000,000           55 s
 reset_adc      72           8,000,000           60 s
 reset_casc     44           5,000,000           40 s

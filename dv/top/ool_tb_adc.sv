@@ -38,6 +38,16 @@ module ool_tb_adc #(
     $display("adc: replaying %s, tuner settling %.4f per sample", path, alpha);
   endfunction
 
+  // Replay the signal again from its first sample
+  function automatic void restart(string path);
+    if (fd != 0) $fclose(fd);
+    fd = 0;
+    running = 0;
+    exhausted = 0;
+    sample_count = 0;
+    start(path, 1.0 / sample_period);
+  endfunction
+
   initial begin
     adc_data = '0;
     for (int b = 0; b < NUM_BRANCHES; b++) begin

@@ -612,7 +612,7 @@ module tb_top;
     real mer;
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
-    bring_up(1);
+    bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
     wait_symbols(skip + count, ok);
@@ -628,9 +628,66 @@ module tb_top;
     end
     $display("mer: design %.2f dB over %0d symbols, model %.2f dB, difference %.2f dB (limit %.2f)",
              mer, measured, tc.model_mer, tc.model_mer - mer, max_delta);
-    $display("mer: the 0.3 dB target is stated for four branches, one branch is informational");
+    if (tc.branches == 1)
+      $display("mer: the 0.3 dB target is stated for four branches, one branch is informational");
     if (tc.model_mer - mer > max_delta)
       tb_error($sformatf("MER %.2f dB is %.2f dB below the model", mer, tc.model_mer - mer));
+  endtask
+
+  // Single-branch MER, ABORT, then the same case again with every branch
+  task automatic test_mrc_gain();
+    bit ok;
+    int skip = 2;
+    int count = 10;
+    int measured[2];
+    real mer[2];
+    real gain;
+    real expected = 10.0 * $log10(real'(tc.branches));
+    real max_delta = 0.5;
+    int masks[2];
+    string names[2] = '{"single", "combined"};
+    longint quiet;
+    void'($value$plusargs("mer_skip=%d", skip));
+    void'($value$plusargs("mer_symbols=%d", count));
+    masks[0] = 1;
+    masks[1] = (1 << tc.branches) - 1;
+    for (int run = 0; run < 2; run++) begin
+      $display("mrc_gain: %s run, BRANCH_EN %b", names[run], masks[run][NumBranches-1:0]);
+      bring_up(masks[run]);
+      wait_lock(40, ok);
+      if (!ok) return;
+      wait_symbols(skip + count, ok);
+      if (!ok) return;
+      mer[run] = sb.measure(skip, count, 1, measured[run]);
+      $display("mrc_gain: %s MER %.2f dB over %0d symbols", names[run], mer[run], measured[run]);
+      if (measured[run] == 0) tb_error($sformatf("no %s symbol to measure MER on", names[run]));
+      read_history();
+      expect_events('{EventLock}, names[run]);
+      if (count_events(EventLoss) != 0) tb_error($sformatf("LOSS during the %s run", names[run]));
+      if (run == 1) break;
+
+      // Abort, drain the output FIFO, and replay the case from its start
+      host.write(RegCtrl, CtrlAbort);
+      wait_cycles(20);
+      host.check(RegStatus, StateIdle, 32'h7, "STATE after ABORT");
+      quiet = tc.symbol_clk() / 4;
+      while (cycle - sb.last_beat_cycle < quiet) wait_cycles(64);
+      $display("mrc_gain: output quiet at cycle %0d, restarting the case", cycle);
+      sb.close();
+      sb = new(tc, "out_cells_combined.txt");
+      sink.sb = sb;
+      history_event.delete();
+      history_symbol.delete();
+      history_branch.delete();
+      adc_model.restart({tc.folder, "/adc.hex"});
+    end
+    gain = mer[1] - mer[0];
+    $display("mrc_gain: single %.2f dB, combined %.2f dB, gain %.2f dB", mer[0], mer[1], gain);
+    $display("mrc_gain: expected gain %.2f dB, difference %.2f dB (limit %.2f)", expected,
+             gain - expected, max_delta);
+    if (gain - expected > max_delta || expected - gain > max_delta)
+      tb_error($sformatf("combining gain %.2f dB is %.2f dB from %.2f dB", gain, gain - expected,
+                         expected));
   endtask
 
   // Core reset in mid-traffic
@@ -931,7 +988,8 @@ module tb_top;
     case (test_name)
       "apb_regs": test_apb_regs();
       "acquire_cold": test_acquire_cold();
-      "mer_2k", "mer_8k": test_mer();
+      "mer_2k", "mer_8k", "mer_8k_4b": test_mer();
+      "mrc_gain": test_mrc_gain();
       "reset_core": test_reset_core();
       "reset_adc": test_reset_adc();
       "reset_casc": test_reset_casc();
