@@ -17,9 +17,6 @@ reset_adc                  After an ADC reset the receiver drains and relocks, b
 tracking,                  The carrier loops settle 0.003 to 0.004 carriers from their targets
 tracking_random_init       against the test's 0.002 since the clock loop compares pilot combs
                            four symbols apart. Not yet analysed.
-Target 1 (four branches)   No test runs 8K with four branches against the model yet. The
-                           one-branch tests pass (README table).
-Target 2 (combined gain)   No test measures the four-branch MRC gain yet.
 360 MHz at full size       ``make synth`` misses 2,778 ps by 360 ps. The worst paths are the
                            resampler's Farrow products and the Doppler accumulator of the channel
                            estimator.
@@ -92,6 +89,9 @@ One-branch build           A top-level compile with NUM_BRANCHES = 1 was once re
                            elaborate. A later simulator compile of ool_top at that size passed,
                            and the one-branch tests use the four-branch build with one branch
                            enabled.
+Target 1 reference         In mer_8k_4b the float model combines four branches 1.6 dB below its own
+                           per-branch MER plus 6 dB, so the design's 2 dB lead over it says more
+                           about the model than about the 0.3 dB target.
 Reference model            The model's tracking runs away on the faded 12 dB two-path case (use
                            ``--genie``), its band-edge clamp costs about 1 dB, and its frequency
                            filter design differs from the RTL's default sets.
