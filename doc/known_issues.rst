@@ -53,8 +53,9 @@ Item                       Reason
 FFT SQNR at low peak       8K forward transforms of windows whose peak sits just above half range
                            reach 44.8 to 47.1 dB, below the FFT's 50 dB share of the MER budget,
                            because the symbol buffer scales by powers of two.
-Channel estimator timing   Synthesized alone the estimator misses 360 MHz by up to 83 ps on stages
-                           with one 16x16 multiply (frequency filter, pilot products, Doppler).
+Channel estimator timing   Synthesized alone the estimator missed 360 MHz by up to 83 ps on stages
+                           with one 16x16 multiply (frequency filter, pilot products). The Doppler
+                           accumulators have since been split and meet the clock alone.
 Noise estimate, guard 1/4  The per-branch MER estimate reads 10 to 12 dB low with the guard 1/4
                            filter set, whose own error dominates the pilot residual. Weights stay
                            right relative to each other only for similar channels.
