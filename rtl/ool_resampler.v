@@ -521,10 +521,15 @@ module ool_resampler #(
   end
 
   // ---------------------------------------------------------------------
-  // Horner evaluation: multiply then add, once per power
+  // Horner evaluation: multiply in two halves of mu, sum, then add, once per power
   // ---------------------------------------------------------------------
 
-  localparam integer HORNER_STAGES = 2 * (FARROW_TERMS - 1);
+  localparam integer STEP_STAGES = 3;
+  localparam integer HORNER_STEPS = FARROW_TERMS - 1;
+  localparam integer HORNER_STAGES = STEP_STAGES * HORNER_STEPS;
+  localparam integer MU_LOW_W = MU_W / 2;
+  localparam integer MU_HIGH_W = MU_W - MU_LOW_W;
+  localparam integer PARTIAL_W = HORNER_W + MU_HIGH_W;
 
   reg h_valid_reg[0:HORNER_STAGES-1];
   reg h_push_reg[0:HORNER_STAGES-1];
@@ -532,14 +537,27 @@ module ool_resampler #(
   reg [BRANCH_W-1:0] h_branch_reg[0:HORNER_STAGES-1];
   reg h_blank_reg[0:HORNER_STAGES-1];
   reg signed [MU_W-1:0] h_mu_reg[0:HORNER_STAGES-1];
-  reg signed [HORNER_W-1:0] h_acc_i_reg[0:HORNER_STAGES-1];
-  reg signed [HORNER_W-1:0] h_acc_q_reg[0:HORNER_STAGES-1];
+  reg signed [HORNER_W-1:0] h_acc_i_reg[0:HORNER_STEPS-1];
+  reg signed [HORNER_W-1:0] h_acc_q_reg[0:HORNER_STEPS-1];
   reg signed [TERM_W-1:0] h_term_i_reg[0:HORNER_STAGES-1][0:FARROW_TERMS-2];
   reg signed [TERM_W-1:0] h_term_q_reg[0:HORNER_STAGES-1][0:FARROW_TERMS-2];
-  reg signed [HORNER_W+MU_W-1:0] h_product_i_reg[0:FARROW_TERMS-2];
-  reg signed [HORNER_W+MU_W-1:0] h_product_q_reg[0:FARROW_TERMS-2];
+  reg signed [PARTIAL_W-1:0] h_low_i_reg[0:HORNER_STEPS-1];
+  reg signed [PARTIAL_W-1:0] h_low_q_reg[0:HORNER_STEPS-1];
+  reg signed [PARTIAL_W-1:0] h_high_i_reg[0:HORNER_STEPS-1];
+  reg signed [PARTIAL_W-1:0] h_high_q_reg[0:HORNER_STEPS-1];
+  reg signed [HORNER_W+MU_W-1:0] h_product_i_reg[0:HORNER_STEPS-1];
+  reg signed [HORNER_W+MU_W-1:0] h_product_q_reg[0:HORNER_STEPS-1];
 
   wire signed [HORNER_W+MU_W-1:0] horner_round = 1 <<< (MU_FRAC - 1);
+
+  // Shift the high partial product past the low half of mu and add
+  function signed [HORNER_W+MU_W-1:0] join_partials;
+    input signed [PARTIAL_W-1:0] low;
+    input signed [PARTIAL_W-1:0] high;
+    begin
+      join_partials = {{(MU_W - MU_HIGH_W) {low[PARTIAL_W-1]}}, low} + {high, {MU_LOW_W{1'b0}}};
+    end
+  endfunction
 
   integer stage;
   integer term;
@@ -586,16 +604,31 @@ module ool_resampler #(
       end
     end
 
-    // Odd stages multiply by mu, even stages add the next lower term
-    for (term = 0; term < FARROW_TERMS - 1; term = term + 1) begin
-      h_product_i_reg[term] <= h_acc_i_reg[2*term] * h_mu_reg[2*term];
-      h_product_q_reg[term] <= h_acc_q_reg[2*term] * h_mu_reg[2*term];
-      if (2 * term + 2 < HORNER_STAGES) begin
-        h_acc_i_reg[2*term+2] <= horner_add(
-            h_product_i_reg[term], h_term_i_reg[2*term+1][FARROW_TERMS-2-term]
+    // Each step takes the partial products, then their sum, then adds the next lower term.
+    // The low half of mu is unsigned, so it gets a zero sign bit.
+    for (term = 0; term < HORNER_STEPS; term = term + 1) begin
+      h_low_i_reg[term] <= h_acc_i_reg[term] * $signed(
+          {1'b0, h_mu_reg[STEP_STAGES*term][MU_LOW_W-1:0]}
+      );
+      h_low_q_reg[term] <= h_acc_q_reg[term] * $signed(
+          {1'b0, h_mu_reg[STEP_STAGES*term][MU_LOW_W-1:0]}
+      );
+      h_high_i_reg[term] <= h_acc_i_reg[term] * $signed(
+          h_mu_reg[STEP_STAGES*term][MU_W-1:MU_LOW_W]
+      );
+      h_high_q_reg[term] <= h_acc_q_reg[term] * $signed(
+          h_mu_reg[STEP_STAGES*term][MU_W-1:MU_LOW_W]
+      );
+
+      h_product_i_reg[term] <= join_partials(h_low_i_reg[term], h_high_i_reg[term]);
+      h_product_q_reg[term] <= join_partials(h_low_q_reg[term], h_high_q_reg[term]);
+
+      if (term + 1 < HORNER_STEPS) begin
+        h_acc_i_reg[term+1] <= horner_add(
+            h_product_i_reg[term], h_term_i_reg[STEP_STAGES*term+2][FARROW_TERMS-2-term]
         );
-        h_acc_q_reg[2*term+2] <= horner_add(
-            h_product_q_reg[term], h_term_q_reg[2*term+1][FARROW_TERMS-2-term]
+        h_acc_q_reg[term+1] <= horner_add(
+            h_product_q_reg[term], h_term_q_reg[STEP_STAGES*term+2][FARROW_TERMS-2-term]
         );
       end
     end
@@ -639,10 +672,10 @@ module ool_resampler #(
   endfunction
 
   wire signed [HORNER_W-1:0] farrow_i = horner_add(
-      h_product_i_reg[FARROW_TERMS-2], h_term_i_reg[LAST][0]
+      h_product_i_reg[HORNER_STEPS-1], h_term_i_reg[LAST][0]
   );
   wire signed [HORNER_W-1:0] farrow_q = horner_add(
-      h_product_q_reg[FARROW_TERMS-2], h_term_q_reg[LAST][0]
+      h_product_q_reg[HORNER_STEPS-1], h_term_q_reg[LAST][0]
   );
 
   always @(posedge clk) begin
