@@ -121,8 +121,11 @@ same 38 Farrow multipliers. The script predicts -54.5 dB at the worst rate with
 the quantized coefficients.
 
 The pipeline uses 60 multipliers (2 in the mixer, 38 in the Farrow, 20 in the
-half-band) and serves one branch per cycle. The 4.4 cycles per branch-sample
-that are available would allow a folded version with about 15.
+half-band) and serves one branch per cycle. Each Horner step of the Farrow
+takes three stages: two 22 x 9 partial products of the accumulator and the
+fractional position, their sum, then the addition of the next coefficient, so
+no stage holds more than a half-width multiply. The 4.4 cycles per
+branch-sample that are available would allow a folded version with about 15.
 
 s_first restarts the fill counts of both filters, so outputs resume only when
 every tap holds a sample from after the break. m_count counts elementary samples
