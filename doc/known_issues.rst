@@ -11,9 +11,6 @@ Failing tests and missed targets
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-reset_adc                  After an ADC reset the receiver drains and relocks, but the cells after
-                           the relock match the transmitted cells at no alignment (about -1 to
-                           -6 dB MER against 10 dB). The drained cells before it are right.
 tracking,                  The carrier loops settle 0.003 to 0.004 carriers from their targets
 tracking_random_init       against the test's 0.002 since the clock loop compares pilot combs
                            four symbols apart. Not yet analysed.

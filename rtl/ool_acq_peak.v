@@ -369,9 +369,11 @@ module ool_acq_peak (
       det_start <= {SAMPLE_CNT_W{1'b0}};
       det_cfo <= {ANGLE_W{1'b0}};
     end else if (start) begin
+      // No offset is known until the new search ends
       state_reg <= ST_SEARCH;
       det_valid <= 1'b0;
       mode_mismatch <= 1'b0;
+      det_cfo <= {ANGLE_W{1'b0}};
     end else begin
       det_valid <= 1'b0;
       mode_mismatch <= 1'b0;

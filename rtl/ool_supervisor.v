@@ -410,7 +410,12 @@ module ool_supervisor #(
               end else if (hold_reg != HOLD_CYCLES[7:0]) begin
                 hold_reg <= hold_reg + 1'b1;
               end else if (!seq_busy) begin
+                // Each search starts from the bare IF mixer and nominal
+                // rate: the loops are reloaded with the cleared detection,
+                // so the guard correlator measures the whole offset again
+                // and not what a previous lock left in the NCO
                 acq_start_reg <= 1'b1;
+                trk_load_reg  <= 1'b1;
                 retry_reg     <= 3'd0;
                 step_reg      <= ACQ_DETECT;
                 timer_reg     <= 32'd0;

@@ -292,3 +292,8 @@ column is its estimate for a build that favours speed.
 
 Before the clock settles, timing_drift carries the remaining drift, which the
 cell router applies to every product across symbols.
+
+Every acquisition start, whether after GO, a retry or a drain, also reloads the
+tracking unit with a cleared detection, so each search measures the signal
+through the bare IF mixer at the nominal rate and not through the previous
+lock's correction.
