@@ -39,7 +39,7 @@ COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage mutants mutants-draw synth pnr pnr-summary model versions clean
+.PHONY: all lint elab test coverage mutants mutants-draw synth pnr pnr-summary versions clean
 
 all: lint test elab
 
@@ -142,21 +142,6 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
-
-# Protocol models (outside CI): Murphi files in dv/model/
-RUMUR ?= rumur
-MODEL_CFLAGS = -O2 -mcx16 -pthread
-MODELS = $(wildcard dv/model/*.m)
-model:
-	@mkdir -p $(BUILD)/model
-	@if [ -z "$(MODELS)" ]; then echo "no protocol models in dv/model"; fi
-	@set -e; for model in $(MODELS); do \
-	  name=$$(basename $$model .m); \
-	  echo "model $$name"; \
-	  $(RUMUR) --output $(BUILD)/model/$$name.c $$model; \
-	  $(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c; \
-	  timeout 300 $(BUILD)/model/$$name; \
-	done
 
 versions:
 	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version

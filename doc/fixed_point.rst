@@ -36,19 +36,18 @@ Budget
 Each stage is given a share of the noise budget. The shares are noise powers
 relative to the signal, and their sum must stay below -43 dB.
 
-===================================== ========= ==========================================
-Stage                                 Share     Source of the error
-===================================== ========= ==========================================
-Mixer, mirror filter, Farrow, half-band -48 dB  Kernel approximation, coefficient and
-                                                product rounding
-Elementary sample quantization         -59 dB   s12 at the AGC target (RMS 360)
-FFT                                    -50 dB   Stage rounding and twiddle quantization
-Cell scale                             -59 dB   s16 at RMS near 250
-Channel estimate                       -52 dB   Node, interpolation and FIR rounding
-Weights, combiner and reciprocal       -55 dB   Weight mantissa, Newton step
-Output cell                            -70 dB   Q3.12 rounding
-Total                                  -44.2 dB
-===================================== ========= ==========================================
+======================================== ========= ========================================================
+Stage                                    Share     Source of the error
+======================================== ========= ========================================================
+Mixer, mirror filter, Farrow, half-band  -48 dB    Kernel approximation, coefficient and product rounding
+Elementary sample quantization           -59 dB    s12 at the AGC target (RMS 360)
+FFT                                      -50 dB    Stage rounding and twiddle quantization
+Cell scale                               -59 dB    s16 at RMS near 250
+Channel estimate                         -52 dB    Node, interpolation and FIR rounding
+Weights, combiner and reciprocal         -55 dB    Weight mantissa, Newton step
+Output cell                              -70 dB    Q3.12 rounding
+Total                                    -44.2 dB
+======================================== ========= ========================================================
 
 The unit notes in doc/units/ state how each unit measured its share. The
 reference model (doc/model.rst) applies the same formats with ``--fixed``.
