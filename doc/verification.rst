@@ -204,7 +204,7 @@ mer_8k         50           18,500,000          2.5 min
 mer_8k_4b      56           21,000,000          3 min
 mrc_gain       44 (twice)   10,000,000          50 s
 reset_core     60           7,000,000           55 s
-reset_adc      72           8,000,000           60 s
+reset_adc      90           11,500,000          90 s
 reset_casc     44           5,000,000           40 s
 random_init    36           4,000,000           30 s
 out_overflow   40           4,500,000           35 s
