@@ -14,9 +14,11 @@ Item                       Reason
 tracking,                  The carrier loops settle 0.003 to 0.004 carriers from their targets
 tracking_random_init       against the test's 0.002 since the clock loop compares pilot combs
                            four symbols apart. Not yet analysed.
-360 MHz at full size       ``make synth`` misses 2,778 ps by 360 ps. The worst paths are the
-                           resampler's Farrow products and the Doppler accumulator of the channel
-                           estimator.
+360 MHz at full size       ``make synth`` misses 2,778 ps by 303 ps, the best of three runs (334,
+                           360 and 303 ps short). The Farrow products and the Doppler accumulators
+                           that set the earlier figures were split. The worst paths now are the
+                           window loop's scale product in tracking and the combiner's partial
+                           products and quotient.
 ========================== ==========================================================================
 
 Not built yet
