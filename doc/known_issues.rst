@@ -69,6 +69,9 @@ Event logging              Branch exclusion and readmission are logged only whil
 Window loop range          The window loop sees echoes up to N/4 + N/32 late and N/32 early.
 AGC overload               With a four-tone input 12 dB over target while tracking, the fast
                            attack does not fire and the AGC corrects one code per symbol period.
+Repeated arithmetic        Acquisition, tracking and the channel estimator each have their own
+                           arctangent (ool_acq_atan, ool_atan, ool_cordic); one shared module
+                           would serve all three.
 Resampler area             The resampler uses 60 multipliers where its throughput needs about 15.
 Host table area            The shadow and active tables are flops and make up a large share of the
                            synthesized cells; they belong in RAM.
