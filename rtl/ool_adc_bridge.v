@@ -56,8 +56,6 @@ module ool_adc_bridge #(
   localparam integer STATUS_W = NB * CAPSTAT_W;
   localparam integer PACE = 8;
   localparam integer PACE_W = 3;
-  localparam integer HOLDOFF = 15;
-  localparam integer HOLDOFF_W = 4;
   localparam integer TIMEOUT_W = 24;
 
   // Reset values of the capture configuration, as the host's registers
@@ -88,39 +86,19 @@ module ool_adc_bridge #(
   wire fifo_s_full;
   reg adc_first_reg;
   reg adc_overflow_toggle_reg;
-  reg [HOLDOFF_W-1:0] adc_holdoff_reg;
-  wire core_rst_at_adc;
-
-  ool_sync2 #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_core_rst_sync (
-      .clk(adc_clk),
-      .rst(adc_rst),
-      .d  (rst),
-      .q  (core_rst_at_adc)
-  );
-
   wire adc_write = !adc_rst;
-  // A core reset shorter than an ADC cycle escapes the synchronizer, so only
-  // the FIFO's own full flag counts as an overflow
-  wire adc_full = adc_write && fifo_s_full && !core_rst_at_adc &&
-      (adc_holdoff_reg == {HOLDOFF_W{1'b0}});
 
-  // Tag the first word after an ADC reset; count the FIFO out of reset before trusting full
+  // Only a full FIFO counts, not one closed by a reset of either side
+  wire adc_full = adc_write && fifo_s_full;
+
+  // Tag the first word after an ADC reset
   always @(posedge adc_clk) begin
     if (adc_rst) begin
       adc_first_reg           <= 1'b1;
       adc_overflow_toggle_reg <= 1'b0;
-      adc_holdoff_reg         <= HOLDOFF[HOLDOFF_W-1:0];
     end else begin
       if (adc_write && fifo_s_ready) begin
         adc_first_reg <= 1'b0;
-      end
-      if (core_rst_at_adc) begin
-        adc_holdoff_reg <= HOLDOFF[HOLDOFF_W-1:0];
-      end else if (adc_holdoff_reg != {HOLDOFF_W{1'b0}}) begin
-        adc_holdoff_reg <= adc_holdoff_reg - 1'b1;
       end
       if (adc_full) begin
         adc_overflow_toggle_reg <= !adc_overflow_toggle_reg;
