@@ -204,6 +204,7 @@ module ool_tracking #(
   wire                        drift_ready;
   wire    [             15:0] drift_total;
   wire    [             15:0] drift_abs;
+  wire                        drift_in_range;
   // verilator lint_off UNUSEDSIGNAL
   wire    [             16:0] drift_mean;
   // verilator lint_on UNUSEDSIGNAL
@@ -386,18 +387,16 @@ module ool_tracking #(
       .m_tag  (sp_angle_tag)
   );
 
-  // Drift in 1/256 sample per symbol is -dtheta N / 3072
   // Compare with the symbol four back, which has the same scattered-pilot
   // comb: combs of neighbouring symbols see a frequency-selective channel
   // differently, so their angles differ even without any drift
   wire [ 1:0] theta_slot = sp_angle_tag[1:0];
-  wire [15:0] theta_span = theta_hist_reg[theta_slot] - sp_angle;
   reg  [ 3:0] warm_reg;
   wire        theta_ready = theta_have_reg[theta_slot] && (warm_reg == WARM_ANGLES) &&
       (sp_angle_tag == theta_symbol_reg[theta_slot] + 16'd4);
 
-  assign delta_theta = theta_span;
-  // The scale takes the angle over four symbols to a drift per symbol
+  // Drift in 1/256 sample per symbol is -dtheta N / (4 x 3072) over four symbols
+  assign delta_theta = theta_hist_reg[theta_slot] - sp_angle;
   assign drift_scale = (log2n == LOG2N_8K[3:0]) ? 32'd43691 : 32'd10923;
 
   // Restart the difference chain until tracking runs, because pilots taken
@@ -436,6 +435,7 @@ module ool_tracking #(
       : (drift_wide_reg[31] ? 16'h8000 : 16'h7FFF);
   assign drift_mean = {drift_reg[15], drift_reg} + {drift_total_reg[15], drift_total_reg};
   assign drift_abs = drift_total_reg[15] ? (~drift_total_reg + 1'b1) : drift_total_reg;
+  assign drift_in_range = drift_abs <= DRIFT_LIMIT;
 
   // Read the move while the multiplier runs, then add and saturate
   always @(posedge clk) begin
@@ -459,7 +459,7 @@ module ool_tracking #(
       drift_reg   <= 16'd0;
       calm_reg    <= 4'd0;
       settled_reg <= 1'b0;
-    end else if (drift_ready && (drift_abs <= DRIFT_LIMIT)) begin
+    end else if (drift_ready && drift_in_range) begin
       drift_reg <= drift_mean[16:1];
       if (drift_abs < CALM_DRIFT) begin
         if (calm_reg != CALM_SYMBOLS[3:0]) begin
@@ -521,7 +521,7 @@ module ool_tracking #(
           drift_symbol_reg  <= sp_angle_tag;
         end
 
-        if (drift_ready && enable && (drift_abs <= DRIFT_LIMIT)) begin
+        if (drift_ready && enable && drift_in_range) begin
           clock_pending_reg <= 1'b1;
           clock_operand_reg <= drift_total_reg;
         end
