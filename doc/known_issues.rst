@@ -69,6 +69,10 @@ Event logging              Branch exclusion and readmission are logged only whil
 Window loop range          The window loop sees echoes up to N/4 + N/32 late and N/32 early.
 AGC overload               With a four-tone input 12 dB over target while tracking, the fast
                            attack does not fire and the AGC corrects one code per symbol period.
+Relock reload              A new search returns tracking to the bare IF mixer by pulsing its load
+                           while acquisition clears its detection, which relies on tracking reading
+                           the detection one cycle after the load. A restart input on the tracking
+                           unit would not depend on that timing.
 Repeated arithmetic        Acquisition, tracking and the channel estimator each have their own
                            arctangent (ool_acq_atan, ool_atan, ool_cordic); one shared module
                            would serve all three.
