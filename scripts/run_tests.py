@@ -14,7 +14,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TEST_LISTS = ["dv/unit/*/tests.txt", "dv/top/tests.txt"]
+TEST_LISTS = ["dv/unit/*/tests.txt", "dv/top/tests.txt", "dv/top/*/tests.txt"]
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_TIMEOUT = 600
 
