@@ -189,6 +189,91 @@ The 8K signal correlates with itself at lag 2048 through its scattered pilots
 (about 0.2 of the full metric, flat over the symbol). The floor does not reject
 it, the spacing rule does, because its maxima fall at random.
 
+Clock-offset hypotheses
+-----------------------
+
+With a sample-clock offset e, the guard copy of a symbol lies N (1 + e) receiver
+samples after the guard, not N. In 8K at 200 ppm that is 1.64 samples away.
+A product at lag 8,192 then turns by 2 pi f 1.64 at frequency f (in cycles per
+sample), up to +/-4.3 rad at the band edges, so the sum cancels. The correlator therefore correlates the 8K
+signal at five lags at once, N - 2 to N + 2 (8,190 to 8,194). Each lag step is
+1/8,192 = 122 ppm, so for any offset within +/-200 ppm (+/-1.64 samples) one
+lag lies within half a sample of the true spacing, and the five lags would
+reach +/-305 ppm. The 2K lag stays single, because 200 ppm moves its copy by
+only 0.41 samples.
+
+The taps give x(n), x(n - 2048) and x(n - 8192). The unit keeps the last two
+x(n) and the last four x(n - 8192) of every branch in registers, and forms
+every product at sample n - 2: x(n - 2) conj(x(n - 8192 - j)) for j = 0 to 4
+gives the lags 8,190 + j. The 2K product and both energies use the taps of
+sample n - 2 as well, so every record refers to one sample count. The branch
+sums of the five 8K products and the energy of the centre lag are stored as
+one word per sample, and each guard slot of the engine updates five complex
+moving sums and one energy sum in parallel. The engine keeps its eight slots
+per sample and its cycle count. The five sums share the energy, so one
+normalizing shift serves all of them, and the largest ``|S|^2`` of the five wins
+by plain comparison in a three-stage tree. The peak logic sees the winner of
+each slot as today, so spacing, floor, run length and the declaration rule
+do not change. The chosen lag does not enter det_start, which is taken from
+the sample count of the peak.
+
+========================================== ==================================
+Quantity                                   Value
+========================================== ==================================
+8K worst-case residual spacing error       0.5 samples (at +/-61 and
+                                           +/-183 ppm)
+8K worst-case ``|S|`` at the peak          0.74 of its value without clock
+                                           offset (-2.6 dB), metric 0.55
+2K worst-case ``|S|`` at the peak          0.82 at +/-200 ppm (-1.7 dB),
+                                           metric 0.67
+Peak metric, 10 dB, 8K worst case          about 0.11, against the floor
+                                           of 1/256
+det_cfo bias from the residual lag         at most 0.016 carrier spacings,
+                                           at 280 kHz and 0.5 samples
+Drift of the peak per 8K symbol            at most 2.05 samples (guard 1/4,
+                                           200 ppm), inside the +/-6 sample
+                                           spacing rule
+Acquisition time                           no added symbol
+========================================== ==================================
+
+The loss is the mean of cos(2 pi f t) over a flat occupied band of 0.832 of
+the sample rate for a residual t, sin(pi 0.832 t) / (pi 0.832 t). The bias of
+det_cfo is the band centre (the carrier offset over the sample rate) times the
+residual lag. The lags run in parallel in the slots that exist, so the
+correlator needs the same three peaks and the same number of symbols as
+without a clock offset. The cost is area: the 8K product store grows from
+2,048 x 55 to 2,048 x 199 bits, and the unit gains 16 multipliers of 12 x 12
+and 8 squares of 16 x 16.
+
+Stepping the Farrow through clock hypotheses during the search was not chosen.
+It needs a dwell of at least three symbols per hypothesis, so two more
+hypotheses would cost six or more 8K symbols, and the Farrow belongs to
+another unit.
+
+The integer search and the pilot phase add the powers of single cells. They
+form no product between cells of two symbols, so the drift of the window
+between the transforms they take turns nothing that they use, and their logic
+does not change. The clock offset reaches them in two other ways:
+
+* Carrier k of the baseband sits (k - Kc) e bins from its nominal bin, up to
+  0.68 bins at the 8K band edge at 200 ppm. For the continual pilots the mean
+  contrast 2 C(s) - C(s-1) - C(s+1) at the true shift falls from 2 to 1.0 pilot
+  powers (8K, 200 ppm) and to 1.9 in 2K, while the mean at the neighbouring
+  shifts rises from -1 to -0.38. An 8K search at a large clock offset
+  therefore fails the margin more often, and each int_fail costs the two
+  symbols of a retry. The scattered-pilot pattern keeps on average 0.64 of its
+  pilot power in 8K and gains almost nothing at the other patterns, which lie
+  three bins away.
+* The windows are placed at multiples of N + G from det_start until the
+  tracking loops run, so they drift by up to 2.05 samples per 8K symbol. The
+  test vectors place every transform that way. Six symbols of search and phase
+  move the window by 12 samples, within the G/8 back-off of every 8K guard
+  (32 samples at 1/32).
+
+The unit tests run every mode and guard pair at -200, 0 and +200 ppm, with
+carrier offsets out to +/-280 kHz and the integer offset at its search limit
+on some of them, and check the chosen 8K lag against the offset of the test.
+
 Verification
 ------------
 
