@@ -14,11 +14,13 @@ module ool_acq_peak (
     s_metric_den,
     s_metric_i,
     s_metric_q,
+    s_metric_lag,
     det_valid,
     det_mode,
     det_guard,
     det_start,
     det_cfo,
+    det_lag,
     mode_mismatch
 );
 
@@ -32,11 +34,12 @@ module ool_acq_peak (
   localparam [RUN_W-1:0] RUN_DECLARE = 2'd3;
   localparam integer PHASE_SUM_W = METRIC_W + 2;
   localparam integer ANGLE_W = 16;
+  localparam integer LAG_W = 3;
+  localparam [LAG_W-1:0] LAG_CENTRE = 3'd2;
 
   // Peak spacing tolerance in samples, and the metric floor: a peak counts when
-  // |S| > E / 2^(FLOOR_LOG2 / 2), so when |S| / (E / 2) exceeds 1/8. The floor
-  // is low so that 8K peaks still count at 100 ppm of sample-clock offset, where
-  // the lag of 8192 drifts by 0.8 samples and keeps about 0.4 of the correlation.
+  // |S| > E / 2^(FLOOR_LOG2 / 2), so when |S| / (E / 2) exceeds 1/8. The
+  // tolerance holds the 2 samples that an 8K peak drifts per symbol at 200 ppm.
   localparam integer TOLERANCE = 6;
   localparam integer FLOOR_LOG2 = 8;
 
@@ -61,6 +64,7 @@ module ool_acq_peak (
   input wire [METRIC_W-1:0] s_metric_den;
   input wire [METRIC_W-1:0] s_metric_i;
   input wire [METRIC_W-1:0] s_metric_q;
+  input wire [LAG_W-1:0] s_metric_lag;
 
   // Detection
   output reg det_valid;
@@ -68,6 +72,7 @@ module ool_acq_peak (
   output reg [1:0] det_guard;
   output reg [SAMPLE_CNT_W-1:0] det_start;
   output reg [ANGLE_W-1:0] det_cfo;
+  output reg [LAG_W-1:0] det_lag;
   output reg mode_mismatch;
 
   // Symbol period N + G of a slot
@@ -90,8 +95,17 @@ module ool_acq_peak (
   reg [SAMPLE_CNT_W-1:0] best_count_reg[0:SLOTS_N-1];
   reg signed [METRIC_W-1:0] best_i_reg[0:SLOTS_N-1];
   reg signed [METRIC_W-1:0] best_q_reg[0:SLOTS_N-1];
+  reg [LAG_W-1:0] best_lag_reg[0:SLOTS_N-1];
 
-  // Stage 1: fetch the candidate of the slot
+  // Repetition state per slot
+  reg [RUN_W-1:0] run_reg[0:SLOTS_N-1];
+  reg [SAMPLE_CNT_W-1:0] last_count_reg[0:SLOTS_N-1];
+  reg signed [PHASE_SUM_W-1:0] phase_i_reg[0:SLOTS_N-1];
+  reg signed [PHASE_SUM_W-1:0] phase_q_reg[0:SLOTS_N-1];
+
+  // Stage 1: fetch the candidate and the run of the slot. A peak of the same
+  // slot updates the run three cycles after its release, before the slot's
+  // next sample arrives eight cycles later.
   reg p1_valid_reg;
   reg [HYP_W-1:0] p1_slot_reg;
   reg [SAMPLE_CNT_W-1:0] p1_count_reg;
@@ -99,12 +113,16 @@ module ool_acq_peak (
   reg [METRIC_W-1:0] p1_den_reg;
   reg signed [METRIC_W-1:0] p1_i_reg;
   reg signed [METRIC_W-1:0] p1_q_reg;
+  reg [LAG_W-1:0] p1_lag_reg;
   reg p1_best_valid_reg;
   reg [METRIC_W-1:0] p1_best_num_reg;
   reg [METRIC_W-1:0] p1_best_den_reg;
   reg [SAMPLE_CNT_W-1:0] p1_best_count_reg;
   reg signed [METRIC_W-1:0] p1_best_i_reg;
   reg signed [METRIC_W-1:0] p1_best_q_reg;
+  reg [LAG_W-1:0] p1_best_lag_reg;
+  reg [RUN_W-1:0] p1_run_reg;
+  reg [SAMPLE_CNT_W-1:0] p1_last_count_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -122,12 +140,16 @@ module ool_acq_peak (
       p1_den_reg <= s_metric_den;
       p1_i_reg <= s_metric_i;
       p1_q_reg <= s_metric_q;
+      p1_lag_reg <= s_metric_lag;
       p1_best_valid_reg <= best_valid_reg[s_metric_slot];
       p1_best_num_reg <= best_num_reg[s_metric_slot];
       p1_best_den_reg <= best_den_reg[s_metric_slot];
       p1_best_count_reg <= best_count_reg[s_metric_slot];
       p1_best_i_reg <= best_i_reg[s_metric_slot];
       p1_best_q_reg <= best_q_reg[s_metric_slot];
+      p1_best_lag_reg <= best_lag_reg[s_metric_slot];
+      p1_run_reg <= run_reg[s_metric_slot];
+      p1_last_count_reg <= last_count_reg[s_metric_slot];
     end
   end
 
@@ -139,6 +161,7 @@ module ool_acq_peak (
   reg [METRIC_W-1:0] q_den_reg;
   reg signed [METRIC_W-1:0] q_i_reg;
   reg signed [METRIC_W-1:0] q_q_reg;
+  reg [LAG_W-1:0] q_lag_reg;
   reg [2*METRIC_W-1:0] cross_new_reg;
   reg [2*METRIC_W-1:0] cross_best_reg;
   reg [SAMPLE_CNT_W-1:0] age_reg;
@@ -148,6 +171,9 @@ module ool_acq_peak (
   reg [SAMPLE_CNT_W-1:0] q_best_count_reg;
   reg signed [METRIC_W-1:0] q_best_i_reg;
   reg signed [METRIC_W-1:0] q_best_q_reg;
+  reg [LAG_W-1:0] q_best_lag_reg;
+  reg [RUN_W-1:0] q_run_reg;
+  reg [SAMPLE_CNT_W-1:0] gap_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -165,6 +191,7 @@ module ool_acq_peak (
       q_den_reg <= p1_den_reg;
       q_i_reg <= p1_i_reg;
       q_q_reg <= p1_q_reg;
+      q_lag_reg <= p1_lag_reg;
       cross_new_reg <= p1_num_reg * p1_best_den_reg;
       cross_best_reg <= p1_best_num_reg * p1_den_reg;
       age_reg <= p1_count_reg - p1_best_count_reg;
@@ -174,19 +201,25 @@ module ool_acq_peak (
       q_best_count_reg <= p1_best_count_reg;
       q_best_i_reg <= p1_best_i_reg;
       q_best_q_reg <= p1_best_q_reg;
+      q_best_lag_reg <= p1_best_lag_reg;
+      q_run_reg <= p1_run_reg;
+      gap_reg <= p1_count_reg - p1_last_count_reg;
     end
   end
 
   // Stage 3: keep the larger value, and release a candidate that has held for
-  // half a symbol
-  /* verilator lint_off UNUSEDSIGNAL */
+  // half a symbol. A run one peak short of a declaration releases its
+  // candidate as soon as the spacing window of the next peak has passed,
+  // because a later maximum would fail the spacing anyway.
   wire [PERIOD_W-1:0] q_period = slot_period(q_slot_reg);
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SAMPLE_CNT_W-1:0] window_end = {{(SAMPLE_CNT_W - PERIOD_W) {1'b0}}, q_period} +
+      TOLERANCE[SAMPLE_CNT_W-1:0];
   wire better = !q_best_valid_reg || (cross_new_reg > cross_best_reg);
   wire expired = q_best_valid_reg && (age_reg >= {{(SAMPLE_CNT_W - PERIOD_W + 1) {1'b0}},
                                                     q_period[PERIOD_W-1:1]});
-  wire replace = better || expired;
-  wire emit = !better && expired;
+  wire window_passed = q_best_valid_reg && q_run_reg == RUN_DECLARE - 1'b1 && gap_reg > window_end;
+  wire replace = better || expired || window_passed;
+  wire emit = !better && (expired || window_passed);
 
   integer slot;
   always @(posedge clk) begin
@@ -206,6 +239,7 @@ module ool_acq_peak (
       best_count_reg[q_slot_reg] <= q_count_reg;
       best_i_reg[q_slot_reg] <= q_i_reg;
       best_q_reg[q_slot_reg] <= q_q_reg;
+      best_lag_reg[q_slot_reg] <= q_lag_reg;
     end
   end
 
@@ -216,6 +250,7 @@ module ool_acq_peak (
   reg [METRIC_W-1:0] p2_den_reg;
   reg signed [METRIC_W-1:0] p2_i_reg;
   reg signed [METRIC_W-1:0] p2_q_reg;
+  reg [LAG_W-1:0] p2_lag_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -233,14 +268,9 @@ module ool_acq_peak (
       p2_den_reg <= q_best_den_reg;
       p2_i_reg <= q_best_i_reg;
       p2_q_reg <= q_best_q_reg;
+      p2_lag_reg <= q_best_lag_reg;
     end
   end
-
-  // Repetition state per slot
-  reg [RUN_W-1:0] run_reg[0:SLOTS_N-1];
-  reg [SAMPLE_CNT_W-1:0] last_count_reg[0:SLOTS_N-1];
-  reg signed [PHASE_SUM_W-1:0] phase_i_reg[0:SLOTS_N-1];
-  reg signed [PHASE_SUM_W-1:0] phase_q_reg[0:SLOTS_N-1];
 
   // Stage 4: spacing from the previous peak and the floor
   reg p3_emit_reg;
@@ -250,6 +280,7 @@ module ool_acq_peak (
   reg p3_floor_ok_reg;
   reg signed [METRIC_W-1:0] p3_i_reg;
   reg signed [METRIC_W-1:0] p3_q_reg;
+  reg [LAG_W-1:0] p3_lag_reg;
   reg [RUN_W-1:0] p3_run_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_q_reg;
@@ -270,6 +301,7 @@ module ool_acq_peak (
       p3_floor_ok_reg <= {p2_num_reg, {FLOOR_LOG2{1'b0}}} > {{FLOOR_LOG2{1'b0}}, p2_den_reg};
       p3_i_reg <= p2_i_reg;
       p3_q_reg <= p2_q_reg;
+      p3_lag_reg <= p2_lag_reg;
       p3_run_reg <= run_reg[p2_slot_reg];
       p3_phase_i_reg <= phase_i_reg[p2_slot_reg];
       p3_phase_q_reg <= phase_q_reg[p2_slot_reg];
@@ -319,6 +351,7 @@ module ool_acq_peak (
   reg p4_declare_reg;
   reg [HYP_W-1:0] p4_slot_reg;
   reg [SAMPLE_CNT_W-1:0] p4_count_reg;
+  reg [LAG_W-1:0] p4_lag_reg;
   reg signed [PHASE_SUM_W-1:0] p4_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p4_phase_q_reg;
 
@@ -334,6 +367,7 @@ module ool_acq_peak (
     if (p3_emit_reg && declare) begin
       p4_slot_reg <= p3_slot_reg;
       p4_count_reg <= p3_count_reg;
+      p4_lag_reg <= p3_lag_reg;
       p4_phase_i_reg <= phase_i_next;
       p4_phase_q_reg <= phase_q_next;
     end
@@ -355,6 +389,15 @@ module ool_acq_peak (
       .m_valid(angle_valid),
       .m_angle(angle)
   );
+
+  // Lag of the declared peak
+  always @(posedge clk) begin
+    if (rst || start) begin
+      det_lag <= LAG_CENTRE;
+    end else if (p4_declare_reg && state_reg == ST_SEARCH) begin
+      det_lag <= p4_lag_reg;
+    end
+  end
 
   // Decide
   wire [SAMPLE_CNT_W-1:0] p4_size = p4_slot_reg[2] ? (1 << LOG2N_8K) : (1 << LOG2N_2K);

@@ -10,6 +10,7 @@ module ool_acq_search #(
     search_range_2k,
     search_range_8k,
     int_margin,
+    clock_lag,
     s_bin_valid,
     s_bin_first,
     s_bin_last,
@@ -32,9 +33,16 @@ module ool_acq_search #(
 
   `include "ool_defs.vh"
 
-  localparam integer TRANSFORMS = 2;
-  localparam integer TAKEN_W = 2;
-  localparam integer BANK_LOG2 = FFT_LOG2_MAX - 1;
+  localparam integer TAKEN_W = 3;
+  localparam [TAKEN_W-1:0] TRANSFORMS = 3'd2;
+  localparam [TAKEN_W-1:0] TRANSFORMS_DRIFT = 3'd4;
+  localparam integer LAG_W = 3;
+  localparam [LAG_W-1:0] LAG_CENTRE = 3'd2;
+  localparam [LAG_W-1:0] LAG_LOW = 3'd0;
+  localparam [LAG_W-1:0] LAG_HIGH = 3'd4;
+  localparam integer BANKS = 4;
+  localparam integer BANK_SEL_W = 2;
+  localparam integer BANK_LOG2 = FFT_LOG2_MAX - 2;
   localparam integer BANK_W = 20;
   localparam integer POWER_W = 17;
   localparam integer POWER_LATENCY = 4;
@@ -42,11 +50,13 @@ module ool_acq_search #(
   localparam integer CORR_W = BANK_W + CP_INDEX_W;
   localparam integer RANGE_W = 11;
   localparam integer SHIFT_W = RANGE_W + 1;
+  localparam [SHIFT_W-1:0] PAIR_STEP = {{(SHIFT_W - 2) {1'b0}}, 2'd2};
   localparam integer BIN_SUM_W = BIN_W + 2;
   localparam integer MARGIN_W = 8;
-  localparam integer DECIDE_W = CORR_W + MARGIN_W + 3;
-  localparam integer SCORE_W = CORR_W + 1;
   localparam integer DRAIN_CYCLES = POWER_LATENCY + 3;
+
+  // Carriers this far from the centre sit one bin out at the outer lags
+  localparam integer WARP_START = 2560;
   localparam [LOG2N_W-1:0] SIZE_2K = LOG2N_2K[LOG2N_W-1:0];
   localparam [LOG2N_W-1:0] SIZE_8K = LOG2N_8K[LOG2N_W-1:0];
   localparam [0:0] HAS_8K = FFT_LOG2_MAX > LOG2N_2K;
@@ -67,6 +77,7 @@ module ool_acq_search #(
   input wire [RANGE_W-1:0] search_range_2k;
   input wire [RANGE_W-1:0] search_range_8k;
   input wire [MARGIN_W-1:0] int_margin;
+  input wire [LAG_W-1:0] clock_lag;
 
   // FFT output
   input wire s_bin_valid;
@@ -105,11 +116,15 @@ module ool_acq_search #(
   reg in_take_reg;
   reg [BRANCH_W-1:0] take_branch_reg;
   reg first_pass_reg;
+  reg [LAG_W-1:0] lag_reg;
 
+  // An 8K search at a clock offset takes four transforms of each branch
+  wire drift = have_size_reg && size_reg == SIZE_8K && lag_reg != LAG_CENTRE;
+  wire [TAKEN_W-1:0] transforms = drift ? TRANSFORMS_DRIFT : TRANSFORMS;
   wire [TAKEN_W-1:0] bin_taken = taken_reg[TAKEN_W*bin_branch+:TAKEN_W];
   wire size_ok = size_supported && (!have_size_reg || s_bin_log2n == size_reg);
   wire take_first = state_reg == ST_ACCUM && s_bin_valid && s_bin_first && bin_forward &&
-      branch_en_wide[bin_branch] && bin_taken != TRANSFORMS[TAKEN_W-1:0] && size_ok;
+      branch_en_wide[bin_branch] && bin_taken != transforms && size_ok;
   wire take_point = s_bin_valid && (s_bin_first ? take_first : in_take_reg);
   wire take_end = take_point && s_bin_last;
   wire [BRANCH_W-1:0] point_branch = s_bin_first ? bin_branch : take_branch_reg;
@@ -119,7 +134,7 @@ module ool_acq_search #(
   always @(*) begin
     all_taken = 1'b1;
     for (b = 0; b < MAX_BRANCHES; b = b + 1) begin
-      if (branch_en_wide[b] && taken_reg[TAKEN_W*b+:TAKEN_W] != TRANSFORMS[TAKEN_W-1:0]) begin
+      if (branch_en_wide[b] && taken_reg[TAKEN_W*b+:TAKEN_W] != transforms) begin
         all_taken = 1'b0;
       end
     end
@@ -133,6 +148,7 @@ module ool_acq_search #(
       in_take_reg <= 1'b0;
       take_branch_reg <= {BRANCH_W{1'b0}};
       first_pass_reg <= 1'b1;
+      lag_reg <= clock_lag;
     end else begin
       if (take_first) begin
         have_size_reg <= 1'b1;
@@ -182,19 +198,40 @@ module ool_acq_search #(
 
   wire [BIN_W-1:0] acc_index = index_delay_reg[POWER_LATENCY-1];
   wire acc_init = init_delay_reg[POWER_LATENCY-1];
-  wire acc_bank = size_reg == SIZE_8K ? acc_index[LOG2N_8K-1] : acc_index[LOG2N_2K-1];
-  wire [BANK_LOG2-1:0] acc_low = size_reg == SIZE_8K ? acc_index[BANK_LOG2-1:0] :
-      {{(BANK_LOG2 - LOG2N_2K + 1) {1'b0}}, acc_index[LOG2N_2K-2:0]};
+  // Four banks on the bin's top and bottom bits. The top bit alternates from
+  // point to point in bit-reversed order, so each bank sees a read and then a
+  // write with a free cycle between its accesses. The bottom bit puts
+  // neighbouring bins in different banks, so the correlation reads two bins a
+  // cycle.
+  function automatic [BANK_SEL_W-1:0] bank_of;
+    input [BIN_W-1:0] bin;
+    input wide_size;
+    begin
+      bank_of = {wide_size ? bin[LOG2N_8K-1] : bin[LOG2N_2K-1], bin[0]};
+    end
+  endfunction
 
-  // Read, add and write back; the bin's top bit alternates from point to
-  // point, so each bank sees a read and then a write with a free cycle between
-  // its accesses
+  // The bank bits leave the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [BANK_LOG2-1:0] row_of;
+    input [BIN_W-1:0] bin;
+    input wide_size;
+    begin
+      row_of = wide_size ? bin[BANK_LOG2:1] : {{(BANK_LOG2 - LOG2N_2K + 2) {1'b0}}, bin[LOG2N_2K-2:1]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [BANK_SEL_W-1:0] acc_bank = bank_of(acc_index, size_reg == SIZE_8K);
+  wire [BANK_LOG2-1:0] acc_low = row_of(acc_index, size_reg == SIZE_8K);
+
+  // Read, add and write back
   reg rmw_valid_reg;
-  reg rmw_bank_reg;
+  reg [BANK_SEL_W-1:0] rmw_bank_reg;
   reg rmw_init_reg;
   reg [BANK_LOG2-1:0] rmw_addr_reg;
   reg [POWER_W-1:0] rmw_power_reg;
-  wire [BANK_W-1:0] bank_rdata[0:1];
+  wire [BANK_W-1:0] bank_rdata[0:BANKS-1];
 
   always @(posedge clk) begin
     if (rst || search_start) begin
@@ -217,7 +254,8 @@ module ool_acq_search #(
   wire [BANK_W-1:0] rmw_wdata = rmw_init_reg ? {{(BANK_W - POWER_W) {1'b0}}, rmw_power_reg} :
       (rmw_sum[BANK_W] ? {BANK_W{1'b1}} : rmw_sum[BANK_W-1:0]);
 
-  // Correlation read sequence
+  // Correlation read sequence, two neighbouring shifts per pass over the
+  // pilot list
   reg issue_reg;
   reg mode_reg;
   reg [CP_INDEX_W-1:0] cp_index_reg;
@@ -236,45 +274,74 @@ module ool_acq_search #(
   reg c1_final_reg;
   reg signed [SHIFT_W-1:0] c1_shift_reg;
 
+  reg w_valid_reg;
+  reg w_last_reg;
+  reg w_final_reg;
+  reg signed [SHIFT_W-1:0] w_shift_reg;
+  reg signed [BIN_SUM_W-1:0] w_sum_reg;
+
   reg c2_valid_reg;
   reg c2_last_reg;
   reg c2_final_reg;
   reg signed [SHIFT_W-1:0] c2_shift_reg;
   reg [BIN_W-1:0] c2_bin_reg;
+  reg [BIN_W-1:0] c2_next_bin_reg;
 
   reg c3_valid_reg;
   reg c3_last_reg;
   reg c3_final_reg;
-  reg c3_bank_reg;
+  reg [BANK_SEL_W-1:0] c3_bank_reg;
+  reg [BANK_SEL_W-1:0] c3_next_bank_reg;
   reg signed [SHIFT_W-1:0] c3_shift_reg;
 
-  // Bin of carrier k at the trial shift: (k - Kc + shift) mod N
+  // Bin of carrier k at the first shift of the pair: (k - Kc + shift) mod N
   wire [BIN_SUM_W-1:0] centre = mode_reg ? CENTRE_8K[BIN_SUM_W-1:0] : CENTRE_2K[BIN_SUM_W-1:0];
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BIN_SUM_W-1:0] c1_bin_sum = {2'b00, cp_rd_carrier} - centre +
       {{(BIN_SUM_W - SHIFT_W) {c1_shift_reg[SHIFT_W-1]}}, c1_shift_reg};
-  wire [BIN_W-1:0] c1_bin = mode_reg ? c1_bin_sum[LOG2N_8K-1:0] : {2'b00, c1_bin_sum[LOG2N_2K-1:0]};
+
+  // At the low lag the receiver samples slower than the transmitter and its
+  // spectrum stretches, at the high lag it shrinks. Move carriers beyond
+  // WARP_START one bin outwards or inwards to follow. The first shift of the
+  // pair decides for both, so that their bins stay neighbours.
+  wire warp_on = mode_reg && (lag_reg == LAG_LOW || lag_reg == LAG_HIGH);
+  wire warp_far = w_sum_reg >= $signed(
+      WARP_START[BIN_SUM_W-1:0]
+  ) || w_sum_reg <= -$signed(
+      WARP_START[BIN_SUM_W-1:0]
+  );
+  wire warp_up = w_sum_reg[BIN_SUM_W-1] == (lag_reg == LAG_HIGH);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BIN_SUM_W-1:0] w_bin_sum = !(warp_on && warp_far) ? w_sum_reg :
+      (warp_up ? w_sum_reg + 1'b1 : w_sum_reg - 1'b1);
+  wire [BIN_SUM_W-1:0] w_next_sum = w_bin_sum + 1'b1;
+  wire [BIN_W-1:0] w_bin = mode_reg ? w_bin_sum[LOG2N_8K-1:0] : {2'b00, w_bin_sum[LOG2N_2K-1:0]};
+  wire [BIN_W-1:0] w_next_bin = mode_reg ? w_next_sum[LOG2N_8K-1:0] :
+      {2'b00, w_next_sum[LOG2N_2K-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire c2_bank = mode_reg ? c2_bin_reg[LOG2N_8K-1] : c2_bin_reg[LOG2N_2K-1];
-  wire [BANK_LOG2-1:0] c2_low = mode_reg ? c2_bin_reg[BANK_LOG2-1:0] :
-      {{(BANK_LOG2 - LOG2N_2K + 1) {1'b0}}, c2_bin_reg[LOG2N_2K-2:0]};
+
+  // The two bins differ in the bottom bit, so they never share a bank
+  wire [BANK_SEL_W-1:0] c2_bank = bank_of(c2_bin_reg, mode_reg);
+  wire [BANK_SEL_W-1:0] c2_next_bank = bank_of(c2_next_bin_reg, mode_reg);
+  wire [BANK_LOG2-1:0] c2_low = row_of(c2_bin_reg, mode_reg);
+  wire [BANK_LOG2-1:0] c2_next_low = row_of(c2_next_bin_reg, mode_reg);
 
   // Bank ports
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire write = rmw_valid_reg && rmw_bank_reg == bank;
       wire read_acc = power_valid && acc_bank == bank;
       wire read_corr = c2_valid_reg && c2_bank == bank;
+      wire read_next = c2_valid_reg && c2_next_bank == bank;
 
       ool_ram_sp #(
           .DEPTH(1 << BANK_LOG2),
           .WIDTH(BANK_W)
       ) u_bank (
           .clk  (clk),
-          .en   (write || read_acc || read_corr),
+          .en   (write || read_acc || read_corr || read_next),
           .we   (write),
-          .addr (write ? rmw_addr_reg : (read_corr ? c2_low : acc_low)),
+          .addr (write ? rmw_addr_reg : (read_corr ? c2_low : (read_next ? c2_next_low : acc_low))),
           .wdata(rmw_wdata),
           .rdata(bank_rdata[bank])
       );
@@ -284,175 +351,108 @@ module ool_acq_search #(
   always @(posedge clk) begin
     if (rst || search_start) begin
       c1_valid_reg <= 1'b0;
+      w_valid_reg  <= 1'b0;
       c2_valid_reg <= 1'b0;
       c3_valid_reg <= 1'b0;
     end else begin
       c1_valid_reg <= issue_reg;
-      c2_valid_reg <= c1_valid_reg;
+      w_valid_reg  <= c1_valid_reg;
+      c2_valid_reg <= w_valid_reg;
       c3_valid_reg <= c2_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    c1_last_reg  <= issue_last;
-    c1_final_reg <= issue_final;
-    c1_shift_reg <= shift_reg;
-    c2_last_reg  <= c1_last_reg;
-    c2_final_reg <= c1_final_reg;
-    c2_shift_reg <= c1_shift_reg;
-    c2_bin_reg   <= c1_bin;
-    c3_last_reg  <= c2_last_reg;
-    c3_final_reg <= c2_final_reg;
-    c3_shift_reg <= c2_shift_reg;
-    c3_bank_reg  <= c2_bank;
+    c1_last_reg      <= issue_last;
+    c1_final_reg     <= issue_final;
+    c1_shift_reg     <= shift_reg;
+    w_last_reg       <= c1_last_reg;
+    w_final_reg      <= c1_final_reg;
+    w_shift_reg      <= c1_shift_reg;
+    w_sum_reg        <= c1_bin_sum;
+    c2_last_reg      <= w_last_reg;
+    c2_final_reg     <= w_final_reg;
+    c2_shift_reg     <= w_shift_reg;
+    c2_bin_reg       <= w_bin;
+    c2_next_bin_reg  <= w_next_bin;
+    c3_last_reg      <= c2_last_reg;
+    c3_final_reg     <= c2_final_reg;
+    c3_shift_reg     <= c2_shift_reg;
+    c3_bank_reg      <= c2_bank;
+    c3_next_bank_reg <= c2_next_bank;
   end
 
-  // Sum over the pilot list
+  // Sum over the pilot list for both shifts of the pair, then pass the two
+  // scores on in consecutive cycles. The last pair reaches one shift past
+  // the range, and its second score is dropped.
   reg [CORR_W-1:0] corr_acc_reg;
+  reg [CORR_W-1:0] corr_next_acc_reg;
   reg score_valid_reg;
   reg score_final_reg;
   reg [CORR_W-1:0] score_reg;
   reg signed [SHIFT_W-1:0] score_shift_reg;
+  reg held_valid_reg;
+  reg [CORR_W-1:0] held_score_reg;
+  reg signed [SHIFT_W-1:0] held_shift_reg;
   wire [CORR_W-1:0] corr_next = corr_acc_reg +
       {{(CORR_W - BANK_W) {1'b0}}, bank_rdata[c3_bank_reg]};
+  wire [CORR_W-1:0] corr_next_pair = corr_next_acc_reg +
+      {{(CORR_W - BANK_W) {1'b0}}, bank_rdata[c3_next_bank_reg]};
+  wire pair_done = c3_valid_reg && c3_last_reg;
 
   always @(posedge clk) begin
     if (rst || search_start) begin
       corr_acc_reg <= {CORR_W{1'b0}};
+      corr_next_acc_reg <= {CORR_W{1'b0}};
       score_valid_reg <= 1'b0;
       score_final_reg <= 1'b0;
+      held_valid_reg <= 1'b0;
     end else begin
-      score_valid_reg <= c3_valid_reg && c3_last_reg;
-      score_final_reg <= c3_valid_reg && c3_final_reg;
+      score_valid_reg <= pair_done || held_valid_reg;
+      score_final_reg <= pair_done && c3_final_reg;
+      held_valid_reg <= pair_done && !c3_final_reg;
       if (c3_valid_reg) begin
         corr_acc_reg <= c3_last_reg ? {CORR_W{1'b0}} : corr_next;
+        corr_next_acc_reg <= c3_last_reg ? {CORR_W{1'b0}} : corr_next_pair;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (c3_valid_reg && c3_last_reg) begin
+    if (pair_done) begin
       score_reg <= corr_next;
       score_shift_reg <= c3_shift_reg;
+      held_score_reg <= corr_next_pair;
+      held_shift_reg <= c3_shift_reg + 1'b1;
+    end else if (held_valid_reg) begin
+      score_reg <= held_score_reg;
+      score_shift_reg <= held_shift_reg;
     end
   end
 
-  // Contrast each score with its two neighbouring shifts, 2 C(s) - C(s-1) -
-  // C(s+1). It cancels the mean bin power and the channel's slow ripple, which
-  // a plain sum keeps: with one branch at 10 dB on two paths the runner-up of
-  // the plain sum often comes within 1.4 of the best. The range runs one shift
-  // wider on each side for the neighbours.
-  reg [1:0] seen_reg;
-  reg [CORR_W-1:0] centre_reg;
-  reg [CORR_W-1:0] before_reg;
-  reg side_valid_reg;
-  reg side_final_reg;
-  reg [CORR_W:0] sides_reg;
-  reg [CORR_W-1:0] side_centre_reg;
-  reg signed [SHIFT_W-1:0] side_shift_reg;
-
-  always @(posedge clk) begin
-    if (rst || search_start) begin
-      seen_reg <= 2'd0;
-      side_valid_reg <= 1'b0;
-      side_final_reg <= 1'b0;
-    end else begin
-      side_valid_reg <= score_valid_reg && seen_reg == 2'd2;
-      side_final_reg <= score_final_reg;
-      if (score_valid_reg && seen_reg != 2'd2) begin
-        seen_reg <= seen_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (score_valid_reg) begin
-      before_reg <= centre_reg;
-      centre_reg <= score_reg;
-      sides_reg <= {1'b0, before_reg} + {1'b0, score_reg};
-      side_centre_reg <= centre_reg;
-      side_shift_reg <= score_shift_reg - 1'b1;
-    end
-  end
-
-  // Negative contrasts count as zero
-  wire signed [SCORE_W:0] contrast = $signed(
-      {1'b0, side_centre_reg, 1'b0}
-  ) - $signed(
-      {1'b0, sides_reg}
-  );
-  reg excess_valid_reg;
-  reg excess_final_reg;
-  reg [SCORE_W-1:0] excess_reg;
-  reg signed [SHIFT_W-1:0] excess_shift_reg;
-
-  always @(posedge clk) begin
-    if (rst || search_start) begin
-      excess_valid_reg <= 1'b0;
-      excess_final_reg <= 1'b0;
-    end else begin
-      excess_valid_reg <= side_valid_reg;
-      excess_final_reg <= side_final_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (side_valid_reg) begin
-      excess_reg <= contrast[SCORE_W] ? {SCORE_W{1'b0}} : contrast[SCORE_W-1:0];
-      excess_shift_reg <= side_shift_reg;
-    end
-  end
-
-  // Best and runner-up
-  reg best_valid_reg;
-  reg [SCORE_W-1:0] best_reg;
-  reg [SCORE_W-1:0] second_reg;
+  // Contrast, best shift and margin
+  wire score_done;
+  wire score_found;
+  wire score_pass;
   // The offset port carries the low bits, enough for every range in use
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [SHIFT_W-1:0] best_shift_reg;
+  wire [SHIFT_W-1:0] best_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (rst || search_start) begin
-      best_valid_reg <= 1'b0;
-      best_reg <= {SCORE_W{1'b0}};
-      second_reg <= {SCORE_W{1'b0}};
-      best_shift_reg <= {SHIFT_W{1'b0}};
-    end else if (excess_valid_reg) begin
-      if (!best_valid_reg || excess_reg > best_reg) begin
-        best_valid_reg <= 1'b1;
-        best_reg <= excess_reg;
-        best_shift_reg <= excess_shift_reg;
-        second_reg <= best_valid_reg ? best_reg : {SCORE_W{1'b0}};
-      end else if (excess_reg > second_reg) begin
-        second_reg <= excess_reg;
-      end
-    end
-  end
-
-  // Margin test by multiplication
-  // Compare best * 16 with second * (16 + margin), the product split over
-  // three stages because its carry chain alone fills a cycle
-  localparam integer HALF_MARGIN_W = MARGIN_W / 2;
-  localparam integer PART_W = SCORE_W + HALF_MARGIN_W;
-
-  reg [MARGIN_W-1:0] margin_reg;
-  reg [  PART_W-1:0] margin_low_reg;
-  reg [  PART_W-1:0] margin_high_reg;
-  reg [DECIDE_W-1:0] margin_product_reg;
-  reg [DECIDE_W-1:0] best_scaled_reg;
-  reg [DECIDE_W-1:0] second_scaled_reg;
-
-  always @(posedge clk) begin
-    margin_reg <= int_margin;
-    margin_low_reg <= second_reg * margin_reg[HALF_MARGIN_W-1:0];
-    margin_high_reg <= second_reg * margin_reg[MARGIN_W-1:HALF_MARGIN_W];
-    margin_product_reg <= {{(DECIDE_W - PART_W) {1'b0}}, margin_low_reg} +
-        {{(DECIDE_W - PART_W - HALF_MARGIN_W) {1'b0}}, margin_high_reg, {HALF_MARGIN_W{1'b0}}};
-    best_scaled_reg <= {{(DECIDE_W - SCORE_W - 4) {1'b0}}, best_reg, 4'b0000};
-    second_scaled_reg <= {{(DECIDE_W - SCORE_W - 4) {1'b0}}, second_reg, 4'b0000} +
-        margin_product_reg;
-  end
+  ool_acq_score u_score (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (search_start),
+      .margin (int_margin),
+      .s_valid(score_valid_reg),
+      .s_final(score_final_reg),
+      .s_score(score_reg),
+      .s_shift(score_shift_reg),
+      .m_done (score_done),
+      .m_found(score_found),
+      .m_pass (score_pass),
+      .m_shift(best_shift)
+  );
 
   reg [CP_INDEX_W-1:0] cp_count_reg;
 
@@ -501,7 +501,9 @@ module ool_acq_search #(
             cp_last_reg <= cp_count_reg - 1'b1;
             shift_reg <= -$signed({1'b0, range}) - 1'b1;
             shift_last_reg <= $signed({1'b0, range}) + 1'b1;
-            if (cp_count_reg == {CP_INDEX_W{1'b0}}) begin
+            // A pair's two scores leave in two cycles, so the list needs two
+            // pilots
+            if (cp_count_reg < 2) begin
               state_reg <= ST_IDLE;
               int_fail  <= 1'b1;
             end else begin
@@ -516,12 +518,12 @@ module ool_acq_search #(
               issue_reg <= 1'b0;
             end else if (issue_last) begin
               cp_index_reg <= {CP_INDEX_W{1'b0}};
-              shift_reg <= shift_reg + 1'b1;
+              shift_reg <= shift_reg + PAIR_STEP;
             end else begin
               cp_index_reg <= cp_index_reg + 1'b1;
             end
           end
-          if (excess_final_reg) begin
+          if (score_done) begin
             state_reg <= ST_SCORE;
           end
         end
@@ -537,8 +539,8 @@ module ool_acq_search #(
         end
         ST_DECIDE: begin
           state_reg  <= ST_IDLE;
-          int_offset <= best_shift_reg[RANGE_W-1:0];
-          if (best_valid_reg && best_scaled_reg > second_scaled_reg) begin
+          int_offset <= best_shift[RANGE_W-1:0];
+          if (score_found && score_pass) begin
             int_valid <= 1'b1;
           end else begin
             int_fail <= 1'b1;

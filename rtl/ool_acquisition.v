@@ -154,6 +154,8 @@ module ool_acquisition #(
   wire [METRIC_W-1:0] metric_den;
   wire [METRIC_W-1:0] metric_i;
   wire [METRIC_W-1:0] metric_q;
+  wire [2:0] metric_lag;
+  wire [2:0] det_lag;
 
   ool_acq_guard #(
       .NUM_BRANCHES(NUM_BRANCHES),
@@ -179,7 +181,8 @@ module ool_acquisition #(
       .m_metric_num  (metric_num),
       .m_metric_den  (metric_den),
       .m_metric_i    (metric_i),
-      .m_metric_q    (metric_q)
+      .m_metric_q    (metric_q),
+      .m_metric_lag  (metric_lag)
   );
 
   ool_acq_peak u_peak (
@@ -196,11 +199,13 @@ module ool_acquisition #(
       .s_metric_den  (metric_den),
       .s_metric_i    (metric_i),
       .s_metric_q    (metric_q),
+      .s_metric_lag  (metric_lag),
       .det_valid     (det_valid),
       .det_mode      (det_mode),
       .det_guard     (det_guard),
       .det_start     (det_start),
       .det_cfo       (det_cfo),
+      .det_lag       (det_lag),
       .mode_mismatch (mode_mismatch)
   );
 
@@ -215,6 +220,7 @@ module ool_acquisition #(
       .search_range_2k(search_range_2k),
       .search_range_8k(search_range_8k),
       .int_margin     (int_margin),
+      .clock_lag      (det_lag),
       .s_bin_valid    (s_bin_valid),
       .s_bin_first    (s_bin_first),
       .s_bin_last     (s_bin_last),

@@ -55,15 +55,20 @@ other hypotheses from the declaration, and the correlator runs as before.
 Guard-interval correlation
 --------------------------
 
-Each tap beat gives the products x(n) conj(x(n-N)) for N = 2048 and 8192 and
-the energies ``|x(n)|^2 + |x(n-N)|^2``. They are summed over the enabled branches,
-the highest enabled branch closing each sample, and queued in a 16-entry FIFO.
-An engine then spends eight cycles on each sample, one per hypothesis (lag N,
-guard length L = N/32, N/16, N/8 or N/4). Each lag has one delay store of
-products, N/4 deep, read at the four depths and written once per sample. The
-moving sums S (complex) and E (energy) of every hypothesis are updated by the
-product that enters and the one that leaves. Entries written before the last
-start read as zero.
+The unit keeps the last two x(n) and x(n-2048) taps and the last four
+x(n-8192) taps of every branch in registers, and forms all products at sample
+n - 2: the 2K product x(n-2) conj(x(n-2050)), the 8K products
+x(n-2) conj(x(n-8192-j)) at the five lags 8,190 + j for j = 0 to 4, and the
+energies ``|x(n-2)|^2 + |x(n-2-N)|^2`` at the lags 2,048 and 8,192. They are
+summed over the enabled branches, the highest enabled branch closing each
+sample, and queued in an 8-entry FIFO with the sample count n - 2. An engine
+then spends eight cycles on each sample, one per slot (mode, and guard length
+L = N/32, N/16, N/8 or N/4). Each mode has one delay store, N/4 deep, read at
+the four depths and written once per sample. The 2K store holds one product
+and the energy, the 8K store all five products and the energy of lag 8,192.
+The moving sums S (complex) and E (energy) of every slot are updated by the
+product that enters and the one that leaves, five sums S in parallel for an
+8K slot. Entries written before the last start read as zero.
 
 ========================= ======================================================
 Quantity                  Format
@@ -71,26 +76,37 @@ Quantity                  Format
 Branch sum of products    27 bits, then shifted right by 8 and saturated to 18
                           bits signed (energy 19 bits unsigned) for the store
 Moving sums               29 bits signed, energy 30 bits unsigned, exact
-Normalized sums           E is shifted until it fits 16 bits, S by the same
-                          amount: E16, I16, Q16
+Normalized sums           E is shifted until it fits 16 bits, every S by the
+                          same amount: E16, I16, Q16
 Metric                    num = (I16^2 + Q16^2) >> 16, den = E16^2 >> 16,
                           so num / den = ``|S|^2 / E^2``, at most 1/4
 ========================= ======================================================
 
-Metrics are compared by cross multiplication. For each hypothesis a candidate
-peak holds the largest metric seen. When no larger metric has come for half
-a symbol, (N + L)/2 samples, the candidate is released as a peak and a new
-candidate starts. A peak counts when ``|S| > E/16`` (num * 256 > den). A peak that
-counts and lies N + L +/- 6 samples after the previous peak of the same
-hypothesis extends its run. The third peak of a run declares the hypothesis.
-Nothing waits for other hypotheses, so a 2K signal is declared as soon as its
-own peaks repeat. The first hypothesis to declare wins.
+The five lags of an 8K slot share one energy, so the largest I16^2 + Q16^2
+picks the lag, in a tree of three stages (lags 0 and 1, 3 and 4, then the
+better of those against lag 2, ties going to the inner lag). The metric, I16,
+Q16 and the lag of the winner go on to the peak logic. A 2K slot always
+reports lag 2.
+
+Metrics are compared by cross multiplication. For each slot a candidate peak
+holds the largest metric seen. When no larger metric has come for half a
+symbol, (N + L)/2 samples, the candidate is released as a peak and a new
+candidate starts. A peak counts when ``|S| > E/16`` (num * 256 > den). A peak
+that counts and lies N + L +/- 6 samples after the previous peak of the same
+slot extends its run. The third peak of a run declares the hypothesis. Once a
+run holds two peaks, its candidate is released as soon as the sample count
+passes N + L + 6 after the second peak, because a larger maximum after that
+would fail the spacing anyway. The declaration then comes half a symbol
+earlier. Nothing waits for other hypotheses, so a 2K signal is declared as
+soon as its own peaks repeat. The first hypothesis to declare wins.
 
 At the declared peak, n is the last sample of a symbol, so det_start = n - N +
 1. The normalized sums (I16, Q16) of the three peaks are added and their angle,
 from a 15-stage pipelined CORDIC, is det_cfo. A positive offset f turns the
-product by 2 pi f N / fs, which is exactly 2 pi times the offset in carrier
-spacings.
+product at lag D by 2 pi f D / fs. At D = N this is exactly 2 pi times the
+offset in carrier spacings. The lag of the declared peak is kept as det_lag
+inside the unit (2 for lag N) and selects the integer search's dwell and
+carrier positions.
 
 Integer search
 --------------
@@ -98,31 +114,41 @@ Integer search
 The power of each point of a taken transform is ``|Y|^2`` with the block exponent
 applied and scaled by 2^-(log2 N + 6), saturated to 17 bits. An elementary
 sample RMS of 512 gives a mean bin power of 4,096. Powers are added into an
-N-entry accumulator of 20 bits, split into two banks on the bin's top bit. In
-bit-reversed order that bit alternates from point to point, so each bank sees
-the read of a point and, one cycle later, its write, and the other bank serves
-the next point meanwhile. The first transform writes without reading, so the
-banks need no clearing.
+N-entry accumulator of 20 bits, split into four banks on the bin's top and
+bottom bits. In bit-reversed order the top bit alternates from point to point,
+so each bank sees the read of a point and, one cycle later, its write, and
+another bank serves the next point meanwhile. The first transform writes
+without reading, so the banks need no clearing.
 
-When every enabled branch has given two forward transforms of the first size
-seen, the unit reads the continual-pilot table and the accumulator once per
-cycle for every shift s from -S-1 to +S+1 and every pilot carrier k, at bin
-(k - Kc + s) mod N, and sums each shift into a score C(s). The shift is then
-judged by its contrast 2 C(s) - C(s-1) - C(s+1), negative values counting as
-zero, for s from -S to +S. The contrast cancels the mean bin power and the slow
-ripple of the channel across carriers. This is needed because a plain sum keeps
-both, and the data cells of a symbol are the same on every branch, so the
-runner-up often comes within 1.2 to 1.4 of the best, which the default margin
-of 1.5 does not pass. A numpy evaluation of 30 searches per case on the test's
-own vectors at 10 dB showed the contrast found the right shift every time and
-passed the default margin in 29 of 30 (2K, two branches), 25 of 30 (2K, one
-branch) and 24 of 30 (8K, one branch), where the plain sum with the mean
-removed passed 21, 11 and 16 and picked a wrong shift 8 times in the one-branch
-2K case. int_valid pulses when 16 * best > (16 + int_margin) * runner-up, else
-int_fail, and the supervisor retries on the next two symbols.
+The search takes two forward transforms of every enabled branch. In 8K, when
+the declared lag is not N (det_lag other than 2), it takes four, because a
+clock offset spreads the outer carriers over two bins and halves the contrast
+below. When every enabled branch has given its transforms of the first size
+seen, the unit reads the continual-pilot table once per cycle, for pairs of
+shifts (s, s + 1) from s = -S-1 and every pilot carrier k, and reads the
+accumulator at the bins (k - Kc + s) mod N and the next one, which lie in
+different banks. Each shift sums into a score C(s). The pass over the last pair
+reaches S + 2, and that score is dropped. At det_lag 0 or 4 in 8K, carriers
+with ``|k - Kc + s| >= 2560`` are read one bin further out (lag 0) or in (lag
+4), the first shift of a pair deciding for both. At 183 to 200 ppm these
+carriers sit 0.47 to 0.73 bins from their nominal bins.
 
-The search takes (2S + 3) times the pilot count cycles plus about 25: 5,810
-cycles in 2K with S = 63 and 89,390 in 8K with S = 251.
+The shift is then judged by its contrast 2 C(s) - C(s-1) - C(s+1), negative
+values counting as zero, for s from -S to +S. The contrast cancels the mean
+bin power and the slow ripple of the channel across carriers. This is needed
+because a plain sum keeps both, and the data cells of a symbol are the same on
+every branch, so the runner-up often comes within 1.2 to 1.4 of the best, which
+the default margin of 1.5 does not pass. A numpy evaluation of 30 searches per
+case on the test's own vectors at 10 dB showed the contrast found the right
+shift every time and passed the default margin in 29 of 30 (2K, two branches),
+25 of 30 (2K, one branch) and 24 of 30 (8K, one branch), where the plain sum
+with the mean removed passed 21, 11 and 16 and picked a wrong shift 8 times in
+the one-branch 2K case. int_valid pulses when 16 * best > (16 + int_margin) *
+runner-up, else int_fail, and the supervisor retries on the next symbols. A
+pilot list shorter than two gives int_fail.
+
+The search takes (S + 2) times the pilot count cycles plus about 30 after the
+last point: 2,931 cycles in 2K with S = 63 and 44,787 in 8K with S = 251.
 
 Pilot phase
 -----------
@@ -157,9 +183,9 @@ Memories
 Memory                    Size (full build)     Wrapper
 ========================= ===================== =============================
 2K product store          512 x 55              ool_ram_sp
-8K product store          2,048 x 55            ool_ram_sp (not in 2K-only)
-Integer accumulator       2 banks of 4,096 x 20 ool_ram_sp
-Sample queue              16 x 142              ool_fifo_sync
+8K product store          2,048 x 199           ool_ram_sp (not in 2K-only)
+Integer accumulator       4 banks of 2,048 x 20 ool_ram_sp
+Sample queue              8 x 286               ool_fifo_sync
 ========================= ===================== =============================
 
 Fixed-point cost
@@ -172,12 +198,9 @@ carrier spacing, far below the noise of det_cfo at 10 dB (about 0.005).
 Limits
 ------
 
-With a sample-clock offset, samples N apart in the receiver are N (1 + e)
-apart at the transmitter. In 8K at 150 ppm that is 1.2 samples, and over the
-occupied band (0.83 of the sample rate) the correlation falls to nearly zero.
-Guard correlation in 8K therefore needs the sample-clock offset below about
-100 ppm (50 ppm leaves 0.8 of the peak, 100 ppm 0.4). In 2K, 150 ppm leaves
-0.9. The 8K tests run at +/-50 ppm.
+The five 8K lags cover sample-clock offsets to about +/-300 ppm with at most
+half a sample of residual spacing (see Clock-offset hypotheses). The 2K lag
+keeps 0.82 of the peak at 200 ppm.
 
 The peak marks the end of the guard of the strongest combination of paths.
 When a later path is the stronger on every branch, det_start can be late by up
@@ -195,27 +218,14 @@ Clock-offset hypotheses
 With a sample-clock offset e, the guard copy of a symbol lies N (1 + e) receiver
 samples after the guard, not N. In 8K at 200 ppm that is 1.64 samples away.
 A product at lag 8,192 then turns by 2 pi f 1.64 at frequency f (in cycles per
-sample), up to +/-4.3 rad at the band edges, so the sum cancels. The correlator therefore correlates the 8K
-signal at five lags at once, N - 2 to N + 2 (8,190 to 8,194). Each lag step is
-1/8,192 = 122 ppm, so for any offset within +/-200 ppm (+/-1.64 samples) one
-lag lies within half a sample of the true spacing, and the five lags would
-reach +/-305 ppm. The 2K lag stays single, because 200 ppm moves its copy by
-only 0.41 samples.
-
-The taps give x(n), x(n - 2048) and x(n - 8192). The unit keeps the last two
-x(n) and the last four x(n - 8192) of every branch in registers, and forms
-every product at sample n - 2: x(n - 2) conj(x(n - 8192 - j)) for j = 0 to 4
-gives the lags 8,190 + j. The 2K product and both energies use the taps of
-sample n - 2 as well, so every record refers to one sample count. The branch
-sums of the five 8K products and the energy of the centre lag are stored as
-one word per sample, and each guard slot of the engine updates five complex
-moving sums and one energy sum in parallel. The engine keeps its eight slots
-per sample and its cycle count. The five sums share the energy, so one
-normalizing shift serves all of them, and the largest ``|S|^2`` of the five wins
-by plain comparison in a three-stage tree. The peak logic sees the winner of
-each slot as today, so spacing, floor, run length and the declaration rule
-do not change. The chosen lag does not enter det_start, which is taken from
-the sample count of the peak.
+sample), up to +/-4.3 rad at the band edges, so the sum cancels. The correlator
+therefore correlates the 8K signal at five lags at once, N - 2 to N + 2 (8,190
+to 8,194). Each lag step is 1/8,192 = 122 ppm, so for any offset within +/-200
+ppm (+/-1.64 samples) one lag lies within half a sample of the true spacing,
+and the five lags would reach +/-305 ppm. The 2K lag stays single, because 200
+ppm moves its copy by only 0.41 samples. The lags run in the engine slots that
+exist (see Guard-interval correlation), so the correlator needs the same three
+peaks and the same number of symbols as without a clock offset.
 
 ========================================== ==================================
 Quantity                                   Value
@@ -228,22 +238,24 @@ Quantity                                   Value
                                            metric 0.67
 Peak metric, 10 dB, 8K worst case          about 0.11, against the floor
                                            of 1/256
-det_cfo bias from the residual lag         at most 0.016 carrier spacings,
-                                           at 280 kHz and 0.5 samples
 Drift of the peak per 8K symbol            at most 2.05 samples (guard 1/4,
                                            200 ppm), inside the +/-6 sample
                                            spacing rule
-Acquisition time                           no added symbol
+det_cfo offset at lag N + j                j / N times the whole offset in
+                                           carrier spacings, at most 0.061
+                                           at +/-2 lags and 251 carriers
+Guard correlation time                     no added symbol
+Integer search time, 8K at lag N +/- 1     four transforms per attempt
+or N +/- 2                                 instead of two
 ========================================== ==================================
 
 The loss is the mean of cos(2 pi f t) over a flat occupied band of 0.832 of
-the sample rate for a residual t, sin(pi 0.832 t) / (pi 0.832 t). The bias of
-det_cfo is the band centre (the carrier offset over the sample rate) times the
-residual lag. The lags run in parallel in the slots that exist, so the
-correlator needs the same three peaks and the same number of symbols as
-without a clock offset. The cost is area: the 8K product store grows from
-2,048 x 55 to 2,048 x 199 bits, and the unit gains 16 multipliers of 12 x 12
-and 8 squares of 16 x 16.
+the sample rate for a residual t, sin(pi 0.832 t) / (pi 0.832 t). det_cfo is
+the phase over the chosen lag, so it carries the whole offset times j / N. The
+tracking loops start from it and remove the rest, which turns a carrier by at
+most 0.41 rad per 8K symbol. The area cost is the 8K product store, 2,048 x
+199 bits instead of 2,048 x 55, 16 more multipliers of 12 x 12 and 8 more
+squares of 16 x 16.
 
 Stepping the Farrow through clock hypotheses during the search was not chosen.
 It needs a dwell of at least three symbols per hypothesis, so two more
@@ -252,23 +264,28 @@ another unit.
 
 The integer search and the pilot phase add the powers of single cells. They
 form no product between cells of two symbols, so the drift of the window
-between the transforms they take turns nothing that they use, and their logic
-does not change. The clock offset reaches them in two other ways:
+between the transforms they take turns nothing that they use. The clock offset
+reaches them in two other ways:
 
 * Carrier k of the baseband sits (k - Kc) e bins from its nominal bin, up to
-  0.68 bins at the 8K band edge at 200 ppm. For the continual pilots the mean
-  contrast 2 C(s) - C(s-1) - C(s+1) at the true shift falls from 2 to 1.0 pilot
-  powers (8K, 200 ppm) and to 1.9 in 2K, while the mean at the neighbouring
-  shifts rises from -1 to -0.38. An 8K search at a large clock offset
-  therefore fails the margin more often, and each int_fail costs the two
-  symbols of a retry. The scattered-pilot pattern keeps on average 0.64 of its
-  pilot power in 8K and gains almost nothing at the other patterns, which lie
-  three bins away.
+  0.68 bins at the 8K band edge at 200 ppm. Its power spreads over two bins,
+  and every data bin becomes a sum of neighbouring carriers, whose power varies
+  more than a 16-QAM cell's. For the continual pilots the mean contrast at the
+  true shift falls from 2 to 1.0 pilot powers (8K, 200 ppm). A numpy
+  evaluation of the search on the unit test's vectors (8K, one branch, guard
+  1/32, 10 dB, 45 kHz, seeds 1 to 12) found that two transforms passed the
+  default margin in 4 of 24 searches at -200 ppm and 11 of 24 at +200 ppm, with
+  a wrong best shift 10 and 3 times. Four transforms with the outer carriers
+  moved by one bin passed 11 and 10 of 12, never with a wrong best shift. At
+  +/-150 ppm four transforms passed 12 of 12, and at 0 ppm two passed 24 of 24.
+  The search therefore takes four transforms at an outer 8K lag and moves the
+  outer carriers at lags N +/- 2 (see Integer search). In 2K the carriers move
+  by at most 0.17 bins and nothing changes.
 * The windows are placed at multiples of N + G from det_start until the
   tracking loops run, so they drift by up to 2.05 samples per 8K symbol. The
-  test vectors place every transform that way. Six symbols of search and phase
-  move the window by 12 samples, within the G/8 back-off of every 8K guard
-  (32 samples at 1/32).
+  test vectors place every transform that way. Thirteen symbols of search and
+  phase move the window by 27 samples at guard 1/4 (G/8 = 256) and 22 samples
+  at guard 1/32 (G/8 = 32).
 
 The unit tests run every mode and guard pair at -200, 0 and +200 ppm, with
 carrier offsets out to +/-280 kHz and the integer offset at its search limit
@@ -277,59 +294,85 @@ on some of them, and check the chosen 8K lag against the offset of the test.
 Verification
 ------------
 
-dv/unit/acq/tb_acq.sv runs one case per test. Its python script gen_acq.py
-builds elementary-rate streams for four tap branches from the project's
-tables: 16-QAM data, boosted pilots, a two-path channel (0 and -6 dB at G/4,
-own phases per branch), the stated carrier and clock offsets, and noise at
-10 dB SNR in the occupied band, scaled to an RMS of 512 and rounded to 12
-bits. Disabled branches carry noise only. The testbench holds the samples and
-forms the taps, with the sample count starting just below 2^32 so that it
-wraps. It feeds one sample of all four branches every 10 cycles. For the
-searches the script computes the FFT of windows G/8 ahead of the true start,
-with the fractional offset removed (and the integer offset too for the pilot
-phase), in bit-reversed order as 18-bit mantissas with an exponent, including
-transforms of disabled branches and one inverse transform.
+dv/unit/acq/tb_acq.sv runs up to three cases per test (+gen, +gen2 and +gen3),
+each a full acquisition with its own vectors: guard correlation from a start,
+the integer search and the pilot phase. The first case begins after a reset,
+the later ones with start alone. Its python script gen_acq.py builds
+elementary-rate streams for four tap branches from the project's tables:
+16-QAM data, boosted pilots, a two-path channel (0 and -6 dB at G/4, own
+phases per branch), the stated carrier and clock offsets, and noise at 10 dB
+SNR in the occupied band, scaled to an RMS of 512 and rounded to 12 bits.
+Disabled branches carry noise only. The testbench holds the samples and forms
+the taps, with the sample count starting just below 2^32 so that it wraps. It
+feeds one sample of all four branches every 10 cycles. For the searches the
+script computes the FFT of windows G/8 ahead of the first path's start, placed
+at the nominal spacing N + G from symbol 3 so that they drift with the clock
+offset as they do before the tracking loops run. The fractional offset is
+removed (and the integer offset too for the pilot phase). The transforms are
+given in bit-reversed order as 18-bit mantissas with an exponent, including
+transforms of disabled branches and one inverse transform. Every search
+attempt takes two symbols, four in 8K at an outer lag, and the pilot phase
+takes the symbol after the last possible attempt.
 
 The checks are the mode and guard, det_start within +/-16 samples of the first
 path's window start (modulo the symbol period), det_cfo within 0.03 carrier
-spacings, the exact integer offset and pilot phase, one det_valid per start,
-and mode_mismatch exactly when the guard changes. Results of seed 1:
+spacings of the offset measured over the chosen lag (the whole offset times
+(N - 2 + det_lag) / N), the chosen 8K lag within 0.75 of the copy's true
+spacing (N / (1 + e) - N + 2) and lag 2 in 2K, the exact integer offset and
+pilot phase, one det_valid per start, and mode_mismatch exactly when the guard
+changes. Results of seed 1 (make test TEST=<name> SEED=1):
 
-===================== ==== ===== ======== ========== ======= =========== =========
-Test                  Mode Guard Branches Offset     Symbols Start error CFO error
-===================== ==== ===== ======== ========== ======= =========== =========
-acq_2k_g32_b2_plus_s  2K   1/32  2        +S + 0.2   3.9     +0.6        +0.0018
-acq_2k_g16_b1_minus_s 2K   1/16  1        -S - 0.3   3.9     +2.3        +0.0024
-acq_2k_g8_b4          2K   1/8   4        +123.4 kHz 3.9     +0.9        -0.0020
-acq_2k_g4_b4_cold     2K   1/4   4        +250 kHz   3.9     -0.5        -0.0004
-acq_2k_forced         2K   1/8   2        -41 kHz    3.9     +0.7        +0.0011
-acq_2k_guard_change   2K   1/8   2        +5 kHz     4.2     +0.6        0.0000
-acq_8k_g32_b1         8K   1/32  1        -180 kHz   3.8     -1.3        -0.0048
-acq_8k_g16_b2_minus_s 8K   1/16  2        -S + 0.1   3.8     -0.2        -0.0001
-acq_8k_g8_b4_plus_s   8K   1/8   4        +S - 0.25  3.8     +0.1        -0.0002
-acq_8k_g4_b2          8K   1/4   2        +61 kHz    3.8     -0.4        -0.0001
-acq_small_2k_g4_b2    2K   1/4   2        -203 kHz   3.9     +0.5        +0.0033
-acq_2k_reset          2K   1/16  2        +90 kHz    4.9     +0.6        +0.0043
-acq_2k_restart        2K   1/4   1        -2 kHz     4.9     +1.8        -0.0005
-===================== ==== ===== ======== ========== ======= =========== =========
+===================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
+Test                  Mode Guard Branches Offset     ppm  Symbols Start error CFO error Lag Search
+===================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
+acq_2k_g32_b2_plus_s  2K   1/32  2        +S + 0.2   200  3.4     -0.1        +0.0004   2   2
+                      2K   1/32  2        -280.0 kHz 0    3.4     +4.8        -0.0019   2   2
+                      2K   1/32  2        +30.0 kHz  -200 3.4     +4.8        -0.0085   2   2
+acq_2k_g16_b1_minus_s 2K   1/16  1        -S - 0.3   -200 3.4     -2.6        -0.0017   2   2
+                      2K   1/16  1        +180.0 kHz 200  3.4     +1.6        +0.0018   2   2
+                      2K   1/16  1        -95.0 kHz  0    3.4     -0.5        -0.0020   2   2
+acq_2k_g8_b4          2K   1/8   4        +123.4 kHz -200 3.4     +1.6        +0.0005   2   2
+                      2K   1/8   4        +280.0 kHz 200  3.4     -0.0        +0.0008   2   2
+                      2K   1/8   4        -7.0 kHz   0    3.4     +0.8        +0.0016   2   2
+acq_2k_g4_b4_cold     2K   1/4   4        +250.0 kHz 200  3.4     -0.2        +0.0000   2   2
+                      2K   1/4   4        -250.0 kHz -200 3.4     +0.1        -0.0020   2   2
+                      2K   1/4   4        +0.0 kHz   0    3.4     +0.4        -0.0007   2   2
+acq_2k_forced         2K   1/8   2        -41.0 kHz  150  3.4     +0.7        +0.0011   2   2
+acq_2k_guard_change   2K   1/8   2        +5.0 kHz   150  3.7     +0.6        +0.0000   2   2
+acq_8k_g32_b1         8K   1/32  1        -180.0 kHz 200  3.4     -0.9        +0.0045   0   4
+                      8K   1/32  1        +280.0 kHz -200 6.4     +4.6        -0.0130   4   4
+                      8K   1/32  1        +45.0 kHz  0    3.4     +2.9        +0.0013   2   2
+acq_8k_g16_b2_minus_s 8K   1/16  2        -S + 0.1   -200 3.4     +2.2        -0.0001   4   4
+                      8K   1/16  2        +100.0 kHz 200  3.4     -1.0        +0.0031   0   4
+                      8K   1/16  2        -280.0 kHz 0    3.4     +0.6        -0.0009   2   2
+acq_8k_g8_b4_plus_s   8K   1/8   4        +S - 0.25  200  3.4     -2.2        -0.0015   0   4
+                      8K   1/8   4        -S + 0.3   -200 3.4     +2.3        -0.0008   4   4
+                      8K   1/8   4        +61.0 kHz  0    3.4     +0.0        +0.0002   2   2
+acq_8k_g4_b2          8K   1/4   2        +61.0 kHz  -200 3.4     +1.5        -0.0013   4   4
+                      8K   1/4   2        +S + 0.4   200  3.4     -1.6        +0.0011   0   4
+                      8K   1/4   2        -150.0 kHz 0    3.4     -0.1        +0.0003   2   2
+acq_small_2k_g4_b2    2K   1/4   2        -203.0 kHz 150  3.4     +0.5        +0.0033   2   2
+acq_2k_reset          2K   1/16  2        +90.0 kHz  150  4.4     +0.6        +0.0043   2   2
+acq_2k_restart        2K   1/4   1        -2.0 kHz   150  4.4     +1.8        -0.0005   2   2
+===================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
 
 Symbols counts the samples fed between the last start and det_valid, in
 symbols. The start error is in samples and the CFO error in carrier spacings.
-acq_small_2k_g4_b2 runs the 2K-only, two-branch build with branches 2 and 3
-still on the tap and FFT streams. acq_2k_reset asserts rst for four cycles with
-a tap beat on the bus, pulses start in the first cycle after it, and abandons
-the integer search after one transform with a second search_start.
-acq_2k_restart pulses start again after 4,000 samples.
+Search counts the symbols taken by the integer search, every search passing
+its margin at the first attempt. The 8K case at +280 kHz and -200 ppm needed
+six peaks, because the peaks of its first runs lay 8 to 17 samples off the
+spacing. acq_small_2k_g4_b2 runs the 2K-only, two-branch build with branches 2
+and 3 still on the tap and FFT streams. acq_2k_reset asserts rst for four
+cycles with a tap beat on the bus, pulses start in the first cycle after it,
+and abandons the integer search after one transform with a second
+search_start. acq_2k_restart pulses start again after 4,000 samples.
 
 dv/checkers/ool_acquisition_checker.sv is bound into the unit. It asserts the
 spacing of tap beats, single-cycle result pulses with known values, that the
 sample FIFO never overflows and the engine steps through its eight slots in
-order, and that no accumulator bank sees a read and a write in one cycle.
-The testbench retries the integer search up to three times, on the next two
-symbols each time, after int_fail.
+order, that a 2K slot always reports the centre lag, and that no accumulator
+bank sees a read and a write in one cycle. The testbench retries the integer
+search up to three times after int_fail.
 
-2K tests run at 150 ppm (acq_2k_g8_b4 at -150 ppm), 8K tests at +/-50 ppm. The
-integer search took two symbols (one attempt) in every test of seeds 1 to 6,
-and the pilot phase one. The set runs
-in about 45 seconds with two jobs in the team simulator, and acq_2k_g4_b4_cold
-also passes in Verilator. Add +trace to print every released peak.
+The set runs in about 100 seconds with two jobs in the team simulator. Add
++trace to print every released peak with its lag.

@@ -66,7 +66,7 @@ module ool_acq_guard_checker (
     input logic pop,
     input logic busy,
     input logic [2:0] phase,
-    input logic [4:0] level
+    input logic [3:0] level
 );
 
   default clocking cb @(posedge clk);
@@ -78,7 +78,7 @@ module ool_acq_guard_checker (
   a_queue_room :
   assert property (push |-> push_ready);
   a_queue_level :
-  assert property (level <= 5'd16);
+  assert property (level <= 4'd8);
 
   // A new sample starts only after the eighth slot of the previous one
   a_pop_in_order :
@@ -87,7 +87,7 @@ module ool_acq_guard_checker (
   assert property (busy && phase != 3'd7 && !clear |=> busy && phase == $past(phase) + 3'd1);
 
   c_queue_deep :
-  cover property (level >= 5'd2);
+  cover property (level >= 4'd2);
 
 endmodule
 
@@ -96,9 +96,9 @@ module ool_acq_search_checker (
     input logic rst,
     input logic search_start,
     input logic write_valid,
-    input logic write_bank,
+    input logic [1:0] write_bank,
     input logic read_valid,
-    input logic read_bank,
+    input logic [1:0] read_bank,
     input logic corr_valid
 );
 
@@ -113,6 +113,30 @@ module ool_acq_search_checker (
   // Accumulation and correlation never overlap
   a_phases_apart :
   assert property (!(write_valid && corr_valid));
+
+endmodule
+
+module ool_acq_metric_checker (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+    input logic valid,
+    input logic [2:0] slot,
+    input logic [2:0] lag
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || clear);
+
+  // A 2K slot has only the centre lag, and an 8K lag lies within 0 to 4
+  a_2k_centre :
+  assert property (valid && !slot[2] |-> lag == 3'd2);
+  a_lag_range :
+  assert property (valid |-> lag <= 3'd4);
+
+  c_outer_lag :
+  cover property (valid && slot[2] && lag != 3'd2);
 
 endmodule
 
@@ -138,7 +162,7 @@ bind ool_acq_guard ool_acq_guard_checker u_guard_checker (
     .clk       (clk),
     .rst       (rst),
     .clear     (clear),
-    .push      (sum_done_reg),
+    .push      (record_valid),
     .push_ready(fifo_ready),
     .pop       (fifo_pop),
     .busy      (busy_reg),
@@ -155,4 +179,13 @@ bind ool_acq_search ool_acq_search_checker u_search_checker (
     .read_valid  (power_valid),
     .read_bank   (acc_bank),
     .corr_valid  (c2_valid_reg)
+);
+
+bind ool_acq_metric ool_acq_metric_checker u_metric_checker (
+    .clk  (clk),
+    .rst  (rst),
+    .clear(clear),
+    .valid(m_metric_valid),
+    .slot (m_metric_slot),
+    .lag  (m_metric_lag)
 );

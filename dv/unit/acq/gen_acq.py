@@ -22,6 +22,9 @@ GUARD_CODES = {32: 0, 16: 1, 8: 2, 4: 3}
 SEARCH_RANGE = {"2k": 63, "8k": 251}
 TAP_BRANCHES = 4
 SEARCH_ATTEMPTS = 3
+FIRST_SEARCH_SYMBOL = 3
+# Transforms per search attempt: an 8K search at a clock offset takes four
+SEARCH_SYMBOLS = {"2k": 2, "8k": 4}
 
 
 def parse_args():
@@ -72,7 +75,8 @@ def main():
     plan = plans[args.mode]
     n_fft, k_active = plan.n_fft, plan.k_active
     log2n = n_fft.bit_length() - 1
-    symbols = args.symbols or (12 if args.mode == "2k" else 11)
+    search_symbols = SEARCH_SYMBOLS[args.mode] * SEARCH_ATTEMPTS
+    symbols = args.symbols or FIRST_SEARCH_SYMBOL + search_symbols + 3
     guards = [n_fft // args.guard] * symbols
     if args.switch_guard:
         first, den = args.switch_guard
@@ -126,16 +130,22 @@ def main():
 
     os.makedirs(args.output, exist_ok=True)
     with open(os.path.join(args.output, "taps.hex"), "w") as handle:
-        for n in range(n_rx):
-            word = 0
-            for branch in range(TAP_BRANCHES):
-                word |= int(samples[branch, n]) << (24 * branch)
-            handle.write(f"{word:024x}\n")
+        columns = [samples[branch] for branch in reversed(range(TAP_BRANCHES))]
+        handle.write("".join(f"{a:06x}{b:06x}{c:06x}{d:06x}\n" for a, b, c, d in zip(*columns)))
     print(f"gen_acq: {n_rx} samples per branch written")
 
-    # Window starts of the first path in receiver samples
+    # Window starts of the first path in receiver samples. Until the tracking
+    # loops run, windows are placed at the nominal spacing from the detection,
+    # so they drift with the clock offset
     window_starts = [(tx_starts[l] + guards[l] - lead) / ratio for l in range(symbols)]
+    anchor = FIRST_SEARCH_SYMBOL
+    nominal_starts = [window_starts[anchor] + tx_starts[l] + guards[l] - tx_starts[anchor]
+                      - guards[anchor] for l in range(symbols)]
     period = (n_fft + guards[0]) / ratio
+
+    # Lag of the guard copy in receiver samples, as the index of the nearest
+    # 8K lag from N - 2 to N + 2
+    lag_index = n_fft / ratio - n_fft + 2
 
     # Expected offsets
     offset = cfo / spacing
@@ -154,6 +164,7 @@ def main():
     symbol_base = int(rng.integers(0, 1 << 16))
     order = np.array([bit_reverse(m, log2n) for m in range(n_fft)])
     words = []
+    word_count = [0]
     transforms = []
 
     def emit(spectrum, kind, branch, symbol):
@@ -163,39 +174,36 @@ def main():
         re = np.clip(np.round(mant.real), -(1 << 17), (1 << 17) - 1).astype(np.int64)
         im = np.clip(np.round(mant.imag), -(1 << 17), (1 << 17) - 1).astype(np.int64)
         tag = int((kind << 18) | (branch << 16) | (symbol & 0xFFFF))
-        for position, index in enumerate(order.tolist()):
-            word = (int(re[index]) & 0x3FFFF) | ((int(im[index]) & 0x3FFFF) << 18)
-            word |= index << 36
-            word |= int(position == n_fft - 1) << 49
-            word |= int(position == 0) << 50
-            word |= (exponent & 0x3F) << 51
-            word |= log2n << 57
-            word |= tag << 61
-            words.append(word)
+        # Words of 80 bits, kept as the top and bottom 40 bits
+        low = (re[order] & 0x3FFFF) | ((im[order] & 0x3FFFF) << 18) | (order.astype(np.int64) << 36)
+        low[-1] |= 1 << 49
+        low[0] |= 1 << 50
+        low |= ((exponent & 0x3F) << 51) | (log2n << 57)
+        words.append(((tag << 21) | (low >> 40), low & ((1 << 40) - 1)))
+        word_count[0] += n_fft
         transforms.append((kind, branch, symbol))
 
-    # Pairs of symbols for the search and its retries after int_fail, then one
-    # for the phase
-    first_symbol = 3
+    # Symbols for the search and its retries after int_fail, each marked, then
+    # one for the phase
     backoff = guards[0] // 8
     marks = [0]
-    for step in range(2 * SEARCH_ATTEMPTS + 1):
-        l = first_symbol + step
-        start = int(np.round(window_starts[l])) - backoff
+    for step in range(search_symbols + 1):
+        l = FIRST_SEARCH_SYMBOL + step
+        start = int(np.round(nominal_starts[l])) - backoff
         # The phase step runs after the integer offset has been applied too
-        correction = fraction if step < 2 * SEARCH_ATTEMPTS else offset
+        correction = fraction if step < search_symbols else offset
         for branch in range(TAP_BRANCHES):
             emit(np.fft.fft(received(branch, start, correction)), 0, branch, symbol_base + l)
         if step == 0:
             emit(np.fft.fft(received(0, start, correction)) * 8, 1, 0, symbol_base + l)
-        if step % 2 == 1 or step == 2 * SEARCH_ATTEMPTS:
-            marks.append(len(words))
-    phase_symbol = first_symbol + 2 * SEARCH_ATTEMPTS
+        marks.append(word_count[0])
+    phase_symbol = FIRST_SEARCH_SYMBOL + search_symbols
     phase_expect = (phase_symbol - (symbol_base + phase_symbol)) % 4
 
     with open(os.path.join(args.output, "bins.hex"), "w") as handle:
-        for word in words:
-            handle.write(f"{word:020x}\n")
+        for top, bottom in words:
+            handle.write("".join(f"{a:010x}{b:010x}\n" for a, b in zip(top.tolist(),
+                                                                      bottom.tolist())))
     print(f"gen_acq: {len(transforms)} transforms written")
 
     count_base = (1 << 32) - int(rng.integers(1000, 30000))
@@ -211,14 +219,18 @@ def main():
         "guard_len": guards[0],
         "symbol_len": n_fft + guards[0],
         "cfo_expect": int(np.round(fraction * 65536)),
+        "offset_x65536": int(np.round(offset * 65536)),
+        "n_fft": n_fft,
         "cfo_tolerance": int(0.03 * 65536),
         "int_expect": integer,
         "range_2k": SEARCH_RANGE["2k"],
         "range_8k": SEARCH_RANGE["8k"],
         "margin": args.margin,
         "attempts": SEARCH_ATTEMPTS,
+        "search_symbols": search_symbols,
         **{f"words_{index}": mark for index, mark in enumerate(marks)},
         "phase_expect": phase_expect,
+        "lag_expect_x1024": int(np.round(lag_index * 1024)),
         "force_mode_en": int(args.force_mode),
         "force_guard_en": int(args.force_guard),
         "expect_mismatch": int(args.switch_guard is not None),
@@ -227,7 +239,8 @@ def main():
     with open(os.path.join(args.output, "case.txt"), "w") as handle:
         for key, value in case.items():
             handle.write(f"{key} {value}\n")
-    print(f"gen_acq: expect int {integer} fraction {fraction:+.4f} phase {phase_expect}")
+    print(f"gen_acq: expect int {integer} fraction {fraction:+.4f} phase {phase_expect} "
+          f"lag index {lag_index:.2f}")
 
 
 if __name__ == "__main__":

@@ -9,18 +9,20 @@ module tb_acq;
   localparam int NumBranches = 4;
   localparam int FftLog2Max = 13;
 `endif
-  localparam int MaxSamples = 1 << 17;
-  localparam int MaxWords = 1 << 18;
+  localparam int MaxSamples = 1 << 18;
+  localparam int MaxWords = 1 << 19;
   localparam int MaxPilots = 256;
   localparam int TapBranches = 4;
   localparam int SampleCycles = 10;
   localparam int TransformGap = 16;
-  localparam longint WatchdogCycles = 64'd4_000_000;
+  localparam longint WatchdogCycles = 64'd12_000_000;
 
   string test_name;
   string root;
-  string gen_args;
   string folder;
+  int reset_at;
+  int restart_at;
+  bit search_restart;
   int seed;
   int errors;
   longint cycle;
@@ -193,6 +195,7 @@ module tb_acq;
   logic [10:0] int_offset_seen;
   bit phase_seen;
   logic [1:0] phase_value_seen;
+  logic [2:0] det_lag_seen;
 
   always @(posedge clk) begin
     if (det_valid) begin
@@ -203,6 +206,7 @@ module tb_acq;
       det_guard_seen <= det_guard;
       det_start_seen <= det_start;
       det_cfo_seen <= det_cfo;
+      det_lag_seen <= u_dut.u_peak.det_lag;
     end
     if (mode_mismatch) mismatch_count <= mismatch_count + 1;
     if (int_valid || int_fail) begin
@@ -268,8 +272,9 @@ module tb_acq;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && u_dut.u_peak.p3_emit_reg) begin
-      $display("[%0d] peak slot %0d count %0d spacing %0d floor %0d run %0d num %0d den %0d", cycle,
-               u_dut.u_peak.p3_slot_reg, u_dut.u_peak.p3_count_reg - 32'(case_value["count_base"]),
+      $display("[%0d] peak slot %0d lag %0d count %0d spacing %0d floor %0d run %0d num %0d den %0d",
+               cycle, u_dut.u_peak.p3_slot_reg, u_dut.u_peak.p3_lag_reg,
+               u_dut.u_peak.p3_count_reg - 32'(case_value["count_base"]),
                u_dut.u_peak.spacing_reg, u_dut.u_peak.p3_floor_ok_reg, u_dut.u_peak.p3_run_reg,
                u_dut.u_peak.p2_num_reg, u_dut.u_peak.p2_den_reg);
     end
@@ -292,7 +297,8 @@ module tb_acq;
     $finish;
   end
 
-  initial begin
+  // Run one case: generate its vectors, acquire, search and find the phase
+  task automatic run_case(int number, string case_args, bit first);
     string command;
     int status;
     longint samples;
@@ -302,46 +308,37 @@ module tb_acq;
     longint period;
     longint offset_x1024;
     longint error_x1024;
+    longint lag_error_x1024;
     int symbol_len;
     int guard_len;
     int cfo_error;
+    logic [15:0] cfo_expect;
     int wait_cycles;
     int mode;
     int start_sample;
-    int reset_at;
-    int restart_at;
-    bit search_restart;
     int attempts;
+    int needed;
+    int position;
 
-    errors = 0;
-    cycle = 0;
     samples_fed = 0;
     det_seen = 0;
     det_count_pulses = 0;
     mismatch_count = 0;
     int_pulses = 0;
     phase_seen = 0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "acq";
-    if (!$value$plusargs("root=%s", root)) root = "../../..";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
-    if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
-    search_restart = $test$plusargs("search_restart");
-    if (!$value$plusargs("gen=%s", gen_args)) gen_args = "--mode,2k,--guard,4";
-    for (int i = 0; i < gen_args.len(); i++) begin
-      if (gen_args[i] == ",") gen_args[i] = " ";
+    case_value.delete();
+    for (int i = 0; i < case_args.len(); i++) begin
+      if (case_args[i] == ",") case_args[i] = " ";
     end
 
     // Generate vectors
-    folder = "acq_vectors";
-    command = $sformatf("python3 %s/dv/unit/acq/gen_acq.py %s --seed %0d -o %s", root, gen_args,
+    folder = $sformatf("acq_vectors_%0d", number);
+    command = $sformatf("python3 %s/dv/unit/acq/gen_acq.py %s --seed %0d -o %s", root, case_args,
                         seed, folder);
-    $display("[%0d] %s: %s", cycle, test_name, command);
+    $display("[%0d] %s: case %0d: %s", cycle, test_name, number, command);
     status = $system(command);
     if (status != 0) $fatal(1, "vector generator exit %0d", status);
     read_case({folder, "/case.txt"});
-    read_pilots(0, {root, "/dv/tests/cases/tables/cp_2k.txt"});
-    read_pilots(1, {root, "/dv/tests/cases/tables/cp_8k.txt"});
     $readmemh({folder, "/taps.hex"}, taps_mem);
     $readmemh({folder, "/bins.hex"}, bins_mem);
     samples = get("samples");
@@ -351,17 +348,8 @@ module tb_acq;
     symbol_len = int'(get("symbol_len"));
     guard_len = int'(get("guard_len"));
 
-    // Configure
-    rst = 1'b1;
-    tap_valid = 1'b0;
-    tap_branch = '0;
-    tap_count = '0;
-    {tap_i, tap_q, tap_i_2k, tap_q_2k, tap_i_8k, tap_q_8k} = '0;
-    bin_valid = 1'b0;
-    {bin_first, bin_last, bin_index, bin_i, bin_q, bin_exp, bin_tag, bin_log2n} = '0;
-    start = 1'b0;
-    search_start = 1'b0;
-    phase_start = 1'b0;
+    // Configure; later cases restart with start alone
+    if (first) rst = 1'b1;
     monitor_en = 1'b0;
     branch_en = NumBranches'(get("branch_mask"));
     force_mode_en = get("force_mode_en") != 0;
@@ -371,8 +359,6 @@ module tb_acq;
     search_range_2k = 11'(get("range_2k"));
     search_range_8k = 11'(get("range_8k"));
     int_margin = 8'(get("margin"));
-    cp_count_2k = 8'(cp_size[0]);
-    cp_count_8k = 8'(cp_size[1]);
     repeat (8) @(posedge clk);
     rst <= 1'b0;
     repeat (4) @(posedge clk);
@@ -422,12 +408,17 @@ module tb_acq;
       offset_x1024 = longint'(32'(det_start_seen - 32'(count_base))) * 1024 - window0;
       error_x1024 = offset_x1024 - ((offset_x1024 + period / 2) / period) * period;
       if (offset_x1024 + period / 2 < 0) error_x1024 = error_x1024 - period;
-      cfo_error = int'($signed(det_cfo_seen - 16'(get("cfo_expect"))));
+      // The phase is measured over the chosen lag, N - 2 + det_lag samples
+      cfo_expect = 16'((get("offset_x65536") * (get("n_fft") + longint'(det_lag_seen) - 2)) /
+                       get("n_fft"));
+      cfo_error = int'($signed(det_cfo_seen - cfo_expect));
+      lag_error_x1024 = longint'(det_lag_seen) * 1024 - get("lag_expect_x1024");
       $display("[%0d] %s: detected mode %0d guard %0d after %0d samples (%0d.%0d symbols)", cycle,
                test_name, det_mode_seen, det_guard_seen, det_sample, det_sample / symbol_len,
                (det_sample % symbol_len) * 10 / symbol_len);
-      $display("[%0d] %s: start error %0d/1024 samples, cfo %0d expected %0d", cycle, test_name,
-               error_x1024, $signed(det_cfo_seen), get("cfo_expect"));
+      $display("[%0d] %s: start error %0d/1024 samples, cfo %0d expected %0d, lag %0d expected %0d/1024",
+               cycle, test_name, error_x1024, $signed(det_cfo_seen), $signed(cfo_expect),
+               det_lag_seen, get("lag_expect_x1024"));
       if (det_mode_seen != mode[0]) fail("wrong mode");
       if (det_guard_seen != 2'(get("guard"))) fail("wrong guard");
       if (error_x1024 < -16 * 1024 || error_x1024 > 16 * 1024)
@@ -435,15 +426,21 @@ module tb_acq;
       if (cfo_error < -get("cfo_tolerance") || cfo_error > get("cfo_tolerance"))
         fail("fractional offset out of tolerance");
       if (det_count_pulses != 1) fail($sformatf("det_valid pulsed %0d times", det_count_pulses));
+      // The chosen 8K lag must be the nearest unless the copy lies near a midpoint
+      if (mode != 0 && (lag_error_x1024 < -768 || lag_error_x1024 > 768)) fail("wrong 8K lag");
+      if (mode == 0 && det_lag_seen != 3'd2) fail("2K peak reported an outer lag");
     end
     if (get("expect_mismatch") != 0 && mismatch_count == 0) fail("no mode mismatch reported");
     if (get("expect_mismatch") == 0 && mismatch_count != 0)
       fail($sformatf("%0d unexpected mode mismatches", mismatch_count));
     $display("[%0d] %s: %0d mode mismatch pulses", cycle, test_name, mismatch_count);
 
-    // Integer search over two transforms of each enabled branch, retried on the
-    // next two symbols after int_fail as the supervisor does
+    // Integer search over two transforms of each enabled branch, four in 8K at
+    // an outer lag, retried on the next symbols after int_fail as the
+    // supervisor does
     attempts = int'(get("attempts"));
+    needed = (mode != 0 && det_lag_seen != 3'd2) ? 4 : 2;
+    position = 0;
     for (int attempt = 0; attempt < attempts; attempt++) begin
       $display("[%0d] %s: integer search, attempt %0d", cycle, test_name, attempt + 1);
       int_pulses = 0;
@@ -458,8 +455,9 @@ module tb_acq;
         @(posedge clk);
         search_start <= 1'b0;
       end
-      feed_bins(int'(get($sformatf("words_%0d", attempt))), int'(get(
-                $sformatf("words_%0d", attempt + 1))));
+      feed_bins(int'(get($sformatf("words_%0d", position))), int'(get(
+                $sformatf("words_%0d", position + needed))));
+      position += needed;
       wait_int_result(wait_cycles);
       if (int_pulses != 1) begin
         fail($sformatf("integer search gave %0d results", int_pulses));
@@ -470,7 +468,7 @@ module tb_acq;
           cycle, test_name, int_valid_seen ? "valid" : "failed its margin",
           $signed(int_offset_seen), get("int_expect"), wait_cycles);
       if (int_valid_seen) begin
-        $display("[%0d] %s: integer search took %0d symbols", cycle, test_name, 2 * (attempt + 1));
+        $display("[%0d] %s: integer search took %0d symbols", cycle, test_name, position);
         if ($signed(int_offset_seen) != get("int_expect")) fail("wrong integer offset");
         break;
       end
@@ -482,8 +480,9 @@ module tb_acq;
     phase_start <= 1'b1;
     @(posedge clk);
     phase_start <= 1'b0;
-    feed_bins(int'(get($sformatf("words_%0d", attempts))), int'(get(
-              $sformatf("words_%0d", attempts + 1))));
+    position = int'(get("search_symbols"));
+    feed_bins(int'(get($sformatf("words_%0d", position))), int'(get(
+              $sformatf("words_%0d", position + 1))));
     wait_cycles = 0;
     while (!phase_seen && wait_cycles < 1000) begin
       @(posedge clk);
@@ -496,6 +495,43 @@ module tb_acq;
                phase_value_seen, get("phase_expect"));
       if (phase_value_seen != 2'(get("phase_expect"))) fail("wrong pilot phase");
     end
+    $display("[%0d] %s: case %0d done, %0d errors so far", cycle, test_name, number, errors);
+  endtask
+
+  initial begin
+    string case_args;
+
+    errors = 0;
+    cycle = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "acq";
+    if (!$value$plusargs("root=%s", root)) root = "../../..";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
+    search_restart = $test$plusargs("search_restart");
+    read_pilots(0, {root, "/dv/tests/cases/tables/cp_2k.txt"});
+    read_pilots(1, {root, "/dv/tests/cases/tables/cp_8k.txt"});
+
+    // Idle ports
+    rst = 1'b1;
+    tap_valid = 1'b0;
+    tap_branch = '0;
+    tap_count = '0;
+    {tap_i, tap_q, tap_i_2k, tap_q_2k, tap_i_8k, tap_q_8k} = '0;
+    bin_valid = 1'b0;
+    {bin_first, bin_last, bin_index, bin_i, bin_q, bin_exp, bin_tag, bin_log2n} = '0;
+    start = 1'b0;
+    search_start = 1'b0;
+    phase_start = 1'b0;
+    monitor_en = 1'b0;
+    cp_count_2k = 8'(cp_size[0]);
+    cp_count_8k = 8'(cp_size[1]);
+
+    // One case per +gen, +gen2 and +gen3, each a full acquisition
+    if (!$value$plusargs("gen=%s", case_args)) case_args = "--mode,2k,--guard,4";
+    run_case(1, case_args, 1'b1);
+    if ($value$plusargs("gen2=%s", case_args)) run_case(2, case_args, 1'b0);
+    if ($value$plusargs("gen3=%s", case_args)) run_case(3, case_args, 1'b0);
 
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
