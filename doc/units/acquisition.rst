@@ -33,7 +33,8 @@ det_cfo              out   Fractional carrier offset, signed, in 2^-16 carrier
                            spacings, positive when the signal sits above its
                            nominal frequency
 search_start         in    Pulse. Run the integer search on the next two
-                           forward transforms of each enabled branch
+                           forward transforms of each enabled branch (four in
+                           8K when the declared lag is not N)
 int_valid, int_fail  out   One of them pulses when the search ends
 int_offset           out   Integer offset in carriers, signed, positive when the
                            signal sits above nominal. Valid with int_valid
@@ -164,17 +165,21 @@ Timing
 
 Every stage holds one multiply or one wide add. The 12 x 12 products, the
 16 x 16 squares and cross products and the 18 x 18 power squares each have a
-stage of their own. One path runs from a RAM output to a RAM input: the
-accumulator read data, a 20-bit add and the write data of the same bank in the
-next cycle. It holds the macro's clock-to-output time and one adder. The
-margin product is split into two 4-bit partial products and two additions over
-three stages, because a single 28 x 8 multiply did not close.
+stage of their own, and the lag choice compares two pairs of 32-bit powers per
+stage. One path runs from a RAM output to a RAM input: the accumulator read
+data, a 20-bit add and the write data of the same bank in the next cycle. It
+holds the macro's clock-to-output time and one adder. The correlation reads
+two banks a cycle and adds each through a 4-to-1 bank select into its own
+28-bit sum. The margin product is split into two 4-bit partial products and
+two additions over three stages, because a single 28 x 8 multiply did not
+close.
 
 Synthesis of the unit alone (full build, slow corner, 2,778 ps clock with 50 ps
 of uncertainty and a fifth of the period on every port) has no setup
-violation, with a worst slack of 22 ps on the 12 x 12 tap products. The area
-is 27,300 um2, of which 21,500 um2 are the six 2,048 x 39 and four 256 x 32
-RAM macros.
+violation, with a worst slack of 105 ps on the energy moving sums. The area is
+44,400 um2, of which 34,900 um2 are the ten 2,048 x 39 and four 256 x 32 RAM
+macros. Before the clock-offset lags it was 27,300 um2 with six 2,048 x 39
+macros.
 
 Memories
 --------
