@@ -1,6 +1,9 @@
 // Integer search scores and decision
 
-module ool_acq_score (
+module ool_acq_score #(
+    parameter integer CORR_W  = 29,
+    parameter integer SHIFT_W = 12
+) (
     clk,
     rst,
     clear,
@@ -15,8 +18,6 @@ module ool_acq_score (
     m_shift
 );
 
-  localparam integer CORR_W = 28;
-  localparam integer SHIFT_W = 12;
   localparam integer MARGIN_W = 8;
   localparam integer DECIDE_W = CORR_W + MARGIN_W + 3;
   localparam integer SCORE_W = CORR_W + 1;

@@ -43,7 +43,9 @@ module ool_acq_search #(
   localparam integer BANKS = 4;
   localparam integer BANK_SEL_W = 2;
   localparam integer BANK_LOG2 = FFT_LOG2_MAX - 2;
-  localparam integer BANK_W = 20;
+  // At most four branches times four transforms of 17-bit powers, so the
+  // bank sums never overflow
+  localparam integer BANK_W = 21;
   localparam integer POWER_W = 17;
   localparam integer POWER_LATENCY = 4;
   localparam integer CP_INDEX_W = 8;
@@ -55,8 +57,11 @@ module ool_acq_search #(
   localparam integer MARGIN_W = 8;
   localparam integer DRAIN_CYCLES = POWER_LATENCY + 3;
 
-  // Carriers this far from the centre sit one bin out at the outer lags
-  localparam integer WARP_START = 2560;
+  // Carriers this far from the centre sit more than half a bin out at the
+  // clock offsets of the lags N +/- 2 (183 to 244 ppm) and N +/- 1 (137 to
+  // 183 ppm at the far end of the band)
+  localparam integer WARP_OUTER = 2560;
+  localparam integer WARP_INNER = 3072;
   localparam [LOG2N_W-1:0] SIZE_2K = LOG2N_2K[LOG2N_W-1:0];
   localparam [LOG2N_W-1:0] SIZE_8K = LOG2N_8K[LOG2N_W-1:0];
   localparam [0:0] HAS_8K = FFT_LOG2_MAX > LOG2N_2K;
@@ -117,6 +122,10 @@ module ool_acq_search #(
   reg [BRANCH_W-1:0] take_branch_reg;
   reg first_pass_reg;
   reg [LAG_W-1:0] lag_reg;
+  reg warp_on_reg;
+  reg warp_stretch_reg;
+  reg signed [BIN_SUM_W-1:0] warp_start_reg;
+  reg signed [BIN_SUM_W-1:0] warp_end_reg;
 
   // An 8K search at a clock offset takes four transforms of each branch
   wire drift = have_size_reg && size_reg == SIZE_8K && lag_reg != LAG_CENTRE;
@@ -149,6 +158,15 @@ module ool_acq_search #(
       take_branch_reg <= {BRANCH_W{1'b0}};
       first_pass_reg <= 1'b1;
       lag_reg <= clock_lag;
+      warp_on_reg <= clock_lag != LAG_CENTRE;
+      warp_stretch_reg <= clock_lag < LAG_CENTRE;
+      if (clock_lag == LAG_LOW || clock_lag == LAG_HIGH) begin
+        warp_start_reg <= WARP_OUTER[BIN_SUM_W-1:0];
+        warp_end_reg   <= -WARP_OUTER[BIN_SUM_W-1:0];
+      end else begin
+        warp_start_reg <= WARP_INNER[BIN_SUM_W-1:0];
+        warp_end_reg   <= -WARP_INNER[BIN_SUM_W-1:0];
+      end
     end else begin
       if (take_first) begin
         have_size_reg <= 1'b1;
@@ -250,9 +268,8 @@ module ool_acq_search #(
     end
   end
 
-  wire [BANK_W:0] rmw_sum = {1'b0, bank_rdata[rmw_bank_reg]} + {{(BANK_W - POWER_W + 1) {1'b0}}, rmw_power_reg};
-  wire [BANK_W-1:0] rmw_wdata = rmw_init_reg ? {{(BANK_W - POWER_W) {1'b0}}, rmw_power_reg} :
-      (rmw_sum[BANK_W] ? {BANK_W{1'b1}} : rmw_sum[BANK_W-1:0]);
+  wire [BANK_W-1:0] rmw_power = {{(BANK_W - POWER_W) {1'b0}}, rmw_power_reg};
+  wire [BANK_W-1:0] rmw_wdata = rmw_init_reg ? rmw_power : bank_rdata[rmw_bank_reg] + rmw_power;
 
   // Correlation read sequence, two neighbouring shifts per pass over the
   // pilot list
@@ -299,17 +316,13 @@ module ool_acq_search #(
   wire [BIN_SUM_W-1:0] c1_bin_sum = {2'b00, cp_rd_carrier} - centre +
       {{(BIN_SUM_W - SHIFT_W) {c1_shift_reg[SHIFT_W-1]}}, c1_shift_reg};
 
-  // At the low lag the receiver samples slower than the transmitter and its
-  // spectrum stretches, at the high lag it shrinks. Move carriers beyond
-  // WARP_START one bin outwards or inwards to follow. The first shift of the
-  // pair decides for both, so that their bins stay neighbours.
-  wire warp_on = mode_reg && (lag_reg == LAG_LOW || lag_reg == LAG_HIGH);
-  wire warp_far = w_sum_reg >= $signed(
-      WARP_START[BIN_SUM_W-1:0]
-  ) || w_sum_reg <= -$signed(
-      WARP_START[BIN_SUM_W-1:0]
-  );
-  wire warp_up = w_sum_reg[BIN_SUM_W-1] == (lag_reg == LAG_HIGH);
+  // Below lag N the receiver samples slower than the transmitter and its
+  // spectrum stretches, above it shrinks. Move far carriers one bin outwards
+  // or inwards to follow. The first shift of the pair decides for both, so
+  // that their bins stay neighbours.
+  wire warp_on = mode_reg && warp_on_reg;
+  wire warp_far = w_sum_reg >= warp_start_reg || w_sum_reg <= warp_end_reg;
+  wire warp_up = w_sum_reg[BIN_SUM_W-1] == !warp_stretch_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BIN_SUM_W-1:0] w_bin_sum = !(warp_on && warp_far) ? w_sum_reg :
       (warp_up ? w_sum_reg + 1'b1 : w_sum_reg - 1'b1);
@@ -439,7 +452,10 @@ module ool_acq_search #(
   wire [SHIFT_W-1:0] best_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ool_acq_score u_score (
+  ool_acq_score #(
+      .CORR_W (CORR_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_score (
       .clk    (clk),
       .rst    (rst),
       .clear  (search_start),

@@ -78,13 +78,15 @@ Branch sum of products    27 bits, then shifted right by 8 and saturated to 18
                           bits signed (energy 19 bits unsigned) for the store
 Moving sums               29 bits signed, energy 30 bits unsigned, exact
 Normalized sums           E is shifted until it fits 16 bits, every S by the
-                          same amount: E16, I16, Q16
+                          same amount and saturated to 16 bits: E16, I16, Q16
 Metric                    num = (I16^2 + Q16^2) >> 16, den = E16^2 >> 16,
-                          so num / den = ``|S|^2 / E^2``, at most 1/4
+                          so num / den = ``|S|^2 / E^2``, at most 1/4 at lag N
 ========================= ======================================================
 
-The five lags of an 8K slot share one energy, so the largest I16^2 + Q16^2
-picks the lag, in a tree of three stages (lags 0 and 1, 3 and 4, then the
+The five lags of an 8K slot share the energy of lag N. At an outer lag
+``|S|`` can exceed E/2 by the energy of the few samples at the ends of the sum
+(under 1 % at guard 1/32), which the saturation of I16 and Q16 absorbs. The largest
+I16^2 + Q16^2 picks the lag, in a tree of three stages (lags 0 and 1, 3 and 4, then the
 better of those against lag 2, ties going to the inner lag). The metric, I16,
 Q16 and the lag of the winner go on to the peak logic. A 2K slot always
 reports lag 2.
@@ -115,11 +117,12 @@ Integer search
 The power of each point of a taken transform is ``|Y|^2`` with the block exponent
 applied and scaled by 2^-(log2 N + 6), saturated to 17 bits. An elementary
 sample RMS of 512 gives a mean bin power of 4,096. Powers are added into an
-N-entry accumulator of 20 bits, split into four banks on the bin's top and
+N-entry accumulator of 21 bits, split into four banks on the bin's top and
 bottom bits. In bit-reversed order the top bit alternates from point to point,
 so each bank sees the read of a point and, one cycle later, its write, and
 another bank serves the next point meanwhile. The first transform writes
-without reading, so the banks need no clearing.
+without reading, so the banks need no clearing. A bin sums at most 16 powers
+(four branches, four transforms), so it never overflows.
 
 The search takes two forward transforms of every enabled branch. In 8K, when
 the declared lag is not N (det_lag other than 2), it takes four, because a
@@ -129,10 +132,12 @@ seen, the unit reads the continual-pilot table once per cycle, for pairs of
 shifts (s, s + 1) from s = -S-1 and every pilot carrier k, and reads the
 accumulator at the bins (k - Kc + s) mod N and the next one, which lie in
 different banks. Each shift sums into a score C(s). The pass over the last pair
-reaches S + 2, and that score is dropped. At det_lag 0 or 4 in 8K, carriers
-with ``|k - Kc + s| >= 2560`` are read one bin further out (lag 0) or in (lag
-4), the first shift of a pair deciding for both. At 183 to 200 ppm these
-carriers sit 0.47 to 0.73 bins from their nominal bins.
+reaches S + 2, and that score is dropped. In 8K at an outer lag, far carriers
+are read one bin further out (det_lag 0 or 1, receiver slow) or in (det_lag 3
+or 4), the first shift of a pair deciding for both. Far means
+``|k - Kc + s| >= 2560`` at det_lag 0 or 4, where 183 to 244 ppm put these
+carriers 0.47 to 0.89 bins out, and ``>= 3072`` at det_lag 1 or 3, where
+137 to 183 ppm put the last carriers of the band more than half a bin out.
 
 The shift is then judged by its contrast 2 C(s) - C(s-1) - C(s+1), negative
 values counting as zero, for s from -S to +S. The contrast cancels the mean
@@ -189,7 +194,7 @@ Memory                    Size (full build)     Wrapper
 ========================= ===================== =============================
 2K product store          512 x 55              ool_ram_sp
 8K product store          2,048 x 199           ool_ram_sp (not in 2K-only)
-Integer accumulator       4 banks of 2,048 x 20 ool_ram_sp
+Integer accumulator       4 banks of 2,048 x 21 ool_ram_sp
 Sample queue              8 x 286               ool_fifo_sync
 ========================= ===================== =============================
 
@@ -220,8 +225,12 @@ it, the spacing rule does, because its maxima fall at random.
 Clock-offset hypotheses
 -----------------------
 
-With a sample-clock offset e, the guard copy of a symbol lies N (1 + e) receiver
-samples after the guard, not N. In 8K at 200 ppm that is 1.64 samples away.
+Let e be the receiver's sample-clock offset from the transmitter's, positive
+when the receiver samples faster (a transmitter offset of +200 ppm, as the
+generators' --sfo gives it, is about e = -200 ppm). The guard copy of a symbol
+then lies N (1 + e) receiver samples after the guard, not N, and the lag that
+fits best is det_lag = 2 + round(N e). In 8K at 200 ppm the copy is 1.64
+samples away.
 A product at lag 8,192 then turns by 2 pi f 1.64 at frequency f (in cycles per
 sample), up to +/-4.3 rad at the band edges, so the sum cancels. The correlator
 therefore correlates the 8K signal at five lags at once, N - 2 to N + 2 (8,190
@@ -256,9 +265,11 @@ or N +/- 2                                 instead of two
 
 The loss is the mean of cos(2 pi f t) over a flat occupied band of 0.832 of
 the sample rate for a residual t, sin(pi 0.832 t) / (pi 0.832 t). det_cfo is
-the phase over the chosen lag, so it carries the whole offset times j / N. The
-tracking loops start from it and remove the rest, which turns a carrier by at
-most 0.41 rad per 8K symbol. The area cost is the 8K product store, 2,048 x
+the phase over the chosen lag, so it carries the whole offset times j / N.
+Near a lag midpoint (+/-61 and +/-183 ppm) the peaks of one run may choose
+neighbouring lags, and det_cfo then lies between their values while det_lag
+names the lag of the last peak. The tracking loops start from it and remove the rest, which turns a carrier by at
+most 0.48 rad per 8K symbol (guard 1/4, 251 carriers, two lags out). The area cost is the 8K product store, 2,048 x
 199 bits instead of 2,048 x 55, 16 more multipliers of 12 x 12 and 8 more
 squares of 16 x 16.
 
@@ -322,49 +333,57 @@ takes the symbol after the last possible attempt.
 The checks are the mode and guard, det_start within +/-16 samples of the first
 path's window start (modulo the symbol period), det_cfo within 0.03 carrier
 spacings of the offset measured over the chosen lag (the whole offset times
-(N - 2 + det_lag) / N), the chosen 8K lag within 0.75 of the copy's true
-spacing (N / (1 + e) - N + 2) and lag 2 in 2K, the exact integer offset and
+(N - 2 + det_lag) / N) or between that and the value at a neighbouring lag,
+the chosen 8K lag within 0.75 of 2 + N e and lag 2
+in 2K, the exact integer offset and
 pilot phase, one det_valid per start, and mode_mismatch exactly when the guard
 changes. Results of seed 1 (make test TEST=<name> SEED=1):
 
-===================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
-Test                  Mode Guard Branches Offset     ppm  Symbols Start error CFO error Lag Search
-===================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
-acq_2k_g32_b2_plus_s  2K   1/32  2        +S + 0.2   200  3.4     -0.1        +0.0004   2   2
-                      2K   1/32  2        -280.0 kHz 0    3.4     +4.8        -0.0019   2   2
-                      2K   1/32  2        +30.0 kHz  -200 3.4     +4.8        -0.0085   2   2
-acq_2k_g16_b1_minus_s 2K   1/16  1        -S - 0.3   -200 3.4     -2.6        -0.0017   2   2
-                      2K   1/16  1        +180.0 kHz 200  3.4     +1.6        +0.0018   2   2
-                      2K   1/16  1        -95.0 kHz  0    3.4     -0.5        -0.0020   2   2
-acq_2k_g8_b4          2K   1/8   4        +123.4 kHz -200 3.4     +1.6        +0.0005   2   2
-                      2K   1/8   4        +280.0 kHz 200  3.4     -0.0        +0.0008   2   2
-                      2K   1/8   4        -7.0 kHz   0    3.4     +0.8        +0.0016   2   2
-acq_2k_g4_b4_cold     2K   1/4   4        +250.0 kHz 200  3.4     -0.2        +0.0000   2   2
-                      2K   1/4   4        -250.0 kHz -200 3.4     +0.1        -0.0020   2   2
-                      2K   1/4   4        +0.0 kHz   0    3.4     +0.4        -0.0007   2   2
-acq_2k_forced         2K   1/8   2        -41.0 kHz  150  3.4     +0.7        +0.0011   2   2
-acq_2k_guard_change   2K   1/8   2        +5.0 kHz   150  3.7     +0.6        +0.0000   2   2
-acq_8k_g32_b1         8K   1/32  1        -180.0 kHz 200  3.4     -0.9        +0.0045   0   4
-                      8K   1/32  1        +280.0 kHz -200 6.4     +4.6        -0.0130   4   4
-                      8K   1/32  1        +45.0 kHz  0    3.4     +2.9        +0.0013   2   2
-acq_8k_g16_b2_minus_s 8K   1/16  2        -S + 0.1   -200 3.4     +2.2        -0.0001   4   4
-                      8K   1/16  2        +100.0 kHz 200  3.4     -1.0        +0.0031   0   4
-                      8K   1/16  2        -280.0 kHz 0    3.4     +0.6        -0.0009   2   2
-acq_8k_g8_b4_plus_s   8K   1/8   4        +S - 0.25  200  3.4     -2.2        -0.0015   0   4
-                      8K   1/8   4        -S + 0.3   -200 3.4     +2.3        -0.0008   4   4
-                      8K   1/8   4        +61.0 kHz  0    3.4     +0.0        +0.0002   2   2
-acq_8k_g4_b2          8K   1/4   2        +61.0 kHz  -200 3.4     +1.5        -0.0013   4   4
-                      8K   1/4   2        +S + 0.4   200  3.4     -1.6        +0.0011   0   4
-                      8K   1/4   2        -150.0 kHz 0    3.4     -0.1        +0.0003   2   2
-acq_small_2k_g4_b2    2K   1/4   2        -203.0 kHz 150  3.4     +0.5        +0.0033   2   2
-acq_2k_reset          2K   1/16  2        +90.0 kHz  150  4.4     +0.6        +0.0043   2   2
-acq_2k_restart        2K   1/4   1        -2.0 kHz   150  4.4     +1.8        -0.0005   2   2
-===================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
+====================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
+Test                   Mode Guard Branches Offset     ppm  Symbols Start error CFO error Lag Search
+====================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
+acq_2k_g32_b2_plus_s   2K   1/32  2        +S + 0.2   200  3.4     -0.1        +0.0004   2   2
+                       2K   1/32  2        -280.0 kHz 0    3.4     +4.8        -0.0019   2   2
+                       2K   1/32  2        +30.0 kHz  -200 3.4     +4.8        -0.0085   2   2
+acq_2k_g16_b1_minus_s  2K   1/16  1        -S - 0.3   -200 3.4     -2.6        -0.0017   2   2
+                       2K   1/16  1        +180.0 kHz 200  3.4     +1.6        +0.0018   2   2
+                       2K   1/16  1        -95.0 kHz  0    3.4     -0.5        -0.0020   2   2
+acq_2k_g8_b4           2K   1/8   4        +123.4 kHz -200 3.4     +1.6        +0.0005   2   2
+                       2K   1/8   4        +280.0 kHz 200  3.4     -0.0        +0.0008   2   2
+                       2K   1/8   4        -7.0 kHz   0    3.4     +0.8        +0.0016   2   2
+acq_2k_g4_b4_cold      2K   1/4   4        +250.0 kHz 200  3.4     -0.2        +0.0000   2   2
+                       2K   1/4   4        -250.0 kHz -200 3.4     +0.1        -0.0020   2   2
+                       2K   1/4   4        +0.0 kHz   0    3.4     +0.4        -0.0007   2   2
+acq_2k_forced          2K   1/8   2        -41.0 kHz  150  3.4     +0.7        +0.0011   2   2
+acq_2k_guard_change    2K   1/8   2        +5.0 kHz   150  3.7     +0.6        +0.0000   2   2
+acq_8k_g32_b1          8K   1/32  1        -180.0 kHz 200  3.4     -0.9        +0.0045   0   4
+                       8K   1/32  1        +280.0 kHz -200 6.4     +4.6        -0.0130   4   4
+                       8K   1/32  1        +45.0 kHz  0    3.4     +2.9        +0.0013   2   2
+acq_8k_g16_b2_minus_s  8K   1/16  2        -S + 0.1   -200 3.4     +2.2        -0.0001   4   4
+                       8K   1/16  2        +100.0 kHz 200  3.4     -1.0        +0.0031   0   4
+                       8K   1/16  2        -280.0 kHz 0    3.4     +0.6        -0.0009   2   2
+acq_8k_g8_b4_plus_s    8K   1/8   4        +S - 0.25  200  3.4     -2.2        -0.0015   0   4
+                       8K   1/8   4        -S + 0.3   -200 3.4     +2.3        -0.0008   4   4
+                       8K   1/8   4        +61.0 kHz  0    3.4     +0.0        +0.0002   2   2
+acq_8k_g4_b2           8K   1/4   2        +61.0 kHz  -200 3.4     +1.5        -0.0013   4   4
+                       8K   1/4   2        +S + 0.4   200  3.4     -1.6        +0.0011   0   4
+                       8K   1/4   2        -150.0 kHz 0    3.4     -0.1        +0.0003   2   2
+acq_small_2k_g4_b2     2K   1/4   2        -203.0 kHz 150  3.4     +0.5        +0.0033   2   2
+acq_2k_reset           2K   1/16  2        +90.0 kHz  150  4.4     +0.6        +0.0043   2   2
+acq_2k_restart         2K   1/4   1        -2.0 kHz   150  4.4     +1.8        -0.0005   2   2
+acq_8k_g8_b1_lag1      8K   1/8   1        +120.0 kHz 120  3.4     -1.1        +0.0031   1   4
+                       8K   1/8   1        -210.0 kHz -120 3.4     +1.2        -0.0018   3   4
+                       8K   1/8   1        +S + 0.3   61   3.4     +0.5        -0.0209   2   2
+acq_8k_g16_b2_lag_edge 8K   1/16  2        -60.0 kHz  183  3.4     -1.4        +0.0034   0   4
+                       8K   1/16  2        +240.0 kHz -183 3.4     +1.6        +0.0126   3   4
+                       8K   1/16  2        -S - 0.4   -61  3.4     +0.2        -0.0125   2   2
+====================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
 
 Symbols counts the samples fed between the last start and det_valid, in
 symbols. The start error is in samples and the CFO error in carrier spacings.
 Search counts the symbols taken by the integer search, every search passing
-its margin at the first attempt. The 8K case at +280 kHz and -200 ppm needed
+its margin at the first attempt. The two tests with +first_attempt fail if a
+search needs a retry. The 8K case at +280 kHz and -200 ppm needed
 six peaks, because the peaks of its first runs lay 8 to 17 samples off the
 spacing. acq_small_2k_g4_b2 runs the 2K-only, two-branch build with branches 2
 and 3 still on the tap and FFT streams. acq_2k_reset asserts rst for four

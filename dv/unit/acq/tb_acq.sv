@@ -23,6 +23,7 @@ module tb_acq;
   int reset_at;
   int restart_at;
   bit search_restart;
+  bit first_attempt;
   int seed;
   int errors;
   longint cycle;
@@ -280,6 +281,13 @@ module tb_acq;
     end
   end
 
+  // Error of det_cfo against the offset measured over lag N - 2 + lag
+  function automatic int cfo_error_at(logic [15:0] cfo, int lag);
+    logic [15:0] expect_value;
+    expect_value = 16'((get("offset_x65536") * (get("n_fft") + lag - 2)) / get("n_fft"));
+    return int'($signed(cfo - expect_value));
+  endfunction
+
   // Wait for int_valid or int_fail
   task automatic wait_int_result(output int cycles);
     cycles = 0;
@@ -312,6 +320,9 @@ module tb_acq;
     int symbol_len;
     int guard_len;
     int cfo_error;
+    int cfo_other;
+    int lag_step;
+    bit cfo_between;
     logic [15:0] cfo_expect;
     int wait_cycles;
     int mode;
@@ -412,6 +423,20 @@ module tb_acq;
       cfo_expect = 16'((get("offset_x65536") * (get("n_fft") + longint'(det_lag_seen) - 2)) /
                        get("n_fft"));
       cfo_error = int'($signed(det_cfo_seen - cfo_expect));
+      // Peaks of one run may choose neighbouring lags near a lag midpoint, and
+      // det_cfo then lies between their values
+      cfo_between = 0;
+      lag_step = int'((get("offset_x65536") < 0 ? -get("offset_x65536") : get("offset_x65536")) /
+                      get("n_fft")) + 1;
+      for (int other = int'(det_lag_seen) - 1; other <= int'(det_lag_seen) + 1; other += 2) begin
+        if (mode != 0 && other >= 0 && other <= 4) begin
+          cfo_other = cfo_error_at(det_cfo_seen, other);
+          if (((cfo_other < 0) != (cfo_error < 0) && cfo_other - cfo_error <= lag_step &&
+               cfo_error - cfo_other <= lag_step) ||
+              (cfo_other >= -get("cfo_tolerance") && cfo_other <= get("cfo_tolerance")))
+            cfo_between = 1;
+        end
+      end
       lag_error_x1024 = longint'(det_lag_seen) * 1024 - get("lag_expect_x1024");
       $display("[%0d] %s: detected mode %0d guard %0d after %0d samples (%0d.%0d symbols)", cycle,
                test_name, det_mode_seen, det_guard_seen, det_sample, det_sample / symbol_len,
@@ -423,7 +448,7 @@ module tb_acq;
       if (det_guard_seen != 2'(get("guard"))) fail("wrong guard");
       if (error_x1024 < -16 * 1024 || error_x1024 > 16 * 1024)
         fail("symbol start out of tolerance");
-      if (cfo_error < -get("cfo_tolerance") || cfo_error > get("cfo_tolerance"))
+      if ((cfo_error < -get("cfo_tolerance") || cfo_error > get("cfo_tolerance")) && !cfo_between)
         fail("fractional offset out of tolerance");
       if (det_count_pulses != 1) fail($sformatf("det_valid pulsed %0d times", det_count_pulses));
       // The chosen 8K lag must be the nearest unless the copy lies near a midpoint
@@ -470,6 +495,7 @@ module tb_acq;
       if (int_valid_seen) begin
         $display("[%0d] %s: integer search took %0d symbols", cycle, test_name, position);
         if ($signed(int_offset_seen) != get("int_expect")) fail("wrong integer offset");
+        if (first_attempt && attempt != 0) fail("integer search needed a retry");
         break;
       end
       if (attempt == attempts - 1) fail("integer search failed on every attempt");
@@ -509,6 +535,7 @@ module tb_acq;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
     search_restart = $test$plusargs("search_restart");
+    first_attempt = $test$plusargs("first_attempt");
     read_pilots(0, {root, "/dv/tests/cases/tables/cp_2k.txt"});
     read_pilots(1, {root, "/dv/tests/cases/tables/cp_8k.txt"});
 
