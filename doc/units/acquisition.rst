@@ -181,9 +181,9 @@ close.
 
 Synthesis of the unit alone (full build, slow corner, 2,778 ps clock with 50 ps
 of uncertainty and a fifth of the period on every port) has no setup
-violation, with a worst slack of 105 ps on the energy moving sums. The area is
-44,400 um2, of which 34,900 um2 are the ten 2,048 x 39 and four 256 x 32 RAM
-macros. Before the clock-offset lags it was 27,300 um2 with six 2,048 x 39
+violation, with a worst slack of 64 ps on the upper margin partial product.
+The area is 44,400 um2, of which 34,900 um2 are the ten 2,048 x 39 and four
+256 x 32 RAM macros. Before the clock-offset lags it was 27,300 um2 with six 2,048 x 39
 macros.
 
 Memories
