@@ -38,38 +38,94 @@ occupied band. A run of 40 symbols of 8K with four branches takes about 6 s.
 
 SNR is the ratio of the mean transmitted power, through a channel of unit
 average power, to the noise power in the occupied bandwidth K x fs_el / N, per
-branch. Noise is independent on every branch.
+branch. Noise and fading are independent on every branch, and every branch
+receives the same transmitted signal at the same ADC instants.
 
 ================================ ==============================================
 Option                           Meaning
 ================================ ==============================================
 --mode 2k|8k, --guard 1/4..1/32  Mode and guard ratio
---branches 1..4                  Live branches; the others are written as 0
+--branches 1..8                  Live branches. Branches 0 to 3 go to
+                                 ``adc.hex`` and branches 4 to 7 to
+                                 ``adc_slave.hex`` for the second chip of a
+                                 cascade. Lanes without a branch hold 0
 --channel awgn                   No multipath
 --channel static-two-path        Second path at --path-delay (default a quarter
                                  guard) with --path-gain (-6 dB) and
                                  --path-phase (60 degrees), equal on every branch
 --channel two-path               Both paths Rayleigh-faded with --doppler Hz,
                                  independent per branch
---snr, --cfo, --sfo              SNR in dB, carrier offset in Hz, transmitter
-                                 clock offset in ppm
+--snr DB[,DB...]                 SNR in dB, one value for every branch or one
+                                 per branch (``--snr 20,14,8,2``)
+--cfo, --sfo                     Carrier offset in Hz, transmitter clock offset
+                                 in ppm
 --symbols, --qam, --seed         Symbols (40 in 2K, 24 in 8K), QAM order, seed
---dropout B:FIRST:COUNT          Branch B is zero for COUNT symbols, repeatable
---impulse PERIOD:WIDTH:LEVEL     Gaussian bursts of WIDTH us every PERIOD us on
-                                 every branch, RMS LEVEL x 4096, clipped to int16
+--dropout B:FIRST:COUNT          Branch B is zero for symbols FIRST to
+                                 FIRST + COUNT - 1, repeatable
+--die B:S.F[:COUNT]              Branch B is zero from fraction F of symbol S
+                                 on, for COUNT symbol lengths or to the end
+                                 (``--die 2:20.5:6``), repeatable
+--impulse P:W:L[:J[:BRANCHES]]   Gaussian bursts of W us and RMS L x 4096
+                                 every P us, each moved by up to J us, on the
+                                 listed branches (``0+2`` or ``0,2``, default
+                                 all). A level of 8 or more clips int16. An
+                                 ignition-like train is ``10000:1:16:50``
 --echo-move [START:END]          Second path ramps from START to END guard
-                                 lengths over the run (0.5:1.25)
+                                 lengths of the first symbol's mode over the
+                                 run (0.5:1.25)
 --switch-mode-at S               8K up to symbol S-1, 2K from symbol S
 --lead-in SAMPLES                Noise-only ADC samples before symbol 0 (512)
 --fs-el, --fs-adc, --if-hz       Rates and IF
 --no-hex                         Write gen.npz and meta.txt only
 ================================ ==============================================
 
-The output folder holds ``meta.txt``, ``adc.hex``, ``cells.hex`` and
-``truth.txt`` as the interface specification describes, and ``gen.npz`` with
-the same content in floating point plus the true channel per symbol, branch and
-carrier. Events in ``meta.txt`` are lines ``event NAME ...`` (dropout with its
-ADC sample range, impulse, switch_mode, echo_move).
+Output files
+------------
+
+=================== ==========================================================
+File                Content
+=================== ==========================================================
+``meta.txt``        One ``key value`` line per parameter, then ``event`` lines
+``adc.hex``         One 64-bit word per ADC sample, branch 0 in bits [15:0]
+                    up to branch 3 in bits [63:48], int16 at RMS 4096
+``adc_slave.hex``   Branches 4 to 7 in the same format, only with more than
+                    four branches
+``cells.hex``       Transmitted cells of every symbol in carrier order,
+                    ``IIII QQQQ`` in Q3.12
+``truth.txt``       Per symbol: index, start in ADC samples, alive mask (hex,
+                    bit b for branch b) and the TPS bit sent
+``gen.npz``         The same in floating point, plus the true channel per
+                    symbol, branch and carrier, and the arrays below
+=================== ==========================================================
+
+``meta.txt`` holds ``branches`` (all), ``adc_branches`` and
+``adc_slave_branches`` (how many each ADC file holds), ``snr_db`` (one value per
+branch), ``cfo_hz``, ``sfo_ppm``, ``doppler_hz``, ``path_delay`` and the rates.
+Its events are:
+
+================================================ ================================
+Event                                            Meaning
+================================================ ================================
+``dropout B FIRST COUNT adc LO HI``              Branch B is zero on ADC samples
+                                                 LO to HI - 1
+``die B S.F COUNT|end adc LO HI``                The same for a branch dying in
+                                                 mid-symbol
+``impulse period_us P width_us W level L``       The impulse train, with its
+``jitter_us J mask M count C``                   branch mask
+``impulse_burst adc LO width W mask M``          One burst, the symbol S that
+``symbol S straddle 0|1``                        holds its first sample, and
+                                                 whether it crosses into the next
+``echo_cross S adc N guard G``                   The moving echo's delay passes G
+                                                 samples at ADC sample N, in
+                                                 symbol S
+``switch_mode S 2k adc N``                       The first 2K symbol
+``echo_move guard_fraction START:END``           The echo ramp
+================================================ ================================
+
+``gen.npz`` also holds ``snr_db`` and ``noise_sigma`` per branch, ``tps_bits``,
+``echo_delay`` (second-path delay at each symbol start, in elementary samples),
+``impulse_bursts`` (rows of ADC start, width, mask, symbol, straddle) and
+``alive`` (symbols x 8).
 
 Receiver
 --------
@@ -105,6 +161,19 @@ from the eighth symbol after lock.
 ``cells.hex`` at the best symbol shift (a multiple of four). It exits 1 below
 ``--min-mer`` dB, or more than ``--max-delta`` dB below the model (taken from
 ``--model-json`` or from a genie run of the model).
+
+Top-level cases
+---------------
+
+``dv/top/make_case.py TEST`` generates ``build/cases/TEST`` from
+``dv/tests/cases/TEST.args``. With ``--model`` it also runs the floating-point
+model and writes its combined MER to ``model_mer.txt``, and for more than one
+branch ``model_branch_mer.txt`` with one ``name dB`` line each: ``b0`` up to
+``b7`` (per-branch MER of the branches that were admitted), ``ideal`` (the
+ideal MRC sum of those, 10 log10 of the sum of their linear MERs) and
+``combined`` (the model's own combined MER). With ``--fixed`` it runs the
+fixed-point model too and writes ``model_fixed_mer.txt``. A case is made again
+when its command or any model source changes.
 
 Results
 -------

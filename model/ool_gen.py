@@ -15,6 +15,8 @@ import ool_tables as tb  # noqa: E402
 INTERP_TAPS = 40
 INTERP_PHASES = 1024
 INTERP_BETA = 10.0
+MAX_BRANCHES = 8
+CHIP_BRANCHES = 4
 FADE_STEP = 64
 FADE_SINUSOIDS = 32
 RMS_TARGET = 4096.0
@@ -24,10 +26,11 @@ def parse_args(argv=None):
     parser = argparse.ArgumentParser(description="generate ADC waveforms and transmitted cells")
     parser.add_argument("--mode", choices=["2k", "8k"], default="2k")
     parser.add_argument("--guard", default="1/4", choices=["1/4", "1/8", "1/16", "1/32"])
-    parser.add_argument("--branches", type=int, default=1, choices=[1, 2, 3, 4])
+    parser.add_argument("--branches", type=int, default=1, choices=range(1, MAX_BRANCHES + 1),
+                        metavar="1..8", help="branches 4 to 7 go to adc_slave.hex")
     parser.add_argument("--channel", default="awgn", choices=["awgn", "two-path", "static-two-path"])
     parser.add_argument("--doppler", type=float, default=0.0, help="Doppler frequency in Hz")
-    parser.add_argument("--snr", type=float, default=30.0, help="SNR per branch in dB")
+    parser.add_argument("--snr", default="30", help="SNR in dB, one value or one per branch (20,14,8,2)")
     parser.add_argument("--cfo", type=float, default=0.0, help="carrier offset in Hz")
     parser.add_argument("--sfo", type=float, default=0.0, help="transmitter clock offset in ppm")
     parser.add_argument("--seed", type=int, default=1)
@@ -36,7 +39,11 @@ def parse_args(argv=None):
     parser.add_argument("--qam", type=int, default=16, choices=[4, 16, 64])
     parser.add_argument("--first-symbol", type=int, default=0, help="index of the first symbol")
     parser.add_argument("--dropout", action="append", default=[], metavar="BRANCH:FIRST:COUNT")
-    parser.add_argument("--impulse", default=None, metavar="PERIOD_US:WIDTH_US:LEVEL")
+    parser.add_argument("--impulse", default=None, metavar="PERIOD_US:WIDTH_US:LEVEL[:JITTER_US[:BRANCHES]]",
+                        help="bursts of RMS LEVEL x 4096, period jittered by up to JITTER_US, "
+                             "on the branches listed as 0+2 or 0,2 (default all)")
+    parser.add_argument("--die", action="append", default=[], metavar="BRANCH:SYMBOL.FRACTION[:COUNT]",
+                        help="branch is zero from that point of the symbol on, for COUNT symbols or to the end")
     parser.add_argument("--echo-move", nargs="?", const="0.5:1.25", default=None, metavar="START:END",
                         help="second path delay ramps between these fractions of the guard")
     parser.add_argument("--switch-mode-at", type=int, default=None, metavar="SYMBOL")
@@ -54,7 +61,52 @@ def parse_args(argv=None):
         parser.error("--switch-mode-at needs --mode 8k")
     if args.symbols is None:
         args.symbols = 40 if args.mode == "2k" else 24
+    try:
+        snr = [float(v) for v in args.snr.split(",")]
+    except ValueError:
+        parser.error(f"--snr {args.snr}: expected numbers separated by commas")
+    if len(snr) == 1:
+        snr = snr * args.branches
+    if len(snr) != args.branches:
+        parser.error(f"--snr gives {len(snr)} values for {args.branches} branches")
+    args.snr = np.array(snr)
+    try:
+        args.impulse = parse_impulse(args.impulse, args.branches)
+        args.die = [parse_die(item) for item in args.die]
+        args.dropout = [tuple(int(v) for v in item.split(":")) for item in args.dropout]
+    except ValueError as error:
+        parser.error(str(error))
     return args
+
+
+def parse_impulse(text, branches):
+    """PERIOD_US:WIDTH_US:LEVEL[:JITTER_US[:BRANCHES]] into a dict."""
+    if text is None:
+        return None
+    fields = text.split(":")
+    if not 3 <= len(fields) <= 5:
+        raise ValueError(f"--impulse {text}: expected PERIOD_US:WIDTH_US:LEVEL[:JITTER_US[:BRANCHES]]")
+    impulse = {"period_us": float(fields[0]), "width_us": float(fields[1]), "level": float(fields[2]),
+               "jitter_us": float(fields[3]) if len(fields) > 3 and fields[3] else 0.0,
+               "branches": list(range(branches))}
+    if len(fields) > 4 and fields[4]:
+        impulse["branches"] = sorted({int(v) for v in fields[4].replace("+", ",").split(",") if v})
+    if impulse["period_us"] <= 0 or impulse["width_us"] <= 0:
+        raise ValueError(f"--impulse {text}: period and width must be positive")
+    if impulse["jitter_us"] * 2 >= impulse["period_us"]:
+        raise ValueError(f"--impulse {text}: jitter must stay below half the period")
+    return impulse
+
+
+def parse_die(text):
+    """BRANCH:SYMBOL.FRACTION[:COUNT] into (branch, symbol, fraction, count or None)."""
+    fields = text.split(":")
+    if not 2 <= len(fields) <= 3:
+        raise ValueError(f"--die {text}: expected BRANCH:SYMBOL.FRACTION[:COUNT]")
+    point = float(fields[1])
+    symbol = int(np.floor(point))
+    count = int(fields[2]) if len(fields) == 3 else None
+    return int(fields[0]), symbol, point - symbol, count
 
 
 def qam_points(order):
@@ -175,6 +227,12 @@ def fading(rng, count_branches, times, doppler):
     return gains
 
 
+def symbol_of(edges, position):
+    """Index of the symbol whose ADC span holds position, -1 outside the run."""
+    index = int(np.searchsorted(edges, position, side="right")) - 1
+    return index if 0 <= index < len(edges) - 1 else -1
+
+
 def main(argv=None):
     args = parse_args(argv)
     started = time.time()
@@ -183,9 +241,11 @@ def main(argv=None):
     tables = tb.load_tables()
     plans = {mode: tb.CarrierPlan(mode, tables) for mode in ("2k", "8k")}
     modes = symbol_modes(args)
+    branches = args.branches
     os.makedirs(args.output, exist_ok=True)
-    print(f"gen: {args.symbols} symbols {args.mode} guard 1/{guard_den} {args.branches} branches "
-          f"{args.channel} snr {args.snr} dB cfo {args.cfo:g} Hz sfo {args.sfo:g} ppm seed {args.seed}")
+    snr_text = ",".join(f"{v:g}" for v in args.snr)
+    print(f"gen: {args.symbols} symbols {args.mode} guard 1/{guard_den} {branches} branches "
+          f"{args.channel} snr {snr_text} dB cfo {args.cfo:g} Hz sfo {args.sfo:g} ppm seed {args.seed}")
 
     # Build cells and the transmitted baseband
     cells, tps_bits = build_cells(args, modes, plans, rng)
@@ -200,7 +260,9 @@ def main(argv=None):
     times = np.arange(n_adc) / args.fs_adc
     tx_pos = (np.arange(n_adc) - args.lead_in) * scale
     start_adc = args.lead_in + tx_starts / scale
+    symbol_edges = np.append(start_adc, start_adc[-1] + (len(baseband) - tx_starts[-1]) / scale)
     guard0 = guard_len(modes[0], guard_den)
+    events = []
 
     # Describe the propagation paths
     paths = [{"delay": np.zeros(1), "power": 1.0}]
@@ -210,6 +272,12 @@ def main(argv=None):
             low, high = (float(v) for v in args.echo_move.split(":"))
             ramp = np.clip((tx_pos - tx_starts[0]) / max(len(baseband), 1), 0, 1)
             delay = guard0 * (low + (high - low) * ramp)
+
+            # Find where the echo crosses the guard edge
+            crossing = np.nonzero(np.diff(np.sign(delay - guard0)) != 0)[0]
+            for sample in crossing:
+                events.append(f"echo_cross {symbol_of(symbol_edges, sample)} adc {int(sample)} "
+                              f"guard {guard0}")
         paths.append({"delay": np.atleast_1d(delay), "power": 10 ** (args.path_gain / 10)})
     total = sum(p["power"] for p in paths)
     for p in paths:
@@ -219,14 +287,14 @@ def main(argv=None):
     gains = []
     for index, p in enumerate(paths):
         if args.channel == "two-path":
-            g = fading(rng, args.branches, times, args.doppler) * np.sqrt(p["power"])
+            g = fading(rng, branches, times, args.doppler) * np.sqrt(p["power"])
         else:
             phase = 0.0 if index == 0 else np.deg2rad(args.path_phase)
-            g = np.full((args.branches, 1), np.sqrt(p["power"]) * np.exp(1j * phase))
+            g = np.full((branches, 1), np.sqrt(p["power"]) * np.exp(1j * phase))
         gains.append(g)
 
     # Resample every path through the interpolator and sum per branch
-    received = np.zeros((args.branches, n_adc), dtype=np.complex128)
+    received = np.zeros((branches, n_adc), dtype=np.complex128)
     for index, p in enumerate(paths):
         delayed = interpolate(baseband, tx_pos - p["delay"])
         received += gains[index] * delayed[None, :]
@@ -238,18 +306,15 @@ def main(argv=None):
     carrier = np.exp(2j * np.pi * (args.if_hz + args.cfo) * times)
     sigma = np.sqrt(tx_power * args.fs_adc / (4 * bandwidth * 10 ** (args.snr / 10)))
     real = (received * carrier[None, :]).real
-    real += rng.normal(0, sigma, real.shape)
+    real += rng.normal(0, 1, real.shape) * sigma[:, None]
 
-    # Zero dropped branches for their symbols
-    events = []
-    alive = np.ones((args.symbols, 4), dtype=bool)
-    alive[:, args.branches:] = False
+    # Zero dropped and dead branches
+    alive = np.ones((args.symbols, MAX_BRANCHES), dtype=bool)
+    alive[:, branches:] = False
     live = np.ones(real.shape, dtype=bool)
     live[:, :args.lead_in] = False
-    symbol_edges = np.append(start_adc, start_adc[-1] + (len(baseband) - tx_starts[-1]) / scale)
-    for item in args.dropout:
-        branch, first, count = (int(v) for v in item.split(":"))
-        if branch >= args.branches:
+    for branch, first, count in args.dropout:
+        if branch >= branches or first >= args.symbols:
             continue
         last = min(first + count, args.symbols)
         lo = int(np.floor(symbol_edges[first]))
@@ -258,52 +323,83 @@ def main(argv=None):
         live[branch, lo:hi] = False
         alive[first:last, branch] = False
         events.append(f"dropout {branch} {first} {count} adc {lo} {hi}")
+    for branch, symbol, fraction, count in args.die:
+        if branch >= branches or symbol >= args.symbols:
+            continue
+        length = symbol_edges[symbol + 1] - symbol_edges[symbol]
+        lo = int(np.ceil(symbol_edges[symbol] + fraction * length))
+        if count is None:
+            hi = n_adc
+        else:
+            hi = int(np.ceil(lo + symbol_edges[min(symbol + count, args.symbols)] - symbol_edges[symbol]))
+            hi = min(hi, n_adc)
+        real[branch, lo:hi] = 0
+        live[branch, lo:hi] = False
+        last = symbol_of(symbol_edges, hi - 1)
+        alive[symbol:(args.symbols if last < 0 else last + 1), branch] = False
+        events.append(f"die {branch} {symbol + fraction:.4f} {count if count is not None else 'end'} "
+                      f"adc {lo} {hi}")
 
     # Scale each live branch to the target RMS
-    for branch in range(args.branches):
+    for branch in range(branches):
         rms = np.sqrt(np.mean(real[branch, live[branch]] ** 2))
         real[branch] *= RMS_TARGET / rms
 
-    # Add the impulse train on every branch
+    # Add the impulse train on the chosen branches, only where they are live
+    bursts = []
     if args.impulse:
-        period_us, width_us, level = (float(v) for v in args.impulse.split(":"))
-        period = period_us * 1e-6 * args.fs_adc
-        width = max(1, int(round(width_us * 1e-6 * args.fs_adc)))
-        first = args.lead_in + period / 3
-        bursts = np.arange(first, n_adc - width, period)
-        for start in bursts:
-            lo = int(round(start))
-            burst = rng.normal(0, level * RMS_TARGET, (args.branches, width))
-            real[:, lo:lo + width] += burst
-        events.append(f"impulse period_us {period_us:g} width_us {width_us:g} level {level:g} "
-                      f"first_adc {int(round(first))} count {len(bursts)}")
+        impulse = args.impulse
+        period = impulse["period_us"] * 1e-6 * args.fs_adc
+        jitter = impulse["jitter_us"] * 1e-6 * args.fs_adc
+        width = max(1, int(round(impulse["width_us"] * 1e-6 * args.fs_adc)))
+        chosen = [b for b in impulse["branches"] if b < branches]
+        mask = sum(1 << b for b in chosen)
+        nominal = np.arange(args.lead_in + period / 3, n_adc - width - jitter, period)
+        for centre in nominal:
+            lo = int(round(centre + rng.uniform(-jitter, jitter)))
+            burst = rng.normal(0, impulse["level"] * RMS_TARGET, (len(chosen), width))
+            real[chosen, lo:lo + width] += burst * live[chosen, lo:lo + width]
+            first, last = symbol_of(symbol_edges, lo), symbol_of(symbol_edges, lo + width - 1)
+            bursts.append((lo, width, mask, first, int(first != last)))
+        events.append(f"impulse period_us {impulse['period_us']:g} width_us {impulse['width_us']:g} "
+                      f"level {impulse['level']:g} jitter_us {impulse['jitter_us']:g} mask {mask:x} "
+                      f"count {len(bursts)}")
+        for lo, width, mask, first, straddle in bursts:
+            events.append(f"impulse_burst adc {lo} width {width} mask {mask:x} symbol {first} "
+                          f"straddle {straddle}")
 
     if args.switch_mode_at is not None:
         events.append(f"switch_mode {args.switch_mode_at} 2k adc {int(round(start_adc[args.switch_mode_at]))}")
     if args.echo_move:
         events.append(f"echo_move guard_fraction {args.echo_move}")
 
-    samples = np.zeros((n_adc, 4), dtype=np.int16)
-    samples[:, :args.branches] = np.clip(np.round(real.T), -32768, 32767).astype(np.int16)
+    width = CHIP_BRANCHES * (2 if branches > CHIP_BRANCHES else 1)
+    samples = np.zeros((n_adc, width), dtype=np.int16)
+    samples[:, :branches] = np.clip(np.round(real.T), -32768, 32767).astype(np.int16)
     print(f"gen: {n_adc} ADC samples per branch, {time.time() - started:.1f} s")
 
     # Record the true channel per symbol at every carrier
     channel = []
+    echo_delay = np.zeros(args.symbols)
     for index, mode in enumerate(modes):
         plan = plans[mode]
         freq = (np.arange(plan.k_active) - plan.kc) / plan.n_fft
         middle = int(min(n_adc - 1, round(start_adc[index])))
-        response = np.zeros((args.branches, plan.k_active), dtype=np.complex128)
+        response = np.zeros((branches, plan.k_active), dtype=np.complex128)
         for p, g in zip(paths, gains):
             d = p["delay"][min(middle, len(p["delay"]) - 1)]
             gain = g[:, min(middle, g.shape[1] - 1)]
             response += gain[:, None] * np.exp(-2j * np.pi * freq * d)[None, :]
         channel.append(response)
+        if len(paths) > 1:
+            echo_delay[index] = paths[-1]["delay"][min(middle, len(paths[-1]["delay"]) - 1)]
 
     meta = {
-        "mode": args.mode, "guard_den": guard_den, "branches": args.branches,
+        "mode": args.mode, "guard_den": guard_den, "branches": branches,
+        "adc_branches": min(branches, CHIP_BRANCHES),
+        "adc_slave_branches": max(0, branches - CHIP_BRANCHES),
         "fs_adc": args.fs_adc, "fs_el": args.fs_el, "if_hz": args.if_hz,
-        "cfo_hz": args.cfo, "sfo_ppm": args.sfo, "snr_db": args.snr,
+        "cfo_hz": args.cfo, "sfo_ppm": args.sfo, "snr_db": [float(v) for v in args.snr],
         "n_symbols": args.symbols, "n_adc": n_adc, "qam": args.qam,
         "first_symbol": args.first_symbol, "seed": args.seed,
         "channel": args.channel, "doppler_hz": args.doppler, "lead_in": args.lead_in,
@@ -312,18 +408,22 @@ def main(argv=None):
     }
     with open(os.path.join(args.output, "meta.txt"), "w") as handle:
         for key, value in meta.items():
+            if isinstance(value, list):
+                value = " ".join(f"{v:g}" for v in value)
             handle.write(f"{key} {value}\n")
         for event in events:
             handle.write(f"event {event}\n")
 
     with open(os.path.join(args.output, "truth.txt"), "w") as handle:
         for index in range(args.symbols):
-            mask = int(sum(1 << b for b in range(4) if alive[index, b]))
+            mask = int(sum(1 << b for b in range(MAX_BRANCHES) if alive[index, b]))
             handle.write(f"{args.first_symbol + index} {start_adc[index]:.4f} {mask:x} {tps_bits[index]}\n")
 
     flat = np.concatenate(cells)
     if not args.no_hex:
-        ool_hexio.write_adc_hex(os.path.join(args.output, "adc.hex"), samples)
+        ool_hexio.write_adc_hex(os.path.join(args.output, "adc.hex"), samples[:, :CHIP_BRANCHES])
+        if branches > CHIP_BRANCHES:
+            ool_hexio.write_adc_hex(os.path.join(args.output, "adc_slave.hex"), samples[:, CHIP_BRANCHES:])
         ool_hexio.write_cells_hex(os.path.join(args.output, "cells.hex"), flat)
         print(f"gen: hex files written, {time.time() - started:.1f} s")
 
@@ -333,7 +433,8 @@ def main(argv=None):
              symbol_modes=np.array([tb.MODES[m][0] for m in modes]),
              symbol_index=args.first_symbol + np.arange(args.symbols),
              start_adc=start_adc, alive=alive, tps_bits=tps_bits,
-             channel=np.concatenate(channel, axis=1), noise_sigma=sigma,
+             channel=np.concatenate(channel, axis=1), noise_sigma=sigma, snr_db=args.snr,
+             echo_delay=echo_delay, impulse_bursts=np.array(bursts, dtype=np.int64).reshape(-1, 5),
              tx_power=tx_power, meta=json.dumps(meta), events=json.dumps(events))
     print(f"gen: done, output in {args.output}, {time.time() - started:.1f} s")
 

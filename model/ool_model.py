@@ -44,6 +44,7 @@ def load_run(directory):
         run["alive"] = data["alive"]
         run["channel"] = data["channel"]
         run["meta"] = json.loads(str(data["meta"]))
+        run["tps_bits"] = data["tps_bits"]
         return run
     meta = {}
     with open(os.path.join(directory, "meta.txt")) as handle:
@@ -53,14 +54,19 @@ def load_run(directory):
                 meta[key] = value
     for key in ("guard_den", "branches", "n_symbols", "n_adc", "qam", "first_symbol", "seed"):
         meta[key] = int(meta[key])
-    for key in ("fs_adc", "fs_el", "if_hz", "cfo_hz", "sfo_ppm", "snr_db"):
+    for key in ("fs_adc", "fs_el", "if_hz", "cfo_hz", "sfo_ppm"):
         meta[key] = float(meta[key])
+    meta["snr_db"] = [float(v) for v in meta["snr_db"].split()]
     truth = np.loadtxt(os.path.join(directory, "truth.txt"), dtype=str, ndmin=2)
     run["meta"] = meta
     run["adc"] = ool_hexio.read_adc_hex(os.path.join(directory, "adc.hex"))
+    slave = os.path.join(directory, "adc_slave.hex")
+    if os.path.exists(slave):
+        run["adc"] = np.concatenate([run["adc"], ool_hexio.read_adc_hex(slave)], axis=1)
     run["start_adc"] = truth[:, 1].astype(float)
     run["symbol_index"] = truth[:, 0].astype(int)
-    run["alive"] = np.array([[(int(m, 16) >> b) & 1 for b in range(4)] for m in truth[:, 2]], bool)
+    run["alive"] = np.array([[(int(m, 16) >> b) & 1 for b in range(8)] for m in truth[:, 2]], bool)
+    run["tps_bits"] = truth[:, 3].astype(int)
     cells = ool_hexio.read_cells_hex(os.path.join(directory, "cells.hex"))
     sizes = split_cells(cells, meta, len(truth))
     run["cells"] = cells

@@ -2,7 +2,9 @@
 """Generator case of a top-level test."""
 
 import argparse
+import hashlib
 import json
+import math
 import os
 import shlex
 import subprocess
@@ -22,20 +24,63 @@ def write_data_carriers(folder, mode):
                 handle.write(f"{phase} {carrier}\n")
 
 
+def source_digest():
+    """Digest of the generator and model sources, so a changed model remakes the case."""
+    digest = hashlib.sha1()
+    for path in sorted((ROOT / "model").glob("ool_*.py")):
+        digest.update(path.read_bytes())
+    return digest.hexdigest()[:12]
+
+
+def run_model(folder, name, options):
+    """Run the reference model on the case and return its MER figures."""
+    print(f"case: running the {name} model", flush=True)
+    suffix = "_fixed" if options else ""
+    result = folder / f"model{suffix}.json"
+    subprocess.run([sys.executable, str(ROOT / "model" / "ool_model.py"), str(folder), *options,
+                    "--json", str(result)], check=True)
+    mer = json.loads(result.read_text())["mer"]
+    if mer is None:
+        print(f"case: the {name} model did not lock", file=sys.stderr)
+        return None
+    print(f"case: {name} model MER {mer['combined']:.2f} dB")
+    return mer
+
+
+def write_branch_mer(path, mer):
+    """Per-branch MER, their ideal MRC sum and the model's combined MER, one `name dB` line each."""
+    lines = []
+    total = 0.0
+    for branch, value in enumerate(mer["branch"]):
+        if value is None:
+            continue
+        lines.append(f"b{branch} {value:.4f}")
+        total += 10 ** (value / 10)
+    if total > 0:
+        lines.append(f"ideal {10 * math.log10(total):.4f}")
+    lines.append(f"combined {mer['combined']:.4f}")
+    path.write_text("\n".join(lines) + "\n")
+    print(f"case: {path.name}: " + ", ".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("test", help="test name, reads dv/tests/cases/<test>.args")
     parser.add_argument("--seed", type=int, default=1, help="generator seed")
     parser.add_argument("--model", action="store_true", help="also run the floating-point model")
+    parser.add_argument("--fixed", action="store_true",
+                        help="also run the fixed-point model (implies --model)")
     parser.add_argument("--force", action="store_true", help="regenerate even if present")
     args = parser.parse_args()
+    args.model = args.model or args.fixed
 
     args_file = ROOT / "dv" / "tests" / "cases" / f"{args.test}.args"
     options = shlex.split(args_file.read_text().strip())
     folder = ROOT / "build" / "cases" / args.test
     generate = [sys.executable, str(ROOT / "model" / "ool_gen.py"), *options,
                 "--seed", str(args.seed), "-o", str(folder)]
-    command = shlex.join(generate[1:]) + (" --model" if args.model else "")
+    command = shlex.join(generate[1:]) + (" --model" if args.model else "") + (" --fixed" if args.fixed else "")
+    command += f" sources {source_digest()}"
 
     # Reuse a case made by the same command
     stamp = folder / "command.txt"
@@ -51,16 +96,17 @@ def main():
     write_data_carriers(folder, mode)
 
     if args.model:
-        print("case: running the floating-point model", flush=True)
-        result = folder / "model.json"
-        subprocess.run([sys.executable, str(ROOT / "model" / "ool_model.py"), str(folder),
-                        "--json", str(result)], check=True)
-        mer = json.loads(result.read_text())["mer"]
+        mer = run_model(folder, "floating-point", [])
         if mer is None:
-            print("case: the model did not lock", file=sys.stderr)
             return 1
         (folder / "model_mer.txt").write_text(f"{mer['combined']:.4f}\n")
-        print(f"case: model MER {mer['combined']:.2f} dB")
+        if len(mer["branch"]) > 1:
+            write_branch_mer(folder / "model_branch_mer.txt", mer)
+    if args.fixed:
+        mer = run_model(folder, "fixed-point", ["--fixed"])
+        if mer is None:
+            return 1
+        (folder / "model_fixed_mer.txt").write_text(f"{mer['combined']:.4f}\n")
     stamp.write_text(command + "\n")
     print("case: done")
     return 0
