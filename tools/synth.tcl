@@ -1,10 +1,19 @@
-# Synthesis of ool_top on the ASAP7 slow corner
+# Synthesis on the ASAP7 slow corner
 #
 # Words: OUTPUT_DIR [PARAMETER=VALUE ...]. Run from the repository root.
+# SYNTH_TOP, SYNTH_LIST and SYNTH_SDC select a unit instead of ool_top.
 
 set output_dir [lindex $argv 0]
 set parameters [lrange $argv 1 end]
-set top ool_top
+proc setting {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+set top [setting SYNTH_TOP ool_top]
+set file_list [setting SYNTH_LIST rtl/ool_top.f]
+set sdc [setting SYNTH_SDC syn/ool_top.sdc]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -45,12 +54,12 @@ set options [list -top $top -include rtl]
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
-read_rtl {*}$options {*}[read_file_list rtl/ool_top.f]
+read_rtl {*}$options {*}[read_file_list $file_list]
 
 # Keep register polarity so the equivalence check can pair registers
 set_design_rules -same_polarity
 link_design $top
-read_sdc syn/ool_top.sdc
+read_sdc $sdc
 
 synthesize -effort medium -stages $output_dir/stages
 
