@@ -39,7 +39,7 @@ COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage mutants mutants-draw synth pnr pnr-summary versions clean
+.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary versions clean
 
 all: lint test elab
 
@@ -96,6 +96,14 @@ FLOW_HOME ?= /opt/orfs/flow
 synth:
 	mkdir -p $(BUILD)/synth
 	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(BUILD)/synth $(BUILD_FULL)) 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Synthesis of one unit alone (make synth-unit SYNTH_UNIT=ool_tracking SYNTH_UNIT_LIST=rtl/control.f)
+SYNTH_UNIT ?= ool_tracking
+SYNTH_UNIT_LIST ?= rtl/control.f
+synth-unit:
+	mkdir -p $(BUILD)/synth-$(SYNTH_UNIT)
+	FLOW_HOME=$(FLOW_HOME) $(call synth_unit_cmd,$(SYNTH_UNIT),$(SYNTH_UNIT_LIST),syn/unit.sdc,$(BUILD)/synth-$(SYNTH_UNIT) $(BUILD_FULL)) 2>&1 \
+	  | tee $(BUILD)/synth-$(SYNTH_UNIT)/synth.log
 
 # Layout of the small build through the stock flow
 PNR_DIR = $(BUILD)/pnr
