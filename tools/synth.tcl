@@ -1,7 +1,8 @@
 # Synthesis on the ASAP7 slow corner
 #
 # Words: OUTPUT_DIR [PARAMETER=VALUE ...]. Run from the repository root.
-# SYNTH_TOP, SYNTH_LIST and SYNTH_SDC select a unit instead of ool_top.
+# SYNTH_TOP, SYNTH_LIST (one or more file lists) and SYNTH_SDC select a unit
+# instead of ool_top.
 
 set output_dir [lindex $argv 0]
 set parameters [lrange $argv 1 end]
@@ -54,7 +55,11 @@ set options [list -top $top -include rtl]
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
-read_rtl {*}$options {*}[read_file_list $file_list]
+set sources {}
+foreach list $file_list {
+  lappend sources {*}[read_file_list $list]
+}
+read_rtl {*}$options {*}$sources
 
 # Keep register polarity so the equivalence check can pair registers
 set_design_rules -same_polarity

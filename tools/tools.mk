@@ -25,7 +25,7 @@ elab_cmd = $(GATESYN) lint --top $(1) $(ELAB_RULES) -I rtl \
 SYNTH_SCRIPT = $(TOOLS_DIR)synth.tcl
 synth_cmd = $(GATESYN) $(SYNTH_SCRIPT) $(1)
 # One unit: top, file list, constraints, then the words of synth_cmd
-synth_unit_cmd = SYNTH_TOP=$(1) SYNTH_LIST=$(2) SYNTH_SDC=$(3) $(GATESYN) $(SYNTH_SCRIPT) $(4)
+synth_unit_cmd = SYNTH_TOP=$(1) SYNTH_LIST="$(2)" SYNTH_SDC=$(3) $(GATESYN) $(SYNTH_SCRIPT) $(4)
 
 # Place and route through the stock flow (make pnr)
 PNR ?= laypnr
