@@ -97,9 +97,9 @@ synth:
 	mkdir -p $(BUILD)/synth
 	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(BUILD)/synth $(BUILD_FULL)) 2>&1 | tee $(BUILD)/synth/synth.log
 
-# Synthesis of one unit alone (make synth-unit SYNTH_UNIT=ool_tracking SYNTH_UNIT_LIST=rtl/control.f)
+# Synthesis of one unit alone (make synth-unit SYNTH_UNIT=ool_tracking SYNTH_UNIT_LIST="rtl/lib.f rtl/control.f")
 SYNTH_UNIT ?= ool_tracking
-SYNTH_UNIT_LIST ?= rtl/control.f
+SYNTH_UNIT_LIST ?= rtl/lib.f rtl/control.f
 synth-unit:
 	mkdir -p $(BUILD)/synth-$(SYNTH_UNIT)
 	FLOW_HOME=$(FLOW_HOME) $(call synth_unit_cmd,$(SYNTH_UNIT),$(SYNTH_UNIT_LIST),syn/unit.sdc,$(BUILD)/synth-$(SYNTH_UNIT) $(BUILD_FULL)) 2>&1 \
