@@ -565,6 +565,7 @@ module ool_top #(
       .mode            (rx_mode),
       .guard           (rx_guard),
       .load            (trk_load),
+      .restart         (acq_start),
       .enable          (trk_enable),
       .det_cfo         (acq_det_cfo),
       .int_valid       (acq_int_valid),

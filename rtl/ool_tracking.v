@@ -19,6 +19,7 @@ module ool_tracking #(
     input  wire [                1:0] guard,
     // Supervisor and acquisition
     input  wire                       load,
+    input  wire                       restart,
     input  wire                       enable,
     input  wire [               15:0] det_cfo,
     input  wire                       int_valid,
@@ -81,26 +82,10 @@ module ool_tracking #(
   // the longest symbol, so such a measurement is dropped
   localparam [15:0] DRIFT_LIMIT = 16'd640;
 
-  // The clock loop pulls in with fixed fast gains and changes to the
-  // register's gains once the drift has stayed calm, because the fast gains
-  // turn the estimate's noise into timing jitter
-  localparam [7:0] FAST_KI_SHIFT = 8'd2;
-  localparam [7:0] FAST_KP_SHIFT = 8'd6;
   localparam [3:0] WARM_ANGLES = 4'd5;
 
-  // Frequency state
+  // Carrier step of the current mode
   reg     [             31:0] carrier_word_reg;
-  reg     [             31:0] cfo_word_reg;
-  reg     [             31:0] integ_reg           [0:NB-1];
-  reg     [             31:0] loop_reg            [0:NB-1];
-  reg     [             31:0] rate_integ_reg;
-  reg     [             31:0] rate_offset_reg;
-  reg     [             31:0] rate_limit_a_reg;
-  reg     [             31:0] rate_limit_reg;
-  reg     [             31:0] nco_base_reg;
-  reg     [             31:0] nco_reg             [0:NB-1];
-  reg     [             31:0] cfo_reg             [0:NB-1];
-  reg     [             31:0] rate_step_reg;
 
   // Per-branch carrier angles
   reg     [             15:0] angle_reg           [0:NB-1];
@@ -132,8 +117,8 @@ module ool_tracking #(
   reg     [         SP_W-1:0] sum_q_reg;
 
   // Timing detector
-  reg     [             15:0] theta_hist_reg  [0:3];
-  reg     [        SYM_W-1:0] theta_symbol_reg[0:3];
+  reg     [             15:0] theta_hist_reg      [   0:3];
+  reg     [        SYM_W-1:0] theta_symbol_reg    [   0:3];
   reg     [              3:0] theta_have_reg;
   reg     [             15:0] drift_reg;
   reg     [        SYM_W-1:0] drift_symbol_reg;
@@ -154,22 +139,6 @@ module ool_tracking #(
   reg     [             15:0] op_a;
   reg     [             31:0] op_b;
   reg     [OP_W+BRANCH_W-1:0] op_tag;
-
-  // Loop filter pipeline
-  reg     [              3:0] pi_valid_reg;
-  reg                         pi1_clock_reg;
-  reg     [     BRANCH_W-1:0] pi1_branch_reg;
-  reg     [             31:0] pi1_ki_reg;
-  reg     [             31:0] pi1_kp_reg;
-  reg                         pi2_clock_reg;
-  reg     [     BRANCH_W-1:0] pi2_branch_reg;
-  reg     [             31:0] pi2_kp_reg;
-  reg     [             31:0] pi3_kp_reg;
-  reg                         pi3_clock_reg;
-  reg                         pi4_clock_reg;
-  reg     [             31:0] rate_neg_limit_reg;
-  reg     [             31:0] rate_sum_reg;
-  reg     [             31:0] rate_out_reg;
 
   wire                        mult_valid;
   wire    [             47:0] mult_product;
@@ -208,11 +177,14 @@ module ool_tracking #(
   // verilator lint_off UNUSEDSIGNAL
   wire    [             16:0] drift_mean;
   // verilator lint_on UNUSEDSIGNAL
-  wire    [             31:0] clock_error;
+  wire                        clear;
   integer                     b;
-  genvar g;
 
   assign log2n = (mode == MODE_8K && FFT_LOG2_MAX >= LOG2N_8K) ? LOG2N_8K[3:0] : LOG2N_2K[3:0];
+
+  // A restart clears what a load clears and leaves the acquisition offset at
+  // zero, whatever the detection reads
+  assign clear = load || restart;
 
   function [META_W-1:0] meta_entry;
     input [META_TABLE_W-1:0] table_bits;
@@ -228,16 +200,12 @@ module ool_tracking #(
     end
   endfunction
 
-  // Carrier step of the current mode and the clock loop limit
+  // Carrier step of the current mode
   always @(posedge clk) begin
     if (rst) begin
       carrier_word_reg <= 32'd0;
-      rate_limit_a_reg <= 32'd0;
-      rate_limit_reg   <= 32'd0;
     end else begin
       carrier_word_reg <= (log2n == LOG2N_8K[3:0]) ? (nco_carrier >> 2) : nco_carrier;
-      rate_limit_a_reg <= (rate_nominal >> 13) + (rate_nominal >> 14);
-      rate_limit_reg   <= rate_limit_a_reg + (rate_nominal >> 16) + (rate_nominal >> 18);
     end
   end
 
@@ -247,7 +215,7 @@ module ool_tracking #(
       .TAG_W(ANGLE_TAG_W)
   ) u_cp_atan (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (rst || clear),
       .s_valid(s_cp_valid),
       .s_x    (s_cp_sum_i),
       .s_y    (s_cp_sum_q),
@@ -258,7 +226,7 @@ module ool_tracking #(
   );
 
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || clear) begin
       angle_have_reg <= {NB{1'b0}};
       for (b = 0; b < NB; b = b + 1) begin
         angle_reg[b]        <= 16'd0;
@@ -275,7 +243,7 @@ module ool_tracking #(
   assign sp_close = s_sp_valid && (sp_have_reg != {NB{1'b0}}) && (s_sp_symbol != sp_symbol_reg);
 
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || clear) begin
       sp_have_reg    <= {NB{1'b0}};
       sp_symbol_reg  <= {SYM_W{1'b0}};
       close_reg      <= 1'b0;
@@ -312,7 +280,7 @@ module ool_tracking #(
 
   // Register the selection before the sums
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || clear) begin
       select_reg <= 1'b0;
     end else begin
       select_reg <= close_reg;
@@ -324,7 +292,7 @@ module ool_tracking #(
   end
 
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || clear) begin
       sum_a_valid_reg <= 1'b0;
       sum_valid_reg   <= 1'b0;
     end else begin
@@ -377,7 +345,7 @@ module ool_tracking #(
       .TAG_W(SYM_W)
   ) u_sp_atan (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (rst || clear),
       .s_valid(sum_valid_reg),
       .s_x    (sum_i_reg),
       .s_y    (sum_q_reg),
@@ -390,8 +358,8 @@ module ool_tracking #(
   // Compare with the symbol four back, which has the same scattered-pilot
   // comb: combs of neighbouring symbols see a frequency-selective channel
   // differently, so their angles differ even without any drift
-  wire [ 1:0] theta_slot = sp_angle_tag[1:0];
-  reg  [ 3:0] warm_reg;
+  wire [1:0] theta_slot = sp_angle_tag[1:0];
+  reg [3:0] warm_reg;
   wire        theta_ready = theta_have_reg[theta_slot] && (warm_reg == WARM_ANGLES) &&
       (sp_angle_tag == theta_symbol_reg[theta_slot] + 16'd4);
 
@@ -402,7 +370,7 @@ module ool_tracking #(
   // Restart the difference chain until tracking runs, because pilots taken
   // before the pilot phase is known give meaningless angles
   always @(posedge clk) begin
-    if (rst || load || !enable) begin
+    if (rst || clear || !enable) begin
       theta_have_reg <= 4'd0;
       warm_reg       <= 4'd0;
     end else if (sp_angle_valid) begin
@@ -445,7 +413,7 @@ module ool_tracking #(
   end
 
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || clear) begin
       drift_stage_reg <= 2'd0;
     end else begin
       drift_stage_reg <= {drift_stage_reg[0], mult_valid && mult_op == OP_DRIFT};
@@ -455,7 +423,7 @@ module ool_tracking #(
   assign drift_ready = drift_stage_reg[1];
 
   always @(posedge clk) begin
-    if (rst || load) begin
+    if (rst || clear) begin
       drift_reg   <= 16'd0;
       calm_reg    <= 4'd0;
       settled_reg <= 1'b0;
@@ -503,8 +471,8 @@ module ool_tracking #(
         endcase
       end
 
-      if (load) begin
-        load_pending_reg    <= 1'b1;
+      if (clear) begin
+        load_pending_reg    <= !restart;
         int_pending_reg     <= 1'b0;
         drift_pending_reg   <= 1'b0;
         clock_pending_reg   <= 1'b0;
@@ -571,7 +539,7 @@ module ool_tracking #(
         end
       end
     end
-    if (load) begin
+    if (clear) begin
       op_valid = 1'b0;
     end
   end
@@ -580,7 +548,7 @@ module ool_tracking #(
       .TAG_W(OP_W + BRANCH_W)
   ) u_mult (
       .clk      (clk),
-      .rst      (rst || load),
+      .rst      (rst || clear),
       .s_valid  (op_valid),
       .s_a      (op_a),
       .s_b      (op_b),
@@ -593,140 +561,31 @@ module ool_tracking #(
   assign mult_op = mult_tag[OP_W+BRANCH_W-1:BRANCH_W];
   assign mult_branch = mult_tag[BRANCH_W-1:0];
 
-  // Rate error is drift over the symbol length, taken as N
-  assign clock_error = shift_error(mult_product, (log2n == LOG2N_8K[3:0]) ? 5'd21 : 5'd19);
+  // Loop filters and words
+  ool_tracking_filter #(
+      .NUM_BRANCHES(NB)
+  ) u_filter (
+      .clk            (clk),
+      .rst            (rst),
+      .clear          (clear),
+      .nco_if         (nco_if),
+      .rate_nominal   (rate_nominal),
+      .loop_carrier   (loop_carrier),
+      .loop_clock     (loop_clock),
+      .long_symbol    (log2n == LOG2N_8K[3:0]),
+      .settled        (settled_reg),
+      .s_load_valid   (mult_valid && mult_op == OP_LOAD),
+      .s_int_valid    (mult_valid && mult_op == OP_INT),
+      .s_clock_valid  (mult_valid && mult_op == OP_CLOCK),
+      .s_carrier_valid(mult_valid && mult_op == OP_CARRIER),
+      .s_branch       (mult_branch),
+      .s_product      (mult_product),
+      .nco_freq       (nco_freq),
+      .cfo            (cfo),
+      .rate_step      (rate_step),
+      .clock_offset   (clock_offset)
+  );
 
-  // verilator lint_off UNUSEDSIGNAL
-  function [31:0] shift_error;
-    input [47:0] product;
-    input [4:0] amount;
-    reg [47:0] shifted;
-    begin
-      shifted = $unsigned($signed(product) >>> amount);
-      shift_error = shifted[31:0];
-    end
-  endfunction
-
-  function [31:0] gain;
-    input [31:0] error;
-    input [7:0] shift;
-    begin
-      gain = $unsigned($signed(error) >>> shift[4:0]);
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Loop filters, proportional plus integral
-  always @(posedge clk) begin
-    if (rst || load) begin
-      pi_valid_reg <= 4'd0;
-    end else begin
-      pi_valid_reg <= {
-        pi_valid_reg[2:0], mult_valid && (mult_op == OP_CLOCK || mult_op == OP_CARRIER)
-      };
-    end
-  end
-
-  always @(posedge clk) begin
-    pi1_clock_reg  <= (mult_op == OP_CLOCK);
-    pi1_branch_reg <= mult_branch;
-    if (mult_op == OP_CLOCK) begin
-      pi1_ki_reg <= gain(clock_error, settled_reg ? loop_clock[15:8] : FAST_KI_SHIFT);
-      pi1_kp_reg <= gain(clock_error, settled_reg ? loop_clock[7:0] : FAST_KP_SHIFT);
-    end else begin
-      pi1_ki_reg <= gain(mult_product[47:16], loop_carrier[15:8]);
-      pi1_kp_reg <= gain(mult_product[47:16], loop_carrier[7:0]);
-    end
-    pi2_clock_reg  <= pi1_clock_reg;
-    pi2_branch_reg <= pi1_branch_reg;
-    pi2_kp_reg     <= pi1_kp_reg;
-    pi3_kp_reg     <= pi2_kp_reg;
-    pi3_clock_reg  <= pi2_clock_reg;
-    pi4_clock_reg  <= pi3_clock_reg;
-  end
-
-  // The clock loop adds and clamps in separate stages
-  always @(posedge clk) begin
-    rate_neg_limit_reg <= ~rate_limit_reg + 1'b1;
-    rate_sum_reg       <= rate_integ_reg + pi1_ki_reg;
-    rate_out_reg       <= rate_integ_reg + pi3_kp_reg;
-  end
-
-  function [31:0] clamp;
-    input [31:0] value;
-    input [31:0] limit;
-    input [31:0] neg_limit;
-    begin
-      if ($signed(value) > $signed(limit)) begin
-        clamp = limit;
-      end else if ($signed(value) < $signed(neg_limit)) begin
-        clamp = neg_limit;
-      end else begin
-        clamp = value;
-      end
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst || load) begin
-      cfo_word_reg    <= 32'd0;
-      rate_integ_reg  <= 32'd0;
-      rate_offset_reg <= 32'd0;
-      for (b = 0; b < NB; b = b + 1) begin
-        integ_reg[b] <= 32'd0;
-        loop_reg[b]  <= 32'd0;
-      end
-    end else begin
-      if (mult_valid && mult_op == OP_LOAD) begin
-        cfo_word_reg <= mult_product[47:16];
-      end
-      if (mult_valid && mult_op == OP_INT) begin
-        cfo_word_reg <= cfo_word_reg + mult_product[31:0];
-      end
-      if (pi_valid_reg[0] && !pi1_clock_reg) begin
-        integ_reg[pi1_branch_reg] <= integ_reg[pi1_branch_reg] + pi1_ki_reg;
-      end
-      if (pi_valid_reg[1]) begin
-        if (pi2_clock_reg) begin
-          rate_integ_reg <= clamp(rate_sum_reg, rate_limit_reg, rate_neg_limit_reg);
-        end else begin
-          loop_reg[pi2_branch_reg] <= integ_reg[pi2_branch_reg] + pi2_kp_reg;
-        end
-      end
-      if (pi_valid_reg[3] && pi4_clock_reg) begin
-        rate_offset_reg <= clamp(rate_out_reg, rate_limit_reg, rate_neg_limit_reg);
-      end
-    end
-  end
-
-  // NCO and rate words
-  always @(posedge clk) begin
-    if (rst) begin
-      nco_base_reg  <= 32'd0;
-      rate_step_reg <= 32'd0;
-      for (b = 0; b < NB; b = b + 1) begin
-        nco_reg[b] <= 32'd0;
-        cfo_reg[b] <= 32'd0;
-      end
-    end else begin
-      nco_base_reg  <= nco_if + cfo_word_reg;
-      rate_step_reg <= rate_nominal + rate_offset_reg;
-      for (b = 0; b < NB; b = b + 1) begin
-        nco_reg[b] <= nco_base_reg + loop_reg[b];
-        cfo_reg[b] <= cfo_word_reg + loop_reg[b];
-      end
-    end
-  end
-
-  generate
-    for (g = 0; g < NB; g = g + 1) begin : g_branch_out
-      assign nco_freq[32*g+:32] = nco_reg[g];
-      assign cfo[32*g+:32] = cfo_reg[g];
-    end
-  endgenerate
-
-  assign rate_step = rate_step_reg;
-  assign clock_offset = rate_offset_reg;
   assign settled      = settled_reg;
   assign timing_drift = drift_reg;
 
@@ -737,7 +596,7 @@ module ool_tracking #(
   ) u_window (
       .clk           (clk),
       .rst           (rst),
-      .load          (load),
+      .load          (clear),
       .enable        (enable),
       .guard         (guard),
       .window_backoff(window_backoff),

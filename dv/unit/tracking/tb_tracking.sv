@@ -22,6 +22,8 @@ module tb_tracking;
   logic mode = 1'b1;
   logic [1:0] guard = 2'd2;
   logic load = 1'b0;
+  logic restart = 1'b0;
+  logic [7:0] path_fraction = 8'd32;
   logic enable = 1'b0;
   logic [15:0] det_cfo = 16'd0;
   logic int_valid = 1'b0;
@@ -54,10 +56,11 @@ module tb_tracking;
       .loop_carrier  (16'h0804),
       .loop_clock    (16'h0703),
       .window_backoff(8'd16),
-      .path_fraction (8'd32),
+      .path_fraction (path_fraction),
       .mode          (mode),
       .guard         (guard),
       .load          (load),
+      .restart       (restart),
       .enable        (enable),
       .det_cfo       (det_cfo),
       .int_valid     (int_valid),
@@ -236,23 +239,36 @@ module tb_tracking;
   int late_path[NB];
   bit fade[NB];
 
+  bit full_scale = 0;
+
   task automatic send_profile(input int branch, input int index, input int exponent);
     int n;
+    longint peak, threshold;
     n = 2048;
+    peak = 0;
     for (int k = 0; k < n; k++) begin
       int  delay;
       real amplitude;
+      logic signed [17:0] value_i, value_q;
       amplitude = 0.0;
       for (int p = 0; p < 2; p++) begin
         delay = ((p == 0 ? first_path[branch] : late_path[branch]) - offset_now + n) % n;
         if (k == delay) amplitude = (p == 0) ? (fade[branch] ? 0.02 : 0.5) : 1.0;
       end
+      value_i = 18'($rtoi(amplitude * 60000.0 / (1 << exponent)) + ((k * 7) % 5) - 2);
+      value_q = 18'(((k * 3) % 5) - 2);
+      if (full_scale && amplitude == 1.0) begin
+        value_i = 18'sd131071;
+        value_q = -18'sd131072;
+      end
+      if (longint'(value_i) * value_i + longint'(value_q) * value_q > peak)
+        peak = longint'(value_i) * value_i + longint'(value_q) * value_q;
       s_bin_valid <= 1'b1;
       s_bin_first <= (k == 0);
       s_bin_last <= (k == n - 1);
       s_bin_index <= k[12:0];
-      s_bin_i <= 18'($rtoi(amplitude * 60000.0 / (1 << exponent)) + ((k * 7) % 5) - 2);
-      s_bin_q <= 18'(((k * 3) % 5) - 2);
+      s_bin_i <= value_i;
+      s_bin_q <= value_q;
       s_bin_exp <= exponent[5:0];
       s_bin_tag <= {1'b1, branch[1:0], index[15:0]};
       s_bin_log2n <= 4'd11;
@@ -262,6 +278,13 @@ module tb_tracking;
     s_bin_first <= 1'b0;
     s_bin_last  <= 1'b0;
     repeat (20) @(posedge clk);
+
+    // The next profile's threshold is this peak scaled by the fraction
+    threshold = (peak * path_fraction) >>> 8;
+    if (dut.u_window.ref_reg[branch] != threshold)
+      fail($sformatf(
+           "branch %0d threshold %0d, expected %0d", branch, dut.u_window.ref_reg[branch], threshold
+           ));
   endtask
 
   int moves;
@@ -335,6 +358,97 @@ module tb_tracking;
     end
     if (offset_now != 100 - 16)
       fail($sformatf("window offset %0d after the early echo", offset_now));
+
+    // A full-scale tap and an odd fraction reach every slice of the scale product
+    $display("tracking: full-scale profile with a fraction of 211/256");
+    enable <= 1'b0;
+    path_fraction <= 8'd211;
+    full_scale = 1;
+    for (index = 112; index < 116; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, 0);
+    end
+    full_scale = 0;
+    path_fraction <= 8'd32;
+  endtask
+
+  // Every word back at the bare IF mixer and the nominal rate
+  task automatic check_cleared(input string when);
+    for (int b = 0; b < NB; b++) begin
+      if (cfo[32*b+:32] != 32'd0)
+        fail($sformatf("%s: branch %0d cfo %0d, expected 0", when, b, $signed(cfo[32*b+:32])));
+      if (nco_freq[32*b+:32] != NCO_IF) fail($sformatf("%s: branch %0d nco word not IF", when, b));
+    end
+    if (rate_step != RATE_NOMINAL) fail($sformatf("%s: rate word not nominal", when));
+    if (clock_offset != 32'd0) fail($sformatf("%s: clock offset %0d", when, $signed(clock_offset)));
+    if (timing_drift != 16'd0) fail($sformatf("%s: timing drift %0d", when, $signed(timing_drift)));
+    if (dut.settled) fail($sformatf("%s: clock loop still settled", when));
+  endtask
+
+  // Restart in mid-track with work in flight, then a fresh load
+  task automatic run_restart();
+    real carrier_word, got;
+    int restart_moves;
+    carrier_word = real'(NCO_CARRIER) / 4.0;
+
+    $display("tracking: restart in mid-track with a stale detection at the load input");
+    restart_moves = moves;
+    // Products of a new symbol close the last one, so every loop has an
+    // update in flight when the restart arrives with a load beside it
+    for (int b = 0; b < NB; b++) begin
+      s_cp_valid  <= 1'b1;
+      s_cp_branch <= b[1:0];
+      s_cp_symbol <= 16'd1400;
+      s_cp_sum_i  <= 32'd1000000;
+      s_cp_sum_q  <= 32'd300000;
+      @(posedge clk);
+      s_cp_valid  <= 1'b0;
+      s_sp_valid  <= 1'b1;
+      s_sp_branch <= b[1:0];
+      s_sp_symbol <= 16'd1400;
+      s_sp_sum_i  <= 32'd2000000;
+      s_sp_sum_q  <= 32'd500000;
+      @(posedge clk);
+      s_sp_valid <= 1'b0;
+    end
+    det_cfo    <= 16'($rtoi(0.25 * 65536.0));
+    int_offset <= 11'd5;
+    int_valid  <= 1'b1;
+    @(posedge clk);
+    int_valid <= 1'b0;
+    restart   <= 1'b1;
+    load      <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    load    <= 1'b0;
+    repeat (40) @(posedge clk);
+    check_cleared("after restart");
+    repeat (200) @(posedge clk);
+    check_cleared("200 cycles after restart");
+    if (moves != restart_moves) fail("window moved after the restart");
+
+    $display("tracking: restart alone, then a fresh load of -0.125 carrier and -2 carriers");
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    repeat (10) @(posedge clk);
+    check_cleared("after a second restart");
+    pulse_load(1'b1, 2'd2, -0.125);
+    int_offset <= -11'sd2;
+    int_valid  <= 1'b1;
+    @(posedge clk);
+    int_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    for (int b = 0; b < NB; b++) begin
+      got = real'($signed(cfo[32*b+:32])) / carrier_word;
+      $display("tracking: branch %0d cfo %f carriers after the fresh load", b, got);
+      if (got < -2.126 || got > -2.124)
+        fail($sformatf("branch %0d cfo %f carriers after the fresh load", b, got));
+      if (nco_freq[32*b+:32] != NCO_IF + cfo[32*b+:32]) fail("nco word is not IF plus cfo");
+    end
+    if (rate_step != RATE_NOMINAL) fail("rate word not nominal after the fresh load");
+    enable <= 1'b0;
+    repeat (4) @(posedge clk);
   endtask
 
   initial begin
@@ -349,6 +463,7 @@ module tb_tracking;
     rst <= 1'b0;
     repeat (10) @(posedge clk);
     run_loops();
+    run_restart();
     run_window();
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
