@@ -33,6 +33,8 @@ module ool_tracking_window #(
   localparam integer POWER_W = 37;
   localparam integer DELAY_W = 16;
   localparam [DELAY_W-1:0] DEADBAND = 16'd1;
+  localparam integer SLICES = (POWER_W + 7) / 8;
+  localparam integer PEAK_PAD_W = 8 * SLICES;
 
   // Profile pipeline
   reg                        p0_valid_reg;
@@ -88,7 +90,9 @@ module ool_tracking_window #(
   reg     [     DELAY_W-1:0] done_earliest_reg;
   reg                        done_found_reg;
   reg                        scale_reg;
-  reg     [             7:0] fraction_reg;
+  reg                        carry_reg;
+  reg                        sum_reg;
+  reg     [             7:0] fraction_reg      [      0:SLICES-1];
   reg     [       DELAY_W:0] candidate         [0:MAX_BRANCHES-1];
   reg     [       DELAY_W:0] earliest_pair     [             0:1];
   reg     [       DELAY_W:0] earliest;
@@ -98,6 +102,14 @@ module ool_tracking_window #(
   reg     [             2:0] stage_reg;
   reg     [             1:0] scale_branch_reg;
   reg     [       EXP_W-1:0] scale_exp_reg;
+  reg     [            15:0] scale_part_reg    [      0:SLICES-1];
+  reg     [             1:0] carry_branch_reg;
+  reg     [       EXP_W-1:0] carry_exp_reg;
+  reg     [            23:0] carry_low_reg;
+  reg     [            23:0] carry_mid_reg;
+  reg     [            12:0] carry_high_reg;
+  reg     [             1:0] sum_branch_reg;
+  reg     [       EXP_W-1:0] sum_exp_reg;
   // verilator lint_off UNUSEDSIGNAL
   reg     [     POWER_W+7:0] scale_product_reg;
   // verilator lint_on UNUSEDSIGNAL
@@ -113,6 +125,7 @@ module ool_tracking_window #(
   wire                       early_range;
   wire    [     DELAY_W-1:0] delay_next;
   wire    [       EXP_W-1:0] exp_diff;
+  wire    [  PEAK_PAD_W-1:0] peak_padded;
   wire    [     POWER_W-1:0] threshold_next;
   wire    [             3:0] done_entry;
   // verilator lint_off UNUSEDSIGNAL
@@ -306,22 +319,57 @@ module ool_tracking_window #(
 
   // Next threshold of this branch
   always @(posedge clk) begin
-    fraction_reg <= path_fraction;
+    for (b = 0; b < SLICES; b = b + 1) begin
+      fraction_reg[b] <= path_fraction;
+    end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       scale_reg <= 1'b0;
+      carry_reg <= 1'b0;
+      sum_reg   <= 1'b0;
     end else begin
       scale_reg <= done_reg;
+      carry_reg <= scale_reg;
+      sum_reg   <= carry_reg;
+    end
+  end
+
+  // Multiply the peak by the fraction in bytes, each with its own copy of
+  // the fraction, then add the byte products over two stages. One wide
+  // product, and even a 16 by 8 slice behind the fraction's fanout, misses
+  // the clock.
+  assign peak_padded = {{(PEAK_PAD_W - POWER_W) {1'b0}}, done_peak_reg};
+
+  always @(posedge clk) begin
+    if (done_reg) begin
+      scale_branch_reg <= done_branch_reg;
+      scale_exp_reg    <= done_exp_reg;
+      for (b = 0; b < SLICES; b = b + 1) begin
+        scale_part_reg[b] <= peak_padded[8*b+:8] * fraction_reg[b];
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (done_reg) begin
-      scale_branch_reg  <= done_branch_reg;
-      scale_exp_reg     <= done_exp_reg;
-      scale_product_reg <= {8'd0, done_peak_reg} * {{POWER_W{1'b0}}, fraction_reg};
+    if (scale_reg) begin
+      carry_branch_reg <= scale_branch_reg;
+      carry_exp_reg    <= scale_exp_reg;
+      carry_low_reg    <= {8'd0, scale_part_reg[0]} + {scale_part_reg[1], 8'd0};
+      carry_mid_reg    <= {8'd0, scale_part_reg[2]} + {scale_part_reg[3], 8'd0};
+      carry_high_reg   <= scale_part_reg[SLICES-1][12:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (carry_reg) begin
+      sum_branch_reg <= carry_branch_reg;
+      sum_exp_reg <= carry_exp_reg;
+      scale_product_reg <= {
+        {carry_high_reg, 16'd0} + {5'd0, carry_mid_reg} + {21'd0, carry_low_reg[23:16]},
+        carry_low_reg[15:0]
+      };
     end
   end
 
@@ -332,10 +380,10 @@ module ool_tracking_window #(
         ref_reg[b]     <= {POWER_W{1'b0}};
         ref_exp_reg[b] <= {EXP_W{1'b0}};
       end
-    end else if (scale_reg) begin
-      ref_reg[scale_branch_reg]      <= scale_product_reg[POWER_W+7:8];
-      ref_exp_reg[scale_branch_reg]  <= scale_exp_reg;
-      ref_have_reg[scale_branch_reg] <= 1'b1;
+    end else if (sum_reg) begin
+      ref_reg[sum_branch_reg]      <= scale_product_reg[POWER_W+7:8];
+      ref_exp_reg[sum_branch_reg]  <= sum_exp_reg;
+      ref_have_reg[sum_branch_reg] <= 1'b1;
     end
   end
 
