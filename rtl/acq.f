@@ -1,4 +1,3 @@
-rtl/ool_acq_atan.v
 rtl/ool_acq_power.v
 rtl/ool_acq_guard.v
 rtl/ool_acq_peak.v

@@ -1,4 +1,3 @@
-rtl/ool_atan.v
 rtl/ool_tracking_mult.v
 rtl/ool_tracking_window.v
 rtl/ool_tracking_filter.v

@@ -7,3 +7,4 @@ rtl/lib/ool_ram_sp.v
 rtl/lib/ool_ram_1r1w.v
 rtl/lib/ool_fifo_sync.v
 rtl/lib/ool_async_fifo.v
+rtl/ool_atan.v

@@ -34,6 +34,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_tps.v" -match "*'magnitude_full'*"
 // The carrier-map packing register shifts its oldest entry out unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_cmap.v" -match "*'word_reg'[2:0]*"
 
+// Acquisition has one angle in flight at a time and leaves the arctangent's
+// tag output open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ool_acq_peak.v" -match "*'m_tag'*"
+
 // The supervisor does not yet count an accepted cascade symbol in its loss rule.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_top.v" -match "*'casc_accepted'*"
 

@@ -343,17 +343,19 @@ module ool_acq_peak (
   wire angle_valid;
   wire [ANGLE_W-1:0] angle;
 
-  ool_acq_atan #(
-      .IN_W   (PHASE_SUM_W),
-      .ANGLE_W(ANGLE_W)
+  ool_atan #(
+      .IN_W (PHASE_SUM_W),
+      .TAG_W(1)
   ) u_atan (
       .clk    (clk),
       .rst    (rst || start),
       .s_valid(p4_declare_reg && state_reg == ST_SEARCH),
       .s_x    (p4_phase_i_reg),
       .s_y    (p4_phase_q_reg),
+      .s_tag  (1'b0),
       .m_valid(angle_valid),
-      .m_angle(angle)
+      .m_angle(angle),
+      .m_tag  ()
   );
 
   // Decide

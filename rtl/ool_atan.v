@@ -2,7 +2,7 @@
 
 module ool_atan #(
     parameter integer IN_W  = 32,
-    parameter integer TAG_W = 8
+    parameter integer TAG_W = 1
 ) (
     input  wire             clk,
     input  wire             rst,
@@ -18,35 +18,60 @@ module ool_atan #(
   // One CORDIC vectoring step per stage. Angles are kept with 20 bits to
   // the full turn and rounded to 16 at the output.
   localparam integer STEPS = 16;
-  localparam integer W = IN_W + 2;
   localparam integer Z_W = 20;
   localparam [Z_W-1:0] HALF_TURN = 20'h80000;
-  localparam [5:0] TOP_BIT = W[5:0] - 6'd3;
 
-  reg     [STEPS+2:0] valid_reg;
-  reg     [    W-1:0] x_reg                          [0:STEPS];
-  reg     [    W-1:0] y_reg                          [0:STEPS];
-  reg     [  Z_W-1:0] z_reg                          [0:STEPS];
-  reg     [TAG_W-1:0] tag_reg                        [0:STEPS];
-  reg     [    W-1:0] fold_x_reg;
-  reg     [    W-1:0] fold_y_reg;
-  reg     [  Z_W-1:0] fold_z_reg;
-  reg     [TAG_W-1:0] fold_tag_reg;
-  reg     [    W-1:0] norm_x_reg;
-  reg     [    W-1:0] norm_y_reg;
-  reg     [  Z_W-1:0] norm_z_reg;
-  reg     [TAG_W-1:0] norm_tag_reg;
-  reg     [      5:0] norm_shift_reg;
-  wire    [    W-1:0] span;
-  reg     [      5:0] msb;
-  reg     [     15:0] angle_reg;
-  reg     [TAG_W-1:0] angle_tag_reg;
-  reg                 angle_valid_reg;
+  // The folded vector is normalized so that its larger component fills
+  // MANT_W bits, and only those bits enter the rotations. Two guard bits
+  // hold the CORDIC gain on a diagonal (2.33 times the larger component)
+  // and one more the sign.
+  localparam integer MANT_W = 21;
+  localparam integer WORK_W = MANT_W + 3;
+  localparam integer EXT_W = (IN_W > MANT_W) ? IN_W : MANT_W;
+  localparam integer W = EXT_W + 3;
+  localparam integer SHIFT_W = 6;
+  localparam [SHIFT_W-1:0] TOP_BIT = EXT_W[SHIFT_W-1:0] - 1'b1;
 
-  wire    [    W-1:0] x_in = {{2{s_x[IN_W-1]}}, s_x};
-  wire    [    W-1:0] y_in = {{2{s_y[IN_W-1]}}, s_y};
-  wire    [  Z_W-1:0] z_out = z_reg[STEPS];
-  integer             i;
+  reg     [  STEPS+2:0] valid_reg;
+  reg     [      W-1:0] fold_x_reg;
+  reg     [      W-1:0] fold_y_reg;
+  reg     [    Z_W-1:0] fold_z_reg;
+  reg     [  TAG_W-1:0] fold_tag_reg;
+  reg     [      W-1:0] norm_x_reg;
+  reg     [      W-1:0] norm_y_reg;
+  reg     [    Z_W-1:0] norm_z_reg;
+  reg     [  TAG_W-1:0] norm_tag_reg;
+  reg     [SHIFT_W-1:0] norm_shift_reg;
+  reg     [ WORK_W-1:0] x_reg                [0:STEPS];
+  reg     [ WORK_W-1:0] y_reg                [0:STEPS];
+  reg     [    Z_W-1:0] z_reg                [0:STEPS];
+  reg     [  TAG_W-1:0] tag_reg              [0:STEPS];
+  reg     [       15:0] angle_reg;
+  reg     [  TAG_W-1:0] angle_tag_reg;
+  reg                   angle_valid_reg;
+
+  wire    [      W-1:0] x_in;
+  wire    [      W-1:0] y_in;
+  wire    [      W-1:0] span;
+  // Bits below the mantissa are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [      W-1:0] shifted_x;
+  wire    [      W-1:0] shifted_y;
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [    Z_W-1:0] z_out = z_reg[STEPS];
+  reg     [SHIFT_W-1:0] msb;
+  integer               i;
+
+  // Sign-extend, and pad short inputs below so the mantissa is never short
+  generate
+    if (EXT_W > IN_W) begin : g_pad
+      assign x_in = {{3{s_x[IN_W-1]}}, s_x, {(EXT_W - IN_W) {1'b0}}};
+      assign y_in = {{3{s_y[IN_W-1]}}, s_y, {(EXT_W - IN_W) {1'b0}}};
+    end else begin : g_wide
+      assign x_in = {{3{s_x[IN_W-1]}}, s_x};
+      assign y_in = {{3{s_y[IN_W-1]}}, s_y};
+    end
+  endgenerate
 
   function [Z_W-1:0] step_angle;
     input integer step;
@@ -72,8 +97,8 @@ module ool_atan #(
     end
   endfunction
 
-  function [W-1:0] shift_down;
-    input [W-1:0] value;
+  function [WORK_W-1:0] shift_down;
+    input [WORK_W-1:0] value;
     input integer amount;
     begin
       shift_down = $unsigned($signed(value) >>> amount);
@@ -105,14 +130,14 @@ module ool_atan #(
     fold_tag_reg <= s_tag;
   end
 
-  // Scale small vectors up so that the rotations keep their precision
+  // Find the top bit of the larger component
   assign span = fold_x_reg | (fold_y_reg ^ {W{fold_y_reg[W-1]}});
 
   always @(*) begin
-    msb = 6'd0;
+    msb = {SHIFT_W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
       if (span[i]) begin
-        msb = i[5:0];
+        msb = i[SHIFT_W-1:0];
       end
     end
   end
@@ -122,12 +147,16 @@ module ool_atan #(
     norm_y_reg     <= fold_y_reg;
     norm_z_reg     <= fold_z_reg;
     norm_tag_reg   <= fold_tag_reg;
-    norm_shift_reg <= (msb < TOP_BIT) ? (TOP_BIT - msb) : 6'd0;
+    norm_shift_reg <= (msb < TOP_BIT) ? (TOP_BIT - msb) : {SHIFT_W{1'b0}};
   end
 
+  // Scale up and keep the mantissa with its guard bits
+  assign shifted_x = norm_x_reg << norm_shift_reg;
+  assign shifted_y = norm_y_reg << norm_shift_reg;
+
   always @(posedge clk) begin
-    x_reg[0]   <= norm_x_reg << norm_shift_reg;
-    y_reg[0]   <= norm_y_reg << norm_shift_reg;
+    x_reg[0]   <= shifted_x[W-1-:WORK_W];
+    y_reg[0]   <= shifted_y[W-1-:WORK_W];
     z_reg[0]   <= norm_z_reg;
     tag_reg[0] <= norm_tag_reg;
   end
@@ -135,7 +164,7 @@ module ool_atan #(
   // Rotate towards the x axis
   always @(posedge clk) begin
     for (i = 0; i < STEPS; i = i + 1) begin
-      if (y_reg[i][W-1]) begin
+      if (y_reg[i][WORK_W-1]) begin
         x_reg[i+1] <= x_reg[i] - shift_down(y_reg[i], i);
         y_reg[i+1] <= y_reg[i] + shift_down(x_reg[i], i);
         z_reg[i+1] <= z_reg[i] - step_angle(i);
