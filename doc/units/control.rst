@@ -17,13 +17,17 @@ ool_supervisor_seq.v     Window sequencer, symbol index and window offset
 ool_supervisor_meta.v    Metadata table and symbol completion in index order
 ool_supervisor_branch.v  Branch quality check and branch states
 ool_supervisor_history.v Lock history FIFO and its write arbitration
-ool_tracking.v           NCO and rate words, carrier and sample-clock loops
-ool_tracking_mult.v      Shared loop multiplier (16 by 32 bits, three stages)
+ool_tracking.v           Loop detectors and the shared multiplier's schedule
+ool_tracking_filter.v    Loop filters, carrier gears, NCO and rate words
+ool_tracking_mult.v      Shared loop multiplier (16 by 32 bits in 16 by 8
+                         slices, four stages)
 ool_tracking_window.v    Window loop from the impulse-response power profile
-ool_atan.v               Pipelined CORDIC arctangent, 20 cycles
+ool_atan.v               Pipelined CORDIC arctangent, 20 cycles, shared with
+                         acquisition
 ======================== =======================================================
 
-The files are listed in rtl/control.f.
+The files are listed in rtl/control.f, except ool_atan.v, which is in rtl/lib.f
+because acquisition uses it too.
 
 Receiver states
 ---------------
@@ -171,11 +175,20 @@ cfo = det_cfo x carrier / 2^16 and clears every loop, int_valid adds
 int_offset x carrier. Here carrier is nco_carrier in 2K and nco_carrier / 4 in
 8K. The rate word starts at rate_nominal.
 
+The restart input clears everything that trk_load clears and sets cfo to zero
+without reading det_cfo, so every word returns to the bare IF mixer and the
+nominal rate three cycles later. Work already in the multiplier or the
+arctangents is dropped. Restart wins over a load in the same cycle. The top
+level drives restart with acq_start, so each new search, whether after GO, a
+retry or a drain, measures the signal without the previous lock's correction,
+whatever the detection reads at that moment.
+
 ================= ==============================================================
 Loop              Detector and filter
 ================= ==============================================================
 Carrier, per      e = angle(cp_sum) as a fraction of a turn, one carrier per turn
-branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI
+branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI,
+                  with KI stepped through 2, 4 and 6 before the register's
 Sample clock,     theta = angle(sum of sp_sum). The drift
 common            d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
                   in samples per symbol. The rate error d rate_nominal / N drives
@@ -191,13 +204,24 @@ angles differ by far more than the drift. The first five angles after TRACK
 starts only fill the history, and a drift above 2.5 samples per symbol (beyond
 the 200 ppm range) is dropped. Until the clock has settled the loop uses fixed
 shifts (KI 2, KP 6), which pull in a 150 ppm offset within about ten symbols,
-and then the register's gains. The supervisor enters LOCKED once the clock has
+and then the register's gains. Each carrier loop pulls in the same way, with
+integral shifts of 2, 4 and 6 for 16 updates each and then the register's KI
+(or the register's KI from the start where it is smaller). Every gain shift
+rounds to the nearest LSB. The supervisor enters LOCKED once the clock has
 settled or after twelve tracked symbols. The clock loop sums the pilot products
 of every branch until it has settled (four symbols in a row below 1/32 sample
 of drift), and
 from then only of the branches admitted for that symbol. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
-it. timing_drift is the mean of the last two drift values, 1.0 = 256 samples.
+it. timing_drift is the mean of the last two drift values, 1.0 = 256 samples,
+and is positive when the signal arrives later.
+
+Without the gears the carrier loops ran at the register's KI of 8 from the
+first update, a time constant of about 230 updates, and since they update only
+for admitted branches once the clock has settled, a branch admitted for only
+its last 400 symbols was left up to 0.004 carrier short of its offset.
+Truncating each shift toward minus infinity also left a one-sided dead band of
+about 0.001 carrier, which the rounding removes.
 
 Taking N rather than N + G as the symbol length in the clock loop changes only
 its gain (by at most 20 %), not its final value.
@@ -215,6 +239,19 @@ branch admitted for m is kept. The window target is the earliest of them minus
 BACKOFF. A move is made when the target differs from the current offset by
 more than one sample, limited to G/8, and at most once per inverse transform.
 
+Arctangent
+----------
+
+ool_atan folds the left half-plane onto the right, normalizes the vector so
+that its larger component fills 21 bits, and runs 16 CORDIC vectoring steps on
+24-bit words, whose two guard bits hold the CORDIC gain on a diagonal (2.33
+times the larger component). The angle leaves 20 cycles after the vector, as a
+16-bit fraction of a turn counterclockwise from the positive x axis. Bits below
+the 21-bit mantissa are dropped, which costs far less than the output LSB.
+Acquisition (18-bit inputs) and tracking (32 and 34 bits) use it. The channel
+estimator's ool_cordic rotates vectors by a given angle and computes no
+arctangent, so it stays a module of its own.
+
 Interface notes
 ---------------
 
@@ -223,6 +260,7 @@ Signal             Note
 ================== =============================================================
 s_bin_exp          Added to ool_tracking, needed to compare profiles with
                    different block exponents
+restart            Added to ool_tracking, driven by acq_start
 acq_phase          Added to every later index, as the acquisition defines it
 pass_done          Not used, passes are paced by their handshake
 META_TABLE_W       Parameter of both units, 16 x META_W = 2048
@@ -248,10 +286,18 @@ supervisor_random_init As supervisor, from a random register state before reset
 tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        with every branch failing its quality check for the first
                        1,000, four branches with different residual carrier
-                       offsets, then the window loop in 2K with a fading first
-                       path, a 110-sample move and an early echo
+                       offsets, a restart in mid-track with a load and a stale
+                       detection beside it and work in flight, a second restart,
+                       a fresh load, then the window loop in 2K with a fading
+                       first path, a 110-sample move and an early echo, each
+                       profile's next threshold checked, last with full-scale
+                       taps and a fraction of 211/256
 tracking_random_init   As tracking, from a random register state before reset
-tracking_atan          2,000 random vectors from 2^8 to 2^32 in magnitude
+tracking_atan          3,000 vectors at each of the three input widths in use
+                       (18, 32 and 34 bits): twelve corners (full-scale
+                       diagonals, the most negative values, the axes, unit
+                       vectors) and random angles with magnitudes spread evenly
+                       in log2 up to full scale
 ====================== ===========================================================
 
 The supervisor testbench replaces the other units by small models that answer
@@ -273,8 +319,8 @@ Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
 Drift estimate error, 8K      within 0.01 sample per symbol
 Clock offset after 500 symb.  147.0 ppm of 150
 Clock offset after 1,400      149.7 ppm
-Carrier loops after 1,400     within 0.001 carrier spacing
-Arctangent error              1 LSB of a turn (2^-16) above 2^16, 21 LSB at 2^8
+Carrier loops after 1,400     within 0.000012 carrier spacing (limit 0.002)
+Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================
 
 Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
@@ -284,16 +330,20 @@ Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
 Unit           Cells  Registers Area (um^2)   Slack (ps)  Slack for speed (ps)
 ============== ====== ========= ============= =========== ====================
 ool_supervisor 19,476 4,586     2,712         86          1,567
-ool_tracking   27,107 6,700     4,229         3           1,368
+ool_tracking   26,229 6,431     4,015         48          not run
 ============== ====== ========= ============= =========== ====================
 
 Synthesis spends spare time on area, so the small slack is by choice. The last
-column is its estimate for a build that favours speed.
+column is its estimate for a build that favours speed. The ool_tracking row
+comes from ``make synth-unit SYNTH_UNIT=ool_tracking`` (constraints in
+syn/unit.sdc). Before the window loop's threshold product and the loop
+multiplier were cut into slices, the same run gave 27,628 cells and missed
+the clock by 178 ps on the threshold product.
 
 Before the clock settles, timing_drift carries the remaining drift, which the
 cell router applies to every product across symbols.
 
-Every acquisition start, whether after GO, a retry or a drain, also reloads the
-tracking unit with a cleared detection, so each search measures the signal
+Every acquisition start, whether after GO, a retry or a drain, also restarts
+the tracking unit (see Tracking loops), so each search measures the signal
 through the bare IF mixer at the nominal rate and not through the previous
 lock's correction.
