@@ -317,8 +317,8 @@ Measurement                   Result
 ============================= =================================================
 Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
 Drift estimate error, 8K      within 0.01 sample per symbol
-Clock offset after 500 symb.  147.0 ppm of 150
-Clock offset after 1,400      149.7 ppm
+Clock offset after 500 symb.  151.5 ppm of 150, held while no branch is valid
+Clock offset after 1,400      150.04 ppm
 Carrier loops after 1,400     within 0.000012 carrier spacing (limit 0.002)
 Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================

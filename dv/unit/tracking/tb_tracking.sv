@@ -216,6 +216,8 @@ module tb_tracking;
     end
 
     expected_offset = eps_true * RATE_NOMINAL;
+    $display("tracking: clock offset %f ppm after %0d symbols", 1.0e6 * real'($signed(clock_offset)
+             ) / real'(RATE_NOMINAL), index);
     if (real'($signed(
             clock_offset
         )) < 0.97 * expected_offset || real'($signed(
