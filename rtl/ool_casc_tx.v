@@ -102,7 +102,7 @@ module ool_casc_tx #(
     end
   end
 
-  ool_fifo_sync #(
+  ool_casc_tx_buffer #(
       .WIDTH     (FIFO_W),
       .DEPTH_LOG2(FIFO_LOG2)
   ) u_fifo (
@@ -150,6 +150,17 @@ module ool_casc_tx #(
   reg [23:0] since_start_reg;
   reg [15:0] data_reg;
   reg valid_reg;
+  reg [23:0] pace_limit_reg;
+
+  // Pace symbol starts at fifteen sixteenths of the measured period, so that
+  // jitter in the measurement cannot make the link fall behind for good
+  always @(posedge clk) begin
+    if (rst) begin
+      pace_limit_reg <= 24'd0;
+    end else begin
+      pace_limit_reg <= period - {4'd0, period[23:4]};
+    end
+  end
 
   // Size of the next segment and whether all of its sums are in
   wire [7:0] segment_last = (remaining_reg > SEGMENT_CARRIERS) ? 8'd255 : remaining_reg[7:0] - 1'b1;
@@ -159,7 +170,7 @@ module ool_casc_tx #(
   // The symbol being sent is still open only if it is the newest admitted one
   wire symbol_closed = !(open_reg && admitted_reg && side_level == {(SIDE_LOG2 + 1) {1'b0}});
   wire segment_ready = symbol_closed || (!final_segment && written_reg >= segment_end);
-  wire pace_ok = (period == 24'd0) || (since_start_reg >= period);
+  wire pace_ok = (pace_limit_reg == 24'd0) || (since_start_reg >= pace_limit_reg);
 
   // The head belongs to this symbol unless it opens the next one
   wire head_ours = fifo_out_valid && (!head_first || !first_taken_reg);
@@ -171,6 +182,10 @@ module ool_casc_tx #(
   wire purge = !phase && fifo_out_valid &&
       (((state_reg == ST_IDLE) && !head_first) || ((state_reg == ST_BODY) && head_behind));
   wire start_symbol = phase && (state_reg == ST_IDLE) && side_out_valid && pace_ok && !purge;
+
+  // Pace from the first sync word of a symbol, which is where the link sees it start
+  wire first_sync = phase && (state_reg == ST_WAIT) && segment_ready &&
+      (position_reg == {CARRIER_W{1'b0}});
 
   assign fifo_out_ready = take_entry || purge;
   assign side_out_ready = start_symbol;
@@ -230,7 +245,7 @@ module ool_casc_tx #(
       first_taken_reg <= 1'b0;
       since_start_reg <= PACE_MAX;
     end else begin
-      if (start_symbol) begin
+      if (first_sync) begin
         since_start_reg <= 24'd1;
       end else if (since_start_reg != PACE_MAX) begin
         since_start_reg <= since_start_reg + 1'b1;

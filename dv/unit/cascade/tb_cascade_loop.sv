@@ -10,6 +10,7 @@ module tb_cascade_loop;
   localparam int Deadline = 40000;
   localparam int Period = 60000;
   localparam int SumSpacing = 2;
+  localparam int PaceLimit = Period - Period / 16;
   localparam int WatchdogCycles = 3_000_000;
 
   logic clk = 1'b0;
@@ -41,6 +42,19 @@ module tb_cascade_loop;
       .phase  (phase)
   );
 
+  // Symbol ticks of the slave's own receiver, one per period
+  logic routed_valid = 1'b0;
+  logic [15:0] routed_symbol = '0;
+  logic [23:0] period;
+
+  ool_casc_period u_period (
+      .clk          (clk),
+      .rst          (rst),
+      .routed_valid (routed_valid),
+      .routed_symbol(routed_symbol),
+      .period       (period)
+  );
+
   ool_casc_tx #(
       .FFT_LOG2_MAX(FftLog2)
   ) u_tx (
@@ -49,7 +63,7 @@ module tb_cascade_loop;
       .slave        (1'b1),
       .casc_en      (1'b1),
       .mode         (MODE_2K),
-      .period       (24'(Period)),
+      .period       (period),
       .phase        (phase),
       .s_sum_valid  (sum_valid),
       .s_sum_num_i  (sum_num_i),
@@ -127,6 +141,7 @@ module tb_cascade_loop;
       .slave          (1'b0),
       .casc_en        (1'b1),
       .mode           (MODE_2K),
+      .period         (period),
       .query_symbol   (query_symbol),
       .window         (window),
       .have           (have),
@@ -146,7 +161,7 @@ module tb_cascade_loop;
   longint cycle;
   int drops;
   int overflows[int];
-  int current_symbol;
+  logic [15:0] overflow_symbol;
 
   task automatic fail(string message);
     errors++;
@@ -160,7 +175,9 @@ module tb_cascade_loop;
       $finish;
     end
     if (!rst && irq_drop) drops++;
-    if (!rst && overflow) overflows[current_symbol]++;
+    // Overflow pulses one cycle after its sum
+    if (!rst && overflow) overflows[int'(overflow_symbol)]++;
+    overflow_symbol <= sum_symbol;
   end
 
   // Sums the slave sent, by symbol and carrier; carriers without an entry are pilots
@@ -170,14 +187,60 @@ module tb_cascade_loop;
     return (carrier % 12 != 3 * (symbol % 4)) && (carrier % 97 != 5) && (carrier != Carriers - 1);
   endfunction
 
-  task automatic feed_symbol(int symbol);
+  // Start of every symbol on the link: the sync word of its segment at carrier 0
+  longint link_start[int];
+  int link_word;
+  logic [15:0] link_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      link_word = 0;
+    end else if (phase) begin
+      if (link_valid) begin
+        if (link_word == 1) link_index = link_data;
+        if (link_word == 2 && link_data == 16'd0) begin
+          if (link_start.exists(int'(link_index) - 1) &&
+              cycle - link_start[int'(link_index)-1] < PaceLimit)
+            fail($sformatf(
+                 "symbol %0d started %0d cycles after the previous one, limit %0d",
+                 link_index,
+                 cycle - link_start[int'(link_index)-1],
+                 PaceLimit
+                 ));
+          link_start[int'(link_index)] = cycle;
+        end
+        link_word++;
+      end else begin
+        link_word = 0;
+      end
+    end
+  end
+
+  // Symbol ticks from the first steady symbol on
+  longint base_cycle;
+
+  task automatic wait_period(int count);
+    while (cycle < base_cycle + longint'(count) * Period) @(posedge clk);
+  endtask
+
+  initial begin
+    wait (base_cycle != 0);
+    for (int tick = 0; ; tick++) begin
+      wait_period(tick);
+      routed_valid  <= 1'b1;
+      routed_symbol <= 16'(1000 + tick);
+      @(posedge clk);
+      routed_valid <= 1'b0;
+    end
+  end
+
+  task automatic feed_symbol(int symbol, int spacing = SumSpacing);
     int last_data;
-    current_symbol = symbol;
     last_data = Carriers - 1;
     while (!data_carrier(symbol, last_data)) last_data--;
     for (int carrier = 0; carrier <= last_data; carrier++) begin
       if (!data_carrier(symbol, carrier)) begin
-        repeat (SumSpacing) @(posedge clk);
+        repeat (spacing) @(posedge clk);
         continue;
       end
       sent[symbol][carrier] = {$urandom, $urandom};
@@ -188,7 +251,7 @@ module tb_cascade_loop;
       sum_last    <= carrier == last_data;
       @(posedge clk);
       sum_valid <= 1'b0;
-      repeat (SumSpacing - 1) @(posedge clk);
+      repeat (spacing - 1) @(posedge clk);
     end
   endtask
 
@@ -250,35 +313,39 @@ module tb_cascade_loop;
     repeat (200) @(posedge clk);
 
     // Steady symbols, one per period: master buffer equals the sums bit for bit
+    base_cycle = cycle;
     for (int symbol = 40; symbol < 46; symbol++) begin
+      wait_period(symbol - 40 + 2);
       fork
         feed_symbol(symbol);
         master_pass(symbol + IndexOffset, 1'b1);
       join
-      repeat (Period - 40000) @(posedge clk);
     end
     if (overflows.size() != 0) fail("overflow with one symbol per period");
     if (drops != 0) fail($sformatf("%0d drops in steady traffic", drops));
+    if (period != 24'(Period)) fail($sformatf("measured period %0d, expected %0d", period, Period));
 
-    // Three slave passes back to back: the transmitter keeps one symbol per period,
-    // its buffer overflows, and lost sums read as zero at the master
+    // Three slave passes back to back, one sum per cycle: the transmitter keeps
+    // one symbol per period, its buffer overflows, and lost sums read as zero at
+    // the master
+    wait_period(8);
     fork
       begin
-        feed_symbol(46);
-        feed_symbol(47);
-        feed_symbol(48);
+        feed_symbol(46, 1);
+        feed_symbol(47, 1);
+        feed_symbol(48, 1);
       end
       begin
         master_pass(46 + IndexOffset, 1'b1);
       end
       begin
-        repeat (Period) @(posedge clk);
+        wait_period(9);
         master_pass(47 + IndexOffset, 1'b1);
         if (zeros_seen != overflows[47])
           fail($sformatf("symbol 47: %0d zero carriers, %0d overflows", zeros_seen, overflows[47]));
       end
       begin
-        repeat (2 * Period) @(posedge clk);
+        wait_period(10);
         wait (!est_busy);
         master_pass(48 + IndexOffset, !overflows.exists(48));
       end
@@ -288,8 +355,13 @@ module tb_cascade_loop;
     $display("overflows: %0d in symbol 47, %0d in symbol 48", overflows.exists(47
              ) ? overflows[47] : 0, overflows.exists(48) ? overflows[48] : 0);
 
+    if (!link_start.exists(47) || !link_start.exists(46))
+      fail("the burst did not reach the link");
+    else if (link_start[47] - link_start[46] > Period)
+      fail($sformatf("symbol 47 held %0d cycles", link_start[47] - link_start[46]));
+
     // Traffic resumes
-    repeat (Period) @(posedge clk);
+    wait_period(12);
     fork
       feed_symbol(49);
       master_pass(49 + IndexOffset, 1'b1);
