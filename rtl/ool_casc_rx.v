@@ -14,6 +14,7 @@ module ool_casc_rx #(
     input  wire        slave,
     input  wire        casc_en,
     input  wire        mode,
+    input  wire [23:0] period,
     // Combine-pass gate
     input  wire [15:0] query_symbol,
     input  wire        window,
@@ -162,6 +163,7 @@ module ool_casc_rx #(
       .rst             (rst),
       .flush           (flush),
       .mode            (mode),
+      .period          (period),
       .s_seg_valid     (seg_valid),
       .s_seg_index     (seg_index),
       .s_seg_first     (seg_first),

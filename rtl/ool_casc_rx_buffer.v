@@ -7,6 +7,7 @@ module ool_casc_rx_buffer #(
     input  wire        rst,
     input  wire        flush,
     input  wire        mode,
+    input  wire [23:0] period,
     // Oldest good segment from the parser
     input  wire        s_seg_valid,
     input  wire [15:0] s_seg_index,
@@ -66,6 +67,11 @@ module ool_casc_rx_buffer #(
   reg [CARRIER_W-1:0] slot_expect_reg[0:1];
   reg [1:0] slot_lock_reg;
   reg [1:0] slot_candidate_reg;
+  reg [1:0] slot_age_reg[0:1];
+  reg [23:0] age_timer_reg;
+  reg age_tick_reg;
+  reg [3:0] used_valid_reg;
+  reg [SYM_W-1:0] used_index_reg[0:3];
 
   reg offset_valid_reg;
   reg [SYM_W-1:0] offset_reg;
@@ -122,6 +128,10 @@ module ool_casc_rx_buffer #(
   wire release_incomplete = offset_valid_reg && !slot_lock_reg[release_slot] &&
       (slot_state_reg[release_slot] == SLOT_BROKEN) && (slot_mapped[release_slot] == query_symbol);
 
+  // A release that learns the offset keeps the next slave symbol
+  wire learn = release_valid && release_accept && !offset_valid_reg;
+  wire [SYM_W-1:0] learn_next = slot_index_reg[release_slot] + 1'b1;
+
   wire unlock = unlock_valid_reg[UNLOCK_DELAY-1];
   wire unlock_slot = unlock_slot_reg[UNLOCK_DELAY-1];
 
@@ -134,7 +144,7 @@ module ool_casc_rx_buffer #(
       wire [SYM_W-1:0] behind = slot_mapped[slot] - query_symbol;
       wire kept = release_accept && (release_slot == slot);
       assign stale[slot] = offset_valid_reg ? (behind[SYM_W-1] || behind == {SYM_W{1'b0}}) :
-          (slot_state_reg[slot] == SLOT_DONE);
+          ((slot_state_reg[slot] == SLOT_DONE) && !(learn && slot_index_reg[slot] == learn_next));
       assign free_now[slot] = !slot_lock_reg[slot] && (flush || forget ||
           (release_valid && stale[slot] && !kept));
     end
@@ -152,6 +162,8 @@ module ool_casc_rx_buffer #(
   reg class_in_window_reg;
   reg class_early_reg;
   reg class_same_reg;
+  reg class_newer_reg;
+  reg class_used_reg;
   reg class_at_expect_reg;
   reg class_past_expect_reg;
   reg class_at_start_reg;
@@ -161,6 +173,7 @@ module ool_casc_rx_buffer #(
   wire [SYM_W-1:0] seg_ahead = s_seg_index + offset_reg - next_reg;
   wire [CARRIER_W:0] seg_end = {1'b0, s_seg_first} + {6'd0, s_seg_count};
   wire [CARRIER_W-1:0] seg_expect = slot_expect_reg[s_seg_index[0]];
+  wire [SYM_W-1:0] seg_newer = s_seg_index - slot_index_reg[s_seg_index[0]];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -180,6 +193,9 @@ module ool_casc_rx_buffer #(
     class_in_window_reg   <= !offset_valid_reg || (seg_ahead <= 16'd1);
     class_early_reg       <= offset_valid_reg && (seg_ahead == 16'd2 || seg_ahead == 16'd3);
     class_same_reg        <= slot_index_reg[s_seg_index[0]] == s_seg_index;
+    class_newer_reg       <= !seg_newer[SYM_W-1] && (seg_newer != {SYM_W{1'b0}});
+    class_used_reg        <= used_valid_reg[s_seg_index[1:0]] &&
+        (used_index_reg[s_seg_index[1:0]] == s_seg_index);
     class_at_expect_reg   <= s_seg_first == seg_expect;
     class_past_expect_reg <= s_seg_first > seg_expect;
     class_at_start_reg    <= s_seg_first == {CARRIER_W{1'b0}};
@@ -187,6 +203,11 @@ module ool_casc_rx_buffer #(
 
   wire seg_slot = class_index_reg[0];
   wire [1:0] seg_slot_state = slot_state_reg[seg_slot];
+
+  // Before the offset is known a newer symbol replaces a complete one, unless
+  // the gate holds the pass that will take it
+  wire seg_held = (seg_slot_state == SLOT_DONE) &&
+      (offset_valid_reg || class_same_reg || !class_newer_reg || (window && have && query_slot == seg_slot));
 
   reg [2:0] outcome;
   reg seg_restart;
@@ -197,12 +218,12 @@ module ool_casc_rx_buffer #(
     if (class_malformed_reg) begin
       outcome = OUT_INDEX;
     end else if (class_stale_reg) begin
-      outcome = OUT_SILENT;
+      outcome = class_used_reg ? OUT_DUPLICATE : OUT_SILENT;
     end else if (class_early_reg) begin
       outcome = OUT_DUPLICATE;
     end else if (!class_in_window_reg) begin
       outcome = OUT_INDEX;
-    end else if (slot_lock_reg[seg_slot] || seg_slot_state == SLOT_DONE) begin
+    end else if (slot_lock_reg[seg_slot] || seg_held) begin
       outcome = OUT_DUPLICATE;
     end else if (seg_slot_state != SLOT_EMPTY && class_same_reg) begin
       if (seg_slot_state == SLOT_BROKEN) begin
@@ -234,11 +255,8 @@ module ool_casc_rx_buffer #(
   wire copy_keep = copy_end && !copy_cancel_reg && !free_now[copy_slot_reg];
   wire copy_complete = copy_keep && (copy_expect == carriers);
   wire [SYM_W-1:0] copy_ahead = copy_index_reg + offset_reg - next_reg;
-  wire learn_match = window && (copy_index_reg[1:0] == query_symbol[1:0]);
-  wire complete_placed = offset_valid_reg ? (copy_ahead <= 16'd1) : learn_match;
-
-  // A symbol that cannot be placed is dropped, and counted if it came in a window
-  wire complete_misindexed = copy_complete && !complete_placed && (offset_valid_reg || window);
+  wire complete_placed = !offset_valid_reg || (copy_ahead <= 16'd1);
+  wire complete_misindexed = copy_complete && !complete_placed;
 
   // Count each dropped arrival once per symbol index
   wire arrival_drop = decide && (outcome == OUT_INDEX || outcome == OUT_DUPLICATE);
@@ -269,6 +287,46 @@ module ool_casc_rx_buffer #(
     end
   end
 
+  // Tick once per symbol period for the age of candidates
+  always @(posedge clk) begin
+    if (rst) begin
+      age_timer_reg <= 24'd0;
+      age_tick_reg  <= 1'b0;
+    end else begin
+      age_tick_reg <= (period != 24'd0) && (age_timer_reg >= period - 1'b1);
+      if (period == 24'd0 || age_timer_reg >= period - 1'b1) begin
+        age_timer_reg <= 24'd0;
+      end else begin
+        age_timer_reg <= age_timer_reg + 1'b1;
+      end
+    end
+  end
+
+  // A candidate expires at the second tick after it completed, unless the gate holds its pass
+  wire [1:0] expire;
+
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_expire
+      assign expire[slot] = !offset_valid_reg && slot_candidate_reg[slot] &&
+          (slot_age_reg[slot] == 2'd2) && !(window && have && query_slot == slot);
+    end
+  endgenerate
+
+  // Slave symbols taken by a pass, by index mod 4, to spot a resend after use
+  always @(posedge clk) begin
+    if (rst || flush || forget) begin
+      used_valid_reg <= 4'd0;
+    end else if (release_valid && release_accept) begin
+      used_valid_reg[slot_index_reg[release_slot][1:0]] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (release_valid && release_accept) begin
+      used_index_reg[slot_index_reg[release_slot][1:0]] <= slot_index_reg[release_slot];
+    end
+  end
+
   // Slot states
   integer x;
 
@@ -281,8 +339,17 @@ module ool_casc_rx_buffer #(
       end
       slot_lock_reg      <= 2'b00;
       slot_candidate_reg <= 2'b00;
+      slot_age_reg[0]    <= 2'd0;
+      slot_age_reg[1]    <= 2'd0;
     end else begin
       for (x = 0; x < 2; x = x + 1) begin
+        if (age_tick_reg && slot_age_reg[x] != 2'd2) begin
+          slot_age_reg[x] <= slot_age_reg[x] + 1'b1;
+        end
+        if (expire[x]) begin
+          slot_state_reg[x]     <= SLOT_EMPTY;
+          slot_candidate_reg[x] <= 1'b0;
+        end
         if (free_now[x]) begin
           slot_state_reg[x]     <= SLOT_EMPTY;
           slot_candidate_reg[x] <= 1'b0;
@@ -315,6 +382,7 @@ module ool_casc_rx_buffer #(
       if (copy_keep) begin
         slot_expect_reg[copy_slot_reg] <= copy_expect;
         if (copy_complete) begin
+          slot_age_reg[copy_slot_reg]       <= 2'd0;
           slot_state_reg[copy_slot_reg]     <= complete_placed ? SLOT_DONE : SLOT_EMPTY;
           slot_candidate_reg[copy_slot_reg] <= complete_placed && !offset_valid_reg;
         end

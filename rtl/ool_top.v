@@ -308,6 +308,7 @@ module ool_top #(
   wire                      casc_irq_drop;
   wire                      casc_tx_overflow;
   wire                      casc_tx_phase;
+  wire [              23:0] casc_period;
 
   // Combiner outputs
   wire                      cell_valid;
@@ -808,6 +809,7 @@ module ool_top #(
       .slave          (cfg_slave),
       .casc_en        (cfg_casc_en),
       .mode           (rx_mode),
+      .period         (casc_period),
       .query_symbol   (casc_query_symbol),
       .window         (casc_window),
       .have           (casc_have),
@@ -923,7 +925,15 @@ module ool_top #(
       .phase  (casc_tx_phase)
   );
 
-  // The supervisor paces drain passes, so the transmitter's own pacing stays off
+  // Symbol period for cascade pacing and candidate age
+  ool_casc_period u_casc_period (
+      .clk          (clk),
+      .rst          (rst),
+      .routed_valid (routed_valid),
+      .routed_symbol(routed_symbol),
+      .period       (casc_period)
+  );
+
   ool_casc_tx #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_casc_tx (
@@ -932,7 +942,7 @@ module ool_top #(
       .slave        (cfg_slave),
       .casc_en      (cfg_casc_en),
       .mode         (rx_mode),
-      .period       (24'd0),
+      .period       (casc_period),
       .phase        (casc_tx_phase),
       .s_sum_valid  (sum_valid),
       .s_sum_num_i  (sum_num_i),

@@ -20,7 +20,14 @@ module ool_casc_buffer_checker (
     input logic [1:0] free_now,
     input logic       unlock,
     input logic       unlock_slot,
-    input logic       casc_rd_ok
+    input logic       casc_rd_ok,
+    input logic       flush,
+    input logic       window,
+    input logic       decide,
+    input logic       seg_restart,
+    input logic       offset_valid,
+    input logic [1:0] candidate,
+    input logic [1:0] expire
 );
 
   localparam logic [1:0] SlotDone = 2'd3;
@@ -38,7 +45,12 @@ module ool_casc_buffer_checker (
   assert property (@(posedge clk) reset_seen && !rst |-> !$isunknown(casc_rd_ok) && !$isunknown(have))
   else $error("cascade read port unknown after reset");
 
-  // A complete symbol the master has not used is never written
+  // A complete symbol the master has not used is never written. Before the
+  // offset is known, a newer symbol may replace a candidate nobody waits for.
+  wire [1:0] replace;
+  assign replace[0] = decide && seg_restart && seg_slot == 1'b0 && !offset_valid && candidate[0];
+  assign replace[1] = decide && seg_restart && seg_slot == 1'b1 && !offset_valid && candidate[1];
+
   a_no_write_to_done :
   assert property (@(posedge clk) disable iff (rst)
       write_valid |-> slot_state[copy_slot] != SlotDone && !slot_lock[copy_slot])
@@ -46,21 +58,33 @@ module ool_casc_buffer_checker (
 
   a_no_copy_into_done :
   assert property (@(posedge clk) disable iff (rst)
-      start_copy |-> slot_state[seg_slot] != SlotDone && !slot_lock[seg_slot])
+      start_copy |-> !slot_lock[seg_slot] && (slot_state[seg_slot] != SlotDone || replace[seg_slot]))
   else $error("segment directed into complete slot %0d", $sampled(seg_slot));
 
   // A complete slot stays complete until the master uses or retires it
   a_done_kept_0 :
   assert property (@(posedge clk) disable iff (rst)
-      slot_state[0] == SlotDone && !free_now[0] && !(unlock && unlock_slot == 1'b0)
-      |=> slot_state[0] == SlotDone)
+      slot_state[0] == SlotDone && !free_now[0] && !(unlock && unlock_slot == 1'b0) &&
+      !expire[0] && !replace[0] |=> slot_state[0] == SlotDone)
   else $error("complete slot 0 changed before use");
 
   a_done_kept_1 :
   assert property (@(posedge clk) disable iff (rst)
-      slot_state[1] == SlotDone && !free_now[1] && !(unlock && unlock_slot == 1'b1)
-      |=> slot_state[1] == SlotDone)
+      slot_state[1] == SlotDone && !free_now[1] && !(unlock && unlock_slot == 1'b1) &&
+      !expire[1] && !replace[1] |=> slot_state[1] == SlotDone)
   else $error("complete slot 1 changed before use");
+
+  // A symbol the gate has offered stays available until the pass is released
+  a_offer_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      window && have && !release_valid && !flush |=> have || !window)
+  else $error("offered cascade symbol lost before its release");
+
+  // Only a candidate expires, and only before the offset is known
+  a_expire_candidate :
+  assert property (@(posedge clk) disable iff (rst)
+      expire != 2'b00 |-> !offset_valid && ((candidate & expire) == expire))
+  else $error("expiry of a slot that is not a candidate");
 
   a_no_read_write_meet :
   assert property (@(posedge clk) disable iff (rst)
@@ -108,5 +132,12 @@ bind ool_casc_rx_buffer ool_casc_buffer_checker u_checker (
     .seg_slot      (seg_slot),
     .free_now      (free_now),
     .unlock        (unlock),
-    .unlock_slot   (unlock_slot)
+    .unlock_slot   (unlock_slot),
+    .flush         (flush),
+    .window        (window),
+    .decide        (decide),
+    .seg_restart   (seg_restart),
+    .offset_valid  (offset_valid_reg),
+    .candidate     (slot_candidate_reg),
+    .expire        (expire)
 );

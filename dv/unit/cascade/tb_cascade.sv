@@ -10,7 +10,7 @@ module tb_cascade;
   localparam int Segments = (Carriers + SegmentCarriers - 1) / SegmentCarriers;
   localparam int IndexOffset = 8;
   localparam int Deadline = 40000;
-  localparam int Spacing = 80000;
+  localparam int Spacing = 80000;  // symbol period given to the receiver
   localparam int WatchdogCycles = 6_000_000;
 
   // Causes in the order of the counter bits
@@ -105,6 +105,7 @@ module tb_cascade;
       .slave          (1'b0),
       .casc_en        (1'b1),
       .mode           (MODE_2K),
+      .period         (24'(Spacing)),
       .query_symbol   (query_symbol),
       .window         (window),
       .have           (have),
@@ -395,6 +396,10 @@ module tb_cascade;
     step("clean 110", 110, 1'b1);
     check_counts("clean 110", 0, 0, 0, 0, 0);
 
+    // A symbol resent after its pass used it is dropped and counted once
+    send_symbol(110 - IndexOffset);
+    check_counts("resend after use", 0, 0, 0, 0, 1);
+
     // A whole symbol sent twice baseline the pass
     fork
       begin
@@ -447,7 +452,10 @@ module tb_cascade;
     casc_reset(8);
     step("first after reset", 127, 1'b0);
     check_counts("first after reset", 0, 1, 0, 0, 0);
-    // Early symbols while a complete symbol waits for a busy estimator, offset not yet learned
+    // Early symbols while a complete symbol waits for a busy estimator, offset
+    // not yet learned. The offered symbol is kept and the next one on its slot
+    // is dropped as early; the newer symbol on the other slot replaces its
+    // candidate and is retired without a count when the offset is learned.
     fork
       for (int symbol = 128; symbol < 132; symbol++) send_symbol(symbol - IndexOffset);
       request(128, 1'b0, 1'b1, 0);
@@ -457,13 +465,37 @@ module tb_cascade;
         est_hold <= 1'b0;
       end
     join
-    check_counts("early while learning", 0, 0, 2, 0, 1);
+    check_counts("early while learning", 0, 0, 0, 0, 1);
     step("after reset", 129, 1'b1);
     check_counts("after reset", 0, 0, 0, 0, 0);
 
+    // Two symbols resent after use, one and two passes back
+    send_symbol(128 - IndexOffset);
+    send_symbol(129 - IndexOffset);
+    check_counts("resend two after use", 0, 0, 0, 0, 2);
+    step("after resend", 130, 1'b1);
+    check_counts("after resend", 0, 0, 0, 0, 0);
+
+    // The offset is learned from a symbol that completed before its pass was requested
+    casc_reset(8);
+    repeat (100) @(posedge casc_clk);
+    step("learn early", 131, 1'b1, FAULT_NONE, 0, 0, 0, 1'b1, 1'b0, 45000);
+    if (held_cycles != 1) fail($sformatf("early candidate held the pass %0d cycles", held_cycles));
+    check_counts("learn early", 0, 0, 0, 0, 0);
+    step("after learn early", 132, 1'b1);
+    check_counts("after learn early", 0, 0, 0, 0, 0);
+
+    // A candidate older than two symbol periods is never taken
+    casc_reset(8);
+    repeat (100) @(posedge casc_clk);
+    step("stale candidate", 133, 1'b0, FAULT_NONE, 0, 0, 0, 1'b1, 1'b0, 3 * Spacing);
+    check_counts("stale candidate", 0, 1, 0, 0, 0);
+    step("after stale candidate", 134, 1'b1);
+    check_counts("after stale candidate", 0, 0, 0, 0, 0);
+
     if (irq_seen != event_cycles)
       fail($sformatf("%0d drop interrupts in %0d cycles with drops", irq_seen, event_cycles));
-    if (pass_count != 30) fail($sformatf("%0d passes ran", pass_count));
+    if (pass_count != 35) fail($sformatf("%0d passes ran", pass_count));
     $display("%s: %0d passes, %0d accepted, %0d cycles", test_name, pass_count, accepted_count,
              cycle);
     if (errors == 0) $display("PASS %s", test_name);
