@@ -43,6 +43,7 @@
 #define OOL_HISTORY_LEVEL     0x104u
 #define OOL_TPS               0x108u
 #define OOL_TPS_LEVEL         0x10Cu
+#define OOL_COUNT16           0x110u
 #define OOL_CP_2K(i)          (0x400u + 4u * (i))
 #define OOL_CP_8K(i)          (0x500u + 4u * (i))
 #define OOL_TPS_2K(i)         (0x800u + 4u * (i))

@@ -21,6 +21,7 @@ module ool_host #(
     output wire                                      irq,
     input  wire [                               8:0] irq_sources,
     input  wire [                              15:0] count_events,
+    input  wire                                      casc_tx_overflow,
     // Control
     output wire                                      go,
     output wire                                      abort,
@@ -140,6 +141,7 @@ module ool_host #(
   localparam [15:0] ADDR_HISTORY_LEVEL = 16'h104;
   localparam [15:0] ADDR_TPS = 16'h108;
   localparam [15:0] ADDR_TPS_LEVEL = 16'h10C;
+  localparam [15:0] ADDR_COUNT16 = 16'h110;
 
   localparam integer CTRL_GO = 0;
   localparam integer CTRL_ABORT = 1;
@@ -212,6 +214,7 @@ module ool_host #(
   reg  [IRQ_W-1:0] irq_enable_reg;
   reg  [15:0] symbol_reg;
   reg  [16*CNT_W-1:0] count_reg;
+  reg  [CNT_W-1:0] count16_reg;
 
   wire        write_hit = complete & s_apb_pwrite & ~error_reg;
   wire [31:0] wdata = s_apb_pwdata;
@@ -473,6 +476,19 @@ module ool_host #(
     end
   endgenerate
 
+  // Cascade transmit overflow counter
+  wire count16_clear = write_hit & (address == ADDR_COUNT16);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count16_reg <= {CNT_W{1'b0}};
+    end else if (count16_clear) begin
+      count16_reg <= {{(CNT_W - 1) {1'b0}}, casc_tx_overflow};
+    end else if (casc_tx_overflow & ~&count16_reg) begin
+      count16_reg <= count16_reg + 1'b1;
+    end
+  end
+
   // Last symbol sent
   always @(posedge clk) begin
     if (rst) begin
@@ -564,6 +580,7 @@ module ool_host #(
         read_value  = {25'd0, tps_level};
         write_error = 1'b1;
       end
+      ADDR_COUNT16:       read_value = {16'd0, count16_reg};
       default: begin
         if ((address >= ADDR_BRANCH_BASE) && (address < ADDR_COUNT_BASE)) begin
           write_error = 1'b1;

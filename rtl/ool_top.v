@@ -985,7 +985,6 @@ module ool_top #(
 
   assign count_events = sup_count
       | casc_count
-      | ({15'd0, casc_tx_overflow} << CNT_OUT_DROPPED)
       | ({15'd0, out_dropped} << CNT_OUT_DROPPED)
       | ({15'd0, out_overflow} << CNT_OUT_OVERFLOW)
       | ({15'd0, dl_corrected} << CNT_SECDED_CORRECTED)
@@ -1014,6 +1013,7 @@ module ool_top #(
       .irq                (irq),
       .irq_sources        (irq_sources),
       .count_events       (count_events),
+      .casc_tx_overflow   (casc_tx_overflow),
       .go                 (cfg_go),
       .abort              (cfg_abort),
       .slave              (cfg_slave),

@@ -45,6 +45,8 @@ module tb_host;
   localparam logic [15:0] RegHistoryLevel = 16'h104;
   localparam logic [15:0] RegTps = 16'h108;
   localparam logic [15:0] RegTpsLevel = 16'h10C;
+  localparam logic [15:0] RegCount16 = 16'h110;
+  localparam int Counters = 17;
   localparam logic [15:0] RegCp2k = 16'h400;
   localparam logic [15:0] RegCp8k = 16'h500;
   localparam logic [15:0] RegTps2k = 16'h800;
@@ -78,6 +80,7 @@ module tb_host;
   logic irq;
   logic [IRQ_W-1:0] irq_sources = '0;
   logic [15:0] count_events = '0;
+  logic casc_tx_overflow = 1'b0;
   logic go;
   logic abort;
   logic slave;
@@ -170,6 +173,7 @@ module tb_host;
       .irq             (irq),
       .irq_sources     (irq_sources),
       .count_events    (count_events),
+      .casc_tx_overflow(casc_tx_overflow),
       .go              (go),
       .abort           (abort),
       .slave           (slave),
@@ -318,9 +322,14 @@ module tb_host;
     end
   end
 
+  // Address of counter i, COUNT16 sits apart from the other sixteen
+  function automatic logic [15:0] count_address(int i);
+    return (i < 16) ? RegCountBase + 16'(4 * i) : RegCount16;
+  endfunction
+
   // Events driven in a chosen cycle of the next APB access
   logic [IRQ_W-1:0] hook_irq;
-  logic [15:0] hook_count;
+  logic [Counters-1:0] hook_count;
   int hook_cycle;  // 0 first access cycle, 1 completing cycle, 2 the cycle after
 
   // APB master
@@ -349,7 +358,7 @@ module tb_host;
     forever begin
       if (hooked && hook_cycle == waits) begin
         irq_sources  = hook_irq;
-        count_events = hook_count;
+        {casc_tx_overflow, count_events} = hook_count;
       end
       @(posedge clk);
       if (pready === 1'b1) break;
@@ -360,7 +369,7 @@ module tb_host;
       end
       @(negedge clk);
       irq_sources  = '0;
-      count_events = '0;
+      {casc_tx_overflow, count_events} = '0;
     end
     read_data = prdata;
     error = pslverr;
@@ -376,13 +385,13 @@ module tb_host;
     penable = 1'b0;
     pwrite = 1'b0;
     irq_sources = '0;
-    count_events = '0;
+    {casc_tx_overflow, count_events} = '0;
     if (hooked && hook_cycle == 2) begin
       irq_sources  = hook_irq;
-      count_events = hook_count;
+      {casc_tx_overflow, count_events} = hook_count;
       @(negedge clk);
       irq_sources  = '0;
-      count_events = '0;
+      {casc_tx_overflow, count_events} = '0;
     end
     hook_irq   = '0;
     hook_count = '0;
@@ -545,7 +554,7 @@ module tb_host;
     end
     check_read(RegIrqStatus, 32'h0, {when, " IRQ_STATUS"});
     check_read(RegSymbol, 32'h0, {when, " SYMBOL"});
-    for (int i = 0; i < 16; i++) check_read(RegCountBase + 16'(4 * i), 32'h0, {when, " COUNT"});
+    for (int i = 0; i < Counters; i++) check_read(count_address(i), 32'h0, {when, " COUNT"});
     check_read(RegHistory, 32'h0, {when, " HISTORY (empty)"});
     check_read(RegHistoryLevel, 32'h0, {when, " HISTORY_LEVEL"});
     check_read(RegTps, 32'h0, {when, " TPS (empty)"});
@@ -565,7 +574,7 @@ module tb_host;
     logic [31:0] data;
     logic [31:0] expected;
     logic [15:0] unmapped[$];
-    int events[16];
+    int events[Counters];
 
     note("reset values");
     check_reset_values("after reset");
@@ -639,7 +648,7 @@ module tb_host;
       16'h074,
       16'h078,
       16'h07C,
-      16'h110,
+      16'h114,
       16'h1FC,
       16'h200,
       16'h3FC,
@@ -783,38 +792,39 @@ module tb_host;
       shadow[RegIrqEnable] = 32'h0;
     end
 
+    // COUNT16 counts the transmitter's overflow on its own input, so it and
+    // every other counter count events of the same cycle separately
     note("event counters");
-    for (int i = 0; i < 16; i++) events[i] = 0;
+    for (int i = 0; i < Counters; i++) events[i] = 0;
     for (int n = 0; n < 500; n++) begin
-      logic [15:0] pulse;
-      pulse = 16'($urandom()) & 16'($urandom());
+      logic [Counters-1:0] pulse;
+      pulse = Counters'({$urandom(), $urandom()}) & Counters'({$urandom(), $urandom()});
       @(negedge clk);
-      count_events = pulse;
-      for (int i = 0; i < 16; i++) events[i] += pulse[i];
+      {casc_tx_overflow, count_events} = pulse;
+      for (int i = 0; i < Counters; i++) events[i] += pulse[i];
     end
     @(negedge clk);
-    count_events = '0;
+    {casc_tx_overflow, count_events} = '0;
     idle(2);
-    for (int i = 0; i < 16; i++)
-      check_read(RegCountBase + 16'(4 * i), events[i], $sformatf("COUNT%0d", i));
+    for (int i = 0; i < Counters; i++)
+      check_read(count_address(i), events[i], $sformatf("COUNT%0d", i));
     @(negedge clk);
-    count_events = 16'hFFFF;
+    {casc_tx_overflow, count_events} = '1;
     repeat (65535 + 10) @(negedge clk);
-    count_events = 16'h0;
+    {casc_tx_overflow, count_events} = '0;
     idle(2);
-    for (int i = 0; i < 16; i++)
-      check_read(RegCountBase + 16'(4 * i), 32'd65535, $sformatf("COUNT%0d saturated", i));
-    for (int i = 0; i < 16; i++) begin
-      apb_write(RegCountBase + 16'(4 * i), $urandom(), 4'hF);
-      check_read(RegCountBase + 16'(4 * i), 32'd0, $sformatf("COUNT%0d cleared", i));
+    for (int i = 0; i < Counters; i++)
+      check_read(count_address(i), 32'd65535, $sformatf("COUNT%0d saturated", i));
+    for (int i = 0; i < Counters; i++) begin
+      apb_write(count_address(i), $urandom(), 4'hF);
+      check_read(count_address(i), 32'd0, $sformatf("COUNT%0d cleared", i));
     end
-    for (int i = 0; i < 16; i++) begin
-      hook_count = 16'h1 << i;
+    for (int i = 0; i < Counters; i++) begin
+      hook_count = Counters'(1) << i;
       hook_cycle = 1;
-      apb_write(RegCountBase + 16'(4 * i), 32'h0);
-      check_read(RegCountBase + 16'(4 * i), 32'd1, $sformatf(
-                 "COUNT%0d cleared in the cycle of its event", i));
-      apb_write(RegCountBase + 16'(4 * i), 32'h0);
+      apb_write(count_address(i), 32'h0);
+      check_read(count_address(i), 32'd1, $sformatf("COUNT%0d cleared in the cycle of its event", i));
+      apb_write(count_address(i), 32'h0);
     end
 
     note("HISTORY and TPS pops");
@@ -885,9 +895,9 @@ module tb_host;
     apb_write(RegAgc, 32'h0123_4567);
     apb_write(RegLfsr, 32'h0555_0333);
     apb_write(RegCountBase, 32'h0);
-    count_events = 16'h0001;
+    {casc_tx_overflow, count_events} = 16'h0001;
     @(negedge clk);
-    count_events = 16'h0;
+    {casc_tx_overflow, count_events} = 16'h0;
     irq_sources  = 9'h001;
     @(negedge clk);
     irq_sources = '0;
