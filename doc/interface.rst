@@ -156,40 +156,136 @@ later closing beats too, and each such symbol is counted in COUNT14.
 Cascade link
 ------------
 
-A second chip in slave mode sends its partial sums for every combined symbol
-over the 16-bit link, on the rising edge of the forwarded clock, with valid
-high for every word of a segment and low between segments. A symbol travels as
-segments of up to 256 carriers.
+A second chip in slave mode (CTRL.SLAVE and CTRL.CASC_EN set) sends its
+partial sums for every combined symbol to the master (CTRL.SLAVE clear,
+CTRL.CASC_EN set) over a one-way link: casc_tx_clk, casc_tx_data and
+casc_tx_valid of the slave drive casc_rx_clk, casc_rx_data and casc_rx_valid
+of the master. The link has no back-pressure and no replay.
 
-===== ======================================================================
-Word  Content
-===== ======================================================================
-0     Sync word 0x47A5
-1     Symbol index
-2     First carrier index in [12:0], bits [15:13] zero
-3     Carrier count minus one in [7:0], slave flags in [15:8]
-4..   Three words per carrier in carrier order: num I, num Q, den
-last2 CRC-32 high half
-last  CRC-32 low half
-===== ======================================================================
+Clock and words
+~~~~~~~~~~~~~~~
 
-The CRC is CRC-32 with polynomial 0x04C11DB7, initial value 0xFFFFFFFF, final
-XOR 0xFFFFFFFF, not reflected, computed over all words before it, most
-significant bit of each word first. num and den are in the combiner's sum
-format (see the fixed-point specification). A symbol is complete when its
-segments cover every active carrier once. The master drops, and counts by cause,
-a symbol that is corrupt, incomplete, late (not complete by the deadline
-CASC_DEADLINE after its own estimates are ready), early, duplicated or
-misindexed, and then combines its own branches for that symbol. CRC errors are
-counted per segment, late and incomplete symbols per master pass that went
-without the cascade, and misindexed, duplicate or early symbols once per index.
-Bit 8 of the slave flags carries the slave's mode.
+casc_tx_clk is clk divided by 6 (60 MHz), high for three clk cycles and low
+for three. casc_tx_data and casc_tx_valid change only on the clk edge half-way
+between two rising edges of casc_tx_clk, and the master samples them on the
+rising edge of casc_rx_clk. One word moves per forwarded clock cycle.
+casc_tx_valid is high for every word of a segment and low for at least one
+word between segments. The master takes a word after a word with valid low as
+the first word of a segment.
 
-After casc_rx_rst_n rises, the first word accepted is the one at the sixth
-rising edge of casc_rx_clk. The default CASC_DEADLINE suits 2K. In 8K the link
-needs about 124,000 clk cycles for a symbol's sums, so you must raise the
-deadline accordingly, while still leaving the pass time to end before the next
-symbol's cells arrive.
+================ ========= ========= =====================================================
+Port             Clock     Delay     Minimum and maximum, in ps
+================ ========= ========= =====================================================
+casc_tx_clk      clk       output    56 and 556
+casc_tx_data     clk       output    56 and 556
+casc_tx_valid    clk       output    56 and 556
+casc_rx_data     casc_rx   input     5,556 and 11,111 after the rising edge of casc_rx_clk
+casc_rx_valid    casc_rx   input     5,556 and 11,111 after the rising edge of casc_rx_clk
+================ ========= ========= =====================================================
+
+The slave's three outputs leave registers on clk and change within the output
+window above, so at its pins the data change 8,333 ps after a rising edge of
+casc_tx_clk, give or take that window. The master's input window leaves
+2,778 ps on either side of the midpoint, which covers the slave's window and
+556 ps of skew between the clock and data traces on the board.
+
+Segments
+~~~~~~~~
+
+A symbol travels as segments, each a burst of the words below.
+
+=========== ======= ==============================================================
+Word        Bits    Content
+=========== ======= ==============================================================
+0           [15:0]  Sync word 0x47A5
+1           [15:0]  Slave symbol index
+2           [12:0]  First carrier index f of the segment
+2           [15:13] Zero
+3           [7:0]   Carrier count minus one, n - 1 for n carriers (1 to 256)
+3           [8]     Slave mode, 1 for 8K
+3           [15:9]  Zero
+4 + 3c      [15:0]  Carrier f + c: num I
+5 + 3c      [15:0]  Carrier f + c: num Q
+6 + 3c      [15:0]  Carrier f + c: den
+4 + 3n      [15:0]  CRC-32, bits [31:16]
+5 + 3n      [15:0]  CRC-32, bits [15:0]
+=========== ======= ==============================================================
+
+num I, num Q and den are the slave combiner's sums in their block format, a
+shared 4-bit exponent in den [15:12] (see the backend unit description). The
+segments of one symbol cover its active carriers 0 to K - 1 (K = 1,705 in 2K,
+6,817 in 8K) exactly once, in ascending order, and contiguously: each segment
+starts at the carrier after the previous one's last. The slave sends segments
+of 256 carriers, the last one shorter, so 7 segments per symbol in 2K and 27
+in 8K. Carriers that carry no data cell (pilots and TPS cells) are sent as
+three zero words. All segments of a symbol are sent before the first segment
+of the next symbol.
+
+The CRC covers every word of the segment before it, the sync word included.
+It is CRC-32 with polynomial 0x04C11DB7, initial value 0xFFFFFFFF, words fed
+most significant bit first, no reflection, and the result inverted (the
+parameters known as CRC-32/BZIP2, applied to the words as big-endian byte
+pairs). For example, the segment 0x47A5, 0x0005, 0x0000, 0x0000, 0x0001,
+0x0002, 0x0003 (symbol 5, carrier 0 alone, 2K) ends with 0x5FA2, 0xA459.
+
+Symbol index and pacing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbol index is the slave's own, which is aligned so that index mod 4
+equals its scattered-pilot phase. The master's index differs by an offset
+that is a multiple of four. The master learns the offset from the first
+complete slave symbol whose index mod 4 matches the master symbol being
+combined and that completed while that symbol's combine pass waited or
+shortly before it was requested. A symbol that completed less than one
+symbol period before the request always qualifies, and one that completed
+two or more periods before never does. It learns again
+after four passes in a row went without a cascade symbol, and after every
+reset of the receive domain.
+
+The slave starts a symbol (its first sync word) no less than 15/16 of its
+symbol period after it started the previous one, even while it drains. The
+period is measured in clk cycles between the first transforms of consecutive
+symbols. Until a period has been measured the slave does not pace. A symbol
+needs 30,984 clk cycles on the link in 2K and 123,840 in 8K.
+
+Deadline
+~~~~~~~~
+
+When the master's combine pass of symbol m is ready, the master waits until
+the slave symbol for m is complete or CASC_DEADLINE clk cycles have passed,
+whichever comes first, and then starts the pass. A drain pass never waits.
+The default CASC_DEADLINE (40,000) suits 2K. In 8K you must raise it to cover
+the link time and the skew between the chips, while still leaving the pass
+time to end before symbol m + 8 leaves the FFT.
+
+Faults
+~~~~~~
+
+Only complete symbols whose segments all passed their CRC are combined. A
+faulty symbol is dropped, the master combines its own branches for that
+symbol, the CASC_DROP interrupt fires, and the fault is counted once as
+below.
+
+===================================================== =========== =================
+Fault                                                 Counted per Counter
+===================================================== =========== =================
+Word after an idle word that is not the sync word,    Segment     COUNT4 (CRC)
+a segment cut short by a new one, or a CRC mismatch
+Symbol not complete by the deadline                   Master pass COUNT5 (late)
+Symbol index outside the master's window, reserved    Symbol      COUNT6 (misindexed)
+header bits set, or f + n above K
+Symbol with a carrier gap at the deadline             Master pass COUNT7 (incomplete)
+Segment or symbol sent twice, a symbol resent after   Symbol      COUNT15 (duplicate
+the master used it, or a symbol two or three ahead                or early)
+of the master
+===================================================== =========== =================
+
+Segments of a symbol that the master has already passed without it are
+dropped without a further count, because the pass counted it late. A reset of
+the receive domain (casc_rx_rst_n) drops every cascade symbol in flight
+without a count. After casc_rx_rst_n rises, the first word accepted is the
+one at the sixth rising edge of casc_rx_clk. The slave counts sums lost for
+lack of room in its transmit buffer in COUNT16 and sends them as zeros.
 
 Register access
 ---------------
@@ -289,6 +385,9 @@ Offset  Name             Access Fields (reset value)
                                 [16] bit, [30:17] magnitude (the real part of the DBPSK
                                 sum divided by 256, saturating), [31] VALID (0 when empty)
 0x10C   TPS_LEVEL        RO     [6:0] entries held
+0x110   COUNT16          RW     Cascade transmit overflow: sums the slave dropped for lack
+                                of room in its transmit buffer. [15:0], saturating. A
+                                write of any value clears the counter
 0x400   CP_2K[0..63]     RW     [12:0] continual-pilot carrier, 2K, ascending
 0x500   CP_8K[0..191]    RW     [12:0] continual-pilot carrier, 8K, ascending
 0x800   TPS_2K[0..31]    RW     [12:0] TPS carrier, 2K, ascending
@@ -303,7 +402,8 @@ Counters (COUNTi): 0 lock, 1 loss, 2 branch excluded, 3 branch readmitted,
 4 cascade CRC error, 5 cascade late, 6 cascade misindexed, 7 cascade incomplete,
 8 output cells dropped, 9 SECDED corrected, 10 SECDED uncorrectable, 11 sample
 FIFO overflow, 12 sample stream break, 13 TPS FIFO overflow, 14 symbols with
-output overflow, 15 cascade duplicate or early.
+output overflow, 15 cascade duplicate or early. COUNT16 at 0x110 counts cascade
+transmit overflow.
 
 Lock history events: 1 LOCK, 2 LOSS, 3 EXCLUDED, 4 RECOVERING, 5 READMITTED,
 6 MODE_CHANGE, 7 SAMPLE_BREAK, 8 DRAIN_DONE, 9 ACQUISITION_FAIL. An event that

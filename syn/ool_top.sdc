@@ -32,7 +32,14 @@ port_delays input clk $core_period $core_inputs
 port_delays output clk $core_period $core_outputs
 port_delays input adc_clk $adc_period [get_ports {adc_rst_n adc_data*}]
 port_delays output adc_clk $adc_period [get_ports {tuner_gain*}]
-port_delays input casc_rx_clk $casc_rx_period [get_ports {casc_rx_rst_n casc_rx_data* casc_rx_valid}]
+port_delays input casc_rx_clk $casc_rx_period [get_ports {casc_rx_rst_n}]
+
+# The slave changes cascade data half-way between forwarded rising edges. A
+# window from a third to two thirds of the period after the rising edge covers
+# the slave's output window and the board skew between clock and data.
+set casc_rx_inputs [get_ports {casc_rx_data* casc_rx_valid}]
+set_input_delay -clock casc_rx_clk -max [expr {$casc_rx_period * 2.0 / 3.0}] $casc_rx_inputs
+set_input_delay -clock casc_rx_clk -min [expr {$casc_rx_period / 3.0}] $casc_rx_inputs
 
 # Reset inputs assert asynchronously and are released through the reset
 # synchronizers, so no path starts at them.
