@@ -11,14 +11,14 @@ adds it to its own sums, or combines its own branches alone. The link is one
 way and has no replay, so every fault ends in a dropped symbol, never in a
 retry.
 
-Three modules make up the unit:
+Four modules make up the unit:
 
 =============== ================================================================
 Module          Job
 =============== ================================================================
-ool_casc_tx     Slave side. Buffers the combiner's sums, builds segments with
-                header and CRC-32 and drives the link, one word per forwarded
-                clock.
+ool_casc_tx     Slave side. Buffers the combiner's sums (submodule
+                ool_casc_tx_buffer), builds segments with header and CRC-32 and
+                drives the link, one word per forwarded clock.
 ool_casc_rx     Master side. Captures the link, crosses it into the core,
                 parses and checks segments, stages them and copies good ones
                 into the cascade buffer. Serves the combiner's read port and
@@ -27,6 +27,8 @@ ool_casc_rx     Master side. Captures the link, crosses it into the core,
 ool_casc_gate   Sits between the supervisor's pass request and the channel
                 estimator. Holds a pass until its cascade symbol is complete or
                 the deadline passes.
+ool_casc_period Measures the symbol period in clk cycles for the transmitter's
+                pacing and the receiver's candidate age.
 =============== ================================================================
 
 The segment format and the CRC are given in the interface specification. The
@@ -37,7 +39,11 @@ Transmitter
 -----------
 
 Every sum that the combiner delivers (one per data carrier) is written into a
-FIFO with its carrier index and a symbol-start mark. A second, four-entry FIFO
+FIFO with its carrier index and a symbol-start mark. The FIFO
+(ool_casc_tx_buffer) keeps its entries in two ool_ram_sp banks, even and odd
+addresses, behind a two-entry output queue. A write always goes ahead, and a
+read waits one cycle when the write of that cycle takes its bank, so a burst
+of one sum per cycle still leaves every other cycle to the reader. A second, four-entry FIFO
 holds the index of every symbol that was admitted. The serializer takes one
 symbol at a time and walks every active carrier, 0 to K-1, in segments of 256
 carriers (the last one shorter). A carrier whose sum is at the head of the FIFO
@@ -51,14 +57,23 @@ middle of one. Between segments the link idles for one word.
 
 Words advance on the clock divider's phase strobe, so casc_tx_data and
 casc_tx_valid change half-way between rising edges of casc_tx_clk (clk / 6,
-60 MHz). A new symbol starts no earlier than `period` clk cycles after the
-previous one started (0 turns this pacing off), so the slave sends at most one
-symbol per symbol period even when it drains.
+60 MHz).
+
+A new symbol's first sync word goes out no earlier than 15/16 of `period` clk
+cycles after the previous symbol's first sync word, so the slave sends at most
+one symbol per symbol period even when it drains. The sixteenth is left for
+jitter in the measured period, because pacing at a period even slightly too
+long would make the link fall further behind with every symbol. A period of 0
+turns pacing off. ool_casc_period measures `period` as the clk cycles between
+the first routed transforms (routed_valid) of two consecutive symbol indices.
+It holds its last value while no symbols are routed, in DRAIN for example,
+and never measures across a gap in the index, such as a relock.
 
 ===================== =========================================================
 Quantity              Value
 ===================== =========================================================
-FIFO                  2^FFT_LOG2_MAX entries of 63 bits (8,192 or 2,048)
+FIFO                  2^FFT_LOG2_MAX entries of 63 bits (8,192 or 2,048), two
+                      banks of 4,096 or 1,024 words
 Link words per symbol 20,640 in 8K (27 segments), 5,164 in 2K (7 segments)
 Link time per symbol  123,840 clk cycles (344 us) in 8K, 30,984 (86 us) in 2K
 ===================== =========================================================
@@ -67,7 +82,8 @@ The FIFO holds a whole symbol of data carriers (6,048 in 8K, 1,512 in 2K), so
 a pass at full speed never overflows it when the previous symbol has been sent.
 A symbol is admitted at its first sum only if the FIFO has room for two more
 entries. One entry is kept for the symbol's last sum, so every admitted symbol
-is closed. A sum that finds no room is dropped and pulses `overflow`. A
+is closed. A sum that finds no room is dropped and pulses `overflow`, which the
+host counts in COUNT16. A
 dropped sum goes out as zeros, so the master combines that cell from its own
 branches alone. A symbol that is not admitted is not sent at all.
 
@@ -122,11 +138,17 @@ DONE slot is locked while the master's pass reads it.
 
 Both chips align their symbol index mod 4 to the pilot phase, so the slave's
 index i maps to the master's index j = i + offset with offset a multiple of
-four. The offset is learned from the first symbol that completes while a
-non-drain pass request of the master waits (the gate's window) and whose index
-satisfies i mod 4 = m mod 4 for the waiting symbol m. That pass takes the
-symbol and sets offset = m - i. A symbol that completes outside a window
-before the offset is known is discarded without a count.
+four. Before the offset is known, every symbol that completes becomes a
+candidate in its slot, whether or not a pass waits. The first pass of master
+symbol m that finds a candidate with i mod 4 = m mod 4 takes it and sets
+offset = m - i. A candidate whose slot is needed by a newer slave symbol is
+replaced by it, unless the gate holds a pass that will take the candidate (the
+gate's window, a non-drain request still before its deadline). A candidate
+expires at the second tick of a free-running timer of `period` clk cycles after
+it completed, so it lives between one and two symbol periods, unless the gate
+holds its pass. Candidates that are replaced, expire or are passed over are
+dropped without a count. A release that learns the offset keeps the other slot
+only if it holds slave symbol i + 1.
 
 With the offset known, a good segment of slave symbol i is judged by
 d = i + offset - n, where n is the master symbol after the last one passed.
@@ -135,7 +157,8 @@ d = i + offset - n, where n is the master symbol after the last one passed.
 Segment                                         Outcome
 =============================================== ===============================
 Reserved header bits set, or first + count > K  Dropped, misindexed
-d in -4 to -1 (the master has passed it)        Dropped, no count
+d in -4 to -1, symbol used by a pass            Dropped, duplicate or early
+d in -4 to -1, symbol not used                  Dropped, no count
 d = 2 or 3                                      Dropped, duplicate or early
 d outside -4 to 3                               Dropped, misindexed
 Slot locked or DONE                             Dropped, duplicate or early
@@ -148,11 +171,17 @@ Slot EMPTY or holds another symbol, first > 0   Slot restarts with i, BROKEN
 =============================================== ===============================
 
 Before the offset is known the d rules are skipped and the slot rules apply
-alone. A complete symbol is never overwritten: a segment for a slot that holds
-a complete, unused symbol is dropped as early. A copied segment that completes
-its symbol makes the slot DONE when d is 0 or 1. Otherwise the symbol is
-dropped and counted as misindexed (before the offset is known, only when a
-window is open). Drops on arrival are counted once per symbol index.
+alone, except that a newer symbol replaces a candidate as described above.
+Once the offset is known a complete symbol is never overwritten: a segment for
+a slot that holds a complete, unused symbol is dropped as early. A copied
+segment that completes its symbol makes the slot DONE when d is 0 or 1.
+Otherwise the symbol is dropped and counted as misindexed. Drops on arrival are
+counted once per symbol index.
+
+The receiver keeps the index of the last slave symbol taken by a pass for each
+value of i mod 4, so a symbol resent after the master used it is told apart
+from one that merely arrived too late. The late one was counted when its pass
+went without it.
 
 When the gate releases the pass of master symbol m, the receiver locks slot
 m mod 2 if the pass takes it. Every other slot whose symbol maps to m or below
@@ -203,7 +232,7 @@ empties every unlocked slot and forgets the offset, so every cascade symbol in
 flight is dropped and the master combines its own branches until the offset is
 learned again. A pass that is already reading a locked slot finishes with it.
 Clearing CASC_EN or setting SLAVE does the same on the master side. A core reset
-restarts all three modules.
+restarts every module of the unit.
 
 Drop counts
 -----------
@@ -215,7 +244,7 @@ CNT_CASC_CRC        Segments with a bad CRC, a bad sync word or cut short
 CNT_CASC_LATE       Master passes without cascade entry, not incomplete
 CNT_CASC_INCOMPLETE Master passes without cascade entry whose symbol had a gap
 CNT_CASC_INDEX      Arriving symbols that cannot be placed by their index
-CNT_CASC_DUPLICATE  Arriving symbols dropped as duplicate or early
+CNT_CASC_DUPLICATE  Arriving symbols dropped as duplicate, early or resent after use
 =================== ============================================================
 
 Each count is a one-cycle pulse in count_events at the bit of its counter, and
@@ -236,8 +265,9 @@ casc_rx_valid   in  1     Link valid
 clk, rst        in  1     Core clock and reset
 slave, casc_en  in  1     CTRL.SLAVE and CTRL.CASC_EN
 mode            in  1     Receiver mode, sets K
+period          in  24    Symbol period in clk cycles, 0 while unknown
 query_symbol    in  16    Symbol of the pass request the gate holds
-window          in  1     The gate waits for a non-drain pass
+window          in  1     The gate holds a non-drain pass before its deadline
 have            out 1     Cascade symbol query_symbol is complete
 release_valid   in  1     The gate releases the pass of query_symbol
 release_accept  in  1     That pass takes its cascade entry
@@ -269,6 +299,17 @@ casc_release_accept out 1     To the receiver's release_accept
 casc_accepted       out 1     A pass took its cascade entry
 =================== === ===== ================================================
 
+ool_casc_period:
+
+============= === ===== ========================================================
+Port          Dir Width Meaning
+============= === ===== ========================================================
+clk, rst      in  1     Core clock and reset
+routed_valid  in  1     A transform was routed (chan_est routed_valid)
+routed_symbol in  16    Its symbol index
+period        out 24    Clk cycles between consecutive symbols, 0 until measured
+============= === ===== ========================================================
+
 ool_casc_tx (parameter FFT_LOG2_MAX):
 
 ============== === ===== ======================================================
@@ -277,7 +318,7 @@ Port           Dir Width Meaning
 clk, rst       in  1     Core clock and reset
 slave, casc_en in  1     The transmitter runs when both are set
 mode           in  1     Receiver mode, sets K and flag bit 8
-period         in  24    Minimum clk cycles between symbol starts, 0 for none
+period         in  24    Symbol period in clk cycles, 0 turns pacing off
 phase          in  1     Strobe of the forwarded-clock divider
 s_sum_*        in  --    Slave sums from the combiner (m_sum_* there)
 casc_tx_data   out 16    Link word
@@ -291,9 +332,12 @@ Accuracy and timing
 The link carries the combiner's block format bit for bit, so the unit spends
 none of the 43 dB MER budget. The receiver's decision on a segment is prepared
 one cycle ahead (the index sum and the carrier compares are registered), and
-the CRC step of 16 bits is one XOR tree per cycle. Synthesized alone at the
-slow corner for 360 MHz before placement, the worst slack is 185 ps in the
-receiver (8K build), 470 ps in the transmitter and 965 ps in the gate.
+the CRC step of 16 bits is one XOR tree per cycle. Each module was synthesized
+alone at the slow corner for 360 MHz before placement, by the synthesis script
+of make synth with that module as top and only its clocks constrained (no make
+target runs this). The worst slack is 283 ps in the receiver (8K build),
+387 ps in the transmitter, 966 ps in the gate and 1,401 ps in ool_casc_period.
+In the 8K build the transmit buffer maps to eight 2,048 x 39 RAM macros.
 
 Tests
 -----
@@ -303,20 +347,28 @@ Test          What it shows
 ============= ===================================================================
 cascade       A second-chip model against the receiver and gate: offset
               learning, CRC error, lost segment, lost last segment, repeated
-              segment, late symbol, misindexed and early symbols, a whole
-              symbol sent twice, an early-draining slave (four symbols back to
-              back), drain with and without a complete symbol, the cascade
-              absent for six passes (each held exactly CASC_DEADLINE), relearning,
-              a receive-domain reset in mid-symbol, a segment starting in the
-              first cycle after that reset, and early symbols while a complete
-              one waits for a busy estimator before the offset is known. Each
-              step checks every read of its pass (ok and data) and the exact
-              counts by cause.
-cascade_loop  Transmitter into receiver over the forwarded clock: six symbols
-              with pilot gaps, master buffer equal to the sums bit for bit and
-              zero on pilots; then three slave passes back to back, where the
-              overflow count equals the carriers read as zero and an
-              unadmitted symbol is late at the master.
+              segment, late symbol, misindexed and early symbols, a symbol
+              resent one pass after use and two symbols resent one and two
+              passes after use, a whole symbol sent twice, an early-draining
+              slave (four symbols back to back), drain with and without a
+              complete symbol, the cascade absent for six passes (each held
+              exactly CASC_DEADLINE), relearning, a receive-domain reset in
+              mid-symbol, a segment starting in the first cycle after that
+              reset, early symbols while a complete one waits for a busy
+              estimator before the offset is known, learning from a symbol
+              that completed before its pass was requested, and a candidate
+              that expired after three periods. Each step checks every read of
+              its pass (ok and data) and the exact counts by cause.
+cascade_loop  Transmitter into receiver over the forwarded clock, with the
+              period measured by ool_casc_period from symbol ticks: six
+              symbols with pilot gaps, master buffer equal to the sums bit for
+              bit and zero on pilots; then three slave passes back to back at
+              one sum per cycle, where no symbol starts on the link sooner than
+              15/16 of the period after the previous one, the overflow count
+              equals the carriers read as zero, and an unadmitted symbol is late
+              at the master. The transmit buffer's checker compares every entry
+              with a queue model, so bank conflicts under the burst are checked
+              entry by entry.
 ============= ===================================================================
 
 The bound checkers hold the concurrent assertions: ool_casc_rx_checker (a
@@ -325,13 +377,15 @@ staging write into a waiting bank), ool_casc_buffer_checker (no segment
 directed into or written to a complete or locked slot, a complete slot stays
 so until used or retired, copy and read never meet), ool_casc_gate_checker (a
 drain pass is never held, the wait never exceeds the deadline, valid/ready
-rules) and ool_casc_tx_checker (words change only after the phase strobe,
-segment length matches its header).
+rules), ool_casc_tx_checker (words change only after the phase strobe,
+segment length matches its header) and ool_casc_tx_buffer_checker (order and
+count of entries, level, head held until taken, a bank never read and written
+in one cycle). The buffer checker also asserts that a symbol offered by the
+gate stays available until its release and that only candidates expire.
 
 Not built
 ---------
 
 The slave flags are sent but not checked. The metadata CASCADE bit and the
 supervisor's use of accepted cascade symbols for global loss are outside this
-unit (casc_accepted gives the event). The transmitter's FIFO uses the
-register-file wrapper, which maps 8,192 x 63 bits to 64 small macros.
+unit (casc_accepted gives the event).
