@@ -128,7 +128,8 @@ module ool_casc_rx_buffer #(
   wire release_incomplete = offset_valid_reg && !slot_lock_reg[release_slot] &&
       (slot_state_reg[release_slot] == SLOT_BROKEN) && (slot_mapped[release_slot] == query_symbol);
 
-  // A release that learns the offset keeps the next slave symbol
+  // Before the offset is known a release retires only the candidate it passed
+  // over, and one that learns the offset keeps the next slave symbol
   wire learn = release_valid && release_accept && !offset_valid_reg;
   wire [SYM_W-1:0] learn_next = slot_index_reg[release_slot] + 1'b1;
 
@@ -143,8 +144,10 @@ module ool_casc_rx_buffer #(
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_free
       wire [SYM_W-1:0] behind = slot_mapped[slot] - query_symbol;
       wire kept = release_accept && (release_slot == slot);
+      wire passed_over = learn ? (slot_index_reg[slot] != learn_next) :
+          (slot_index_reg[slot][1:0] == query_symbol[1:0]);
       assign stale[slot] = offset_valid_reg ? (behind[SYM_W-1] || behind == {SYM_W{1'b0}}) :
-          ((slot_state_reg[slot] == SLOT_DONE) && !(learn && slot_index_reg[slot] == learn_next));
+          ((slot_state_reg[slot] == SLOT_DONE) && passed_over);
       assign free_now[slot] = !slot_lock_reg[slot] && (flush || forget ||
           (release_valid && stale[slot] && !kept));
     end

@@ -146,9 +146,11 @@ replaced by it, unless the gate holds a pass that will take the candidate (the
 gate's window, a non-drain request still before its deadline). A candidate
 expires at the second tick of a free-running timer of `period` clk cycles after
 it completed, so it lives between one and two symbol periods, unless the gate
-holds its pass. Candidates that are replaced, expire or are passed over are
-dropped without a count. A release that learns the offset keeps the other slot
-only if it holds slave symbol i + 1.
+holds its pass. A release that takes no cascade symbol retires a candidate
+with the released symbol's index mod 4, because that candidate came too late
+for it, and keeps the others. A release that learns the offset keeps the other
+slot only if it holds slave symbol i + 1. Candidates that are replaced, expire
+or are retired this way are dropped without a count.
 
 With the offset known, a good segment of slave symbol i is judged by
 d = i + offset - n, where n is the master symbol after the last one passed.
@@ -356,7 +358,8 @@ cascade       A second-chip model against the receiver and gate: offset
               mid-symbol, a segment starting in the first cycle after that
               reset, early symbols while a complete one waits for a busy
               estimator before the offset is known, learning from a symbol
-              that completed before its pass was requested, and a candidate
+              that completed before its pass was requested, a candidate kept
+              over the release of a pass it does not match, and a candidate
               that expired after three periods. Each step checks every read of
               its pass (ok and data) and the exact counts by cause.
 cascade_loop  Transmitter into receiver over the forwarded clock, with the

@@ -485,17 +485,29 @@ module tb_cascade;
     step("after learn early", 132, 1'b1);
     check_counts("after learn early", 0, 0, 0, 0, 0);
 
+    // A candidate for the next symbol survives the release of a pass it does not match
+    casc_reset(8);
+    repeat (100) @(posedge casc_clk);
+    send_symbol(136 - IndexOffset);
+    request(135, 1'b0, 1'b0, 0);
+    check_counts("candidate kept over a release", 0, 1, 0, 0, 0);
+    request(136, 1'b0, 1'b1, 0);
+    if (held_cycles != 1) fail($sformatf("kept candidate held the pass %0d cycles", held_cycles));
+    check_counts("candidate taken after a release", 0, 0, 0, 0, 0);
+    step("after kept candidate", 137, 1'b1);
+    check_counts("after kept candidate", 0, 0, 0, 0, 0);
+
     // A candidate older than two symbol periods is never taken
     casc_reset(8);
     repeat (100) @(posedge casc_clk);
-    step("stale candidate", 133, 1'b0, FAULT_NONE, 0, 0, 0, 1'b1, 1'b0, 3 * Spacing);
+    step("stale candidate", 138, 1'b0, FAULT_NONE, 0, 0, 0, 1'b1, 1'b0, 3 * Spacing);
     check_counts("stale candidate", 0, 1, 0, 0, 0);
-    step("after stale candidate", 134, 1'b1);
+    step("after stale candidate", 139, 1'b1);
     check_counts("after stale candidate", 0, 0, 0, 0, 0);
 
     if (irq_seen != event_cycles)
       fail($sformatf("%0d drop interrupts in %0d cycles with drops", irq_seen, event_cycles));
-    if (pass_count != 35) fail($sformatf("%0d passes ran", pass_count));
+    if (pass_count != 38) fail($sformatf("%0d passes ran", pass_count));
     $display("%s: %0d passes, %0d accepted, %0d cycles", test_name, pass_count, accepted_count,
              cycle);
     if (errors == 0) $display("PASS %s", test_name);
