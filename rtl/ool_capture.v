@@ -35,6 +35,10 @@ module ool_capture (
   localparam integer RUN_W = 6;
   localparam integer CLIP_GAP = 8;
   localparam integer CLIP_GAP_W = 4;
+  localparam integer OVERLOAD_CLIPS = 4;
+  localparam integer OVERLOAD_WINDOWS = 3;
+  localparam integer WINDOW_CLIPS_W = 3;
+  localparam integer OVERLOAD_RUN_W = 2;
   localparam integer COUNT_W = 16;
   localparam integer TARGET_W = 12;
   localparam integer DEADBAND_W = 4;
@@ -273,6 +277,36 @@ module ool_capture (
   reg [RUN_W-1:0] clip_run_reg;
   reg [CLIP_GAP_W-1:0] clip_gap_reg;
   reg attack_reg;
+  reg [WINDOW_CLIPS_W-1:0] window_clips_reg;
+  reg [OVERLOAD_RUN_W-1:0] overload_run_reg;
+
+  // A window counts as clipping with OVERLOAD_CLIPS clipped samples outside
+  // predicted bursts. A burst shorter than CLIP_RUN spans at most two windows,
+  // so three clipping windows in a row mean an overloaded input.
+  wire window_clipping = (window_clips_reg >= OVERLOAD_CLIPS[WINDOW_CLIPS_W-1:0]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      window_clips_reg <= {WINDOW_CLIPS_W{1'b0}};
+      overload_run_reg <= {OVERLOAD_RUN_W{1'b0}};
+    end else begin
+      if (window_done_reg) begin
+        window_clips_reg <= {WINDOW_CLIPS_W{1'b0}};
+        if (!window_clipping || attack_reg) begin
+          overload_run_reg <= {OVERLOAD_RUN_W{1'b0}};
+        end else if (overload_run_reg != OVERLOAD_WINDOWS[OVERLOAD_RUN_W-1:0]) begin
+          overload_run_reg <= overload_run_reg + 1'b1;
+        end
+      end else begin
+        if (clip_reg && !predicted && !window_clipping) begin
+          window_clips_reg <= window_clips_reg + 1'b1;
+        end
+        if (attack_reg) begin
+          overload_run_reg <= {OVERLOAD_RUN_W{1'b0}};
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -302,7 +336,8 @@ module ool_capture (
       // for CLIP_GAP samples. A tone at the IF crosses zero every few samples
       // even when it is driven far into the rails, so a run of strictly
       // consecutive clips would never be seen.
-      attack_reg <= 1'b0;
+      attack_reg <= window_done_reg && window_clipping
+          && (overload_run_reg == OVERLOAD_WINDOWS[OVERLOAD_RUN_W-1:0] - 1'b1);
       if (clip_reg && !predicted) begin
         clip_gap_reg <= {CLIP_GAP_W{1'b0}};
         if (clip_run_reg == CLIP_RUN[RUN_W-1:0]) begin

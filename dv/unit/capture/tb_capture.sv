@@ -15,7 +15,7 @@ module tb_capture;
   localparam int Latency = 4;
   localparam int BurstLength = 20;
   localparam int TrainInterval = 3000;
-  localparam longint MaxCycles = 1_500_000;
+  localparam longint MaxCycles = 2_000_000;
 
   string test_name;
   int seed;
@@ -185,16 +185,22 @@ module tb_capture;
   int changes;
   logic [7:0] last_gain;
   bit watch_tracking;
+  bit allow_attack;
+  int attacks;
 
   always @(posedge clk) begin
     if (!rst && tuner_gain != last_gain) begin
-      if (watch_tracking) begin
-        if (cycle - last_change < Period) fail("tracking steps closer than PERIOD");
-        if (tuner_gain != last_gain + 8'd1 && tuner_gain != last_gain - 8'd1) begin
-          fail($sformatf("tracking step from %0d to %0d", last_gain, tuner_gain));
+      if (watch_tracking && allow_attack && tuner_gain == last_gain - 8'd8) begin
+        attacks++;
+      end else begin
+        if (watch_tracking) begin
+          if (cycle - last_change < Period) fail("tracking steps closer than PERIOD");
+          if (tuner_gain != last_gain + 8'd1 && tuner_gain != last_gain - 8'd1) begin
+            fail($sformatf("tracking step from %0d to %0d", last_gain, tuner_gain));
+          end
         end
+        last_change = cycle;
       end
-      last_change = cycle;
       changes++;
     end
     last_gain <= tuner_gain;
@@ -230,6 +236,7 @@ module tb_capture;
     blank_misses = 0;
     changes = 0;
     watch_tracking = 1'b0;
+    allow_attack = 1'b0;
     antenna_rms = 126.0;
     enable = 1'b1;
     cfg = make_cfg(1'b0);
@@ -321,6 +328,24 @@ module tb_capture;
     run(4 * TrainInterval);
     if (status_learned) fail("stopped train still learned");
     if (changes != 0 || tuner_gain != code) fail("gain code moved during the train");
+
+    // Overload while tracking: an input 12 dB over the target clips often but
+    // in short runs, and each three clipping windows in a row take an attack
+    // step, while the remaining fine steps keep to one per PERIOD
+    $display("[%0t] %s: tracking, input 12 dB over the target", $time, test_name);
+    code = tuner_gain;
+    allow_attack = 1'b1;
+    attacks = 0;
+    antenna_rms = antenna_rms * 4.0;
+    run(4096);
+    $display("[%0t] %s: code %0d after 4096 samples, %0d attack steps", $time, test_name,
+             tuner_gain, attacks);
+    if (tuner_gain > code - 16) fail($sformatf("overload moved the code only from %0d to %0d", code,
+                                               tuner_gain));
+    converge("overload while tracking", 100000);
+    allow_attack = 1'b0;
+    antenna_rms = antenna_rms / 4.0;
+    converge("back from the overload", 150000);
 
     // Fast attack while tracking
     watch_tracking = 1'b0;
