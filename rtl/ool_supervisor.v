@@ -4,10 +4,12 @@ module ool_supervisor #(
     parameter integer NUM_BRANCHES   = 4,
     parameter integer FFT_LOG2_MAX   = 13,
     parameter integer META_TABLE_W   = 2048,
+    parameter integer NODE_TABLE_W   = 64,
     parameter integer DETECT_TIMEOUT = 8388608,
     parameter integer STEP_TIMEOUT   = 4194304,
     parameter integer SYMBOL_TIMEOUT = 2097152,
     parameter integer DEFAULT_PERIOD = 131072,
+    parameter integer DRAIN_TIMEOUT  = 1048576,
     parameter integer SETTLE_SAMPLES = 64
 ) (
     input  wire                      clk,
@@ -90,6 +92,8 @@ module ool_supervisor #(
     // verilator lint_off UNUSEDSIGNAL
     input  wire                      pass_done,
     // verilator lint_on UNUSEDSIGNAL
+    // Cascade symbol accepted with the pass handshake
+    input  wire                      casc_accepted,
     // Carrier map
     output wire                      map_mode,
     input  wire                      map_ready,
@@ -99,6 +103,7 @@ module ool_supervisor #(
     output wire                      rx_mode,
     output wire [               1:0] rx_guard,
     output wire [  META_TABLE_W-1:0] meta_table,
+    output wire [  NODE_TABLE_W-1:0] node_table,
     // Lock history
     input  wire                      hist_pop,
     output wire [              31:0] hist_data,
@@ -124,6 +129,7 @@ module ool_supervisor #(
   localparam [31:0] STEP_LIMIT = $unsigned(STEP_TIMEOUT);
   localparam [31:0] SYMBOL_LIMIT = $unsigned(SYMBOL_TIMEOUT);
   localparam [31:0] SETTLE_LIMIT = $unsigned(SETTLE_SAMPLES);
+  localparam [31:0] DRAIN_LIMIT = $unsigned(DRAIN_TIMEOUT);
 
   // Acquisition steps
   localparam [2:0] ACQ_HOLD = 3'd0;
@@ -174,6 +180,7 @@ module ool_supervisor #(
   reg                 pass_drain_reg;
   reg  [   SYM_W-1:0] drain_end_reg;
   reg  [        23:0] drain_timer_reg;
+  reg  [        31:0] drain_wait_reg;
 
   // Event pulses to the history
   reg                 fsm_event_valid_reg;
@@ -203,6 +210,7 @@ module ool_supervisor #(
   wire [         1:0] dec_branch;
   wire [   SYM_W-1:0] dec_symbol;
   wire                dec_admit;
+  wire                dec_node;
   wire                ev_valid;
   wire [         3:0] ev_code;
   wire [         1:0] ev_branch;
@@ -220,6 +228,7 @@ module ool_supervisor #(
   wire                pass_due;
   wire                pass_accept;
   wire [        23:0] drain_period;
+  wire                drain_expired;
   wire                acq_timeout;
 
   assign tracking_state = (gstate_reg == GST_TRACK) || (gstate_reg == GST_LOCKED);
@@ -248,7 +257,7 @@ module ool_supervisor #(
   assign sample_fault = sample_break || sample_overflow || adc_in_reset;
   assign loss_need = (lock_loss == 4'd0) ? 4'd1 : lock_loss;
   assign nobranch_loss = (gstate_reg == GST_LOCKED) && complete_valid && (complete_mask == {NB{1'b0}})
-      && (nobranch_reg + 1'b1 >= loss_need);
+      && !casc_accepted && (nobranch_reg + 1'b1 >= loss_need);
 
   // Branches that fail their first tracked symbols need a few symbols to
   // come back, so TRACK is bounded in symbols instead of by L.
@@ -267,6 +276,11 @@ module ool_supervisor #(
   assign m_pass_symbol = pass_symbol_reg;
   assign m_pass_drain = pass_drain_reg;
   assign drain_period = (period == 24'd0) ? DEFAULT_PERIOD[23:0] : period;
+
+  // A pass request that the estimator has not taken after DRAIN_TIMEOUT cycles
+  // in DRAIN is withdrawn, and the drain ends without the remaining symbols
+  assign drain_expired = (gstate_reg == GST_DRAIN) && pass_valid_reg && !m_pass_ready
+      && (drain_wait_reg >= DRAIN_LIMIT);
 
   // verilator lint_off UNUSEDSIGNAL
   function sub32_negative;
@@ -320,6 +334,7 @@ module ool_supervisor #(
       pass_drain_reg        <= 1'b0;
       drain_end_reg         <= {SYM_W{1'b0}};
       drain_timer_reg       <= 24'd0;
+      drain_wait_reg        <= 32'd0;
       fsm_event_valid_reg   <= 1'b0;
       fsm_event_reg         <= {HIST_W{1'b0}};
       cause_event_valid_reg <= 1'b0;
@@ -360,7 +375,7 @@ module ool_supervisor #(
         last_complete_reg <= complete_symbol;
         have_complete_reg <= 1'b1;
         watchdog_reg      <= 32'd0;
-        if (complete_mask == {NB{1'b0}}) begin
+        if (complete_mask == {NB{1'b0}} && !casc_accepted) begin
           nobranch_reg <= (nobranch_reg == 4'hF) ? 4'hF : nobranch_reg + 1'b1;
           settle_reg   <= 3'd0;
         end else begin
@@ -371,6 +386,11 @@ module ool_supervisor #(
         end
       end else if (tracking_state && watchdog_reg != 32'hFFFFFFFF) begin
         watchdog_reg <= watchdog_reg + 1'b1;
+      end
+
+      // An accepted cascade symbol is a contribution, so it restarts the run
+      if (casc_accepted && !complete_valid) begin
+        nobranch_reg <= 4'd0;
       end
 
       // Normal passes while locked
@@ -519,7 +539,20 @@ module ool_supervisor #(
           if (drain_timer_reg != 24'hFFFFFF) begin
             drain_timer_reg <= drain_timer_reg + 1'b1;
           end
-          if (!pass_valid_reg && pass_ptr_reg != drain_end_reg) begin
+          if (!pass_valid_reg || pass_accept) begin
+            drain_wait_reg <= 32'd0;
+          end else if (drain_wait_reg != 32'hFFFFFFFF) begin
+            drain_wait_reg <= drain_wait_reg + 1'b1;
+          end
+          if (drain_expired) begin
+            pass_valid_reg      <= 1'b0;
+            gstate_reg          <= GST_ACQUIRE;
+            step_reg            <= ACQ_HOLD;
+            hold_reg            <= 8'd0;
+            branch_stop_reg     <= 1'b1;
+            fsm_event_valid_reg <= 1'b1;
+            fsm_event_reg       <= {2'd0, EV_DRAIN_DONE, pass_symbol_reg};
+          end else if (!pass_valid_reg && pass_ptr_reg != drain_end_reg) begin
             if (!look_send) begin
               pass_ptr_reg <= pass_ptr_reg + 1'b1;
             end else if (drain_timer_reg >= drain_period) begin
@@ -548,6 +581,7 @@ module ool_supervisor #(
         run_reg <= 1'b0;
         drain_end_reg <= next_symbol;
         drain_timer_reg <= 24'd0;
+        drain_wait_reg <= 32'd0;
         fsm_event_valid_reg <= 1'b1;
         cause_event_valid_reg <= sample_fault || acq_mode_mismatch;
         cause_event_reg <= {
@@ -600,7 +634,7 @@ module ool_supervisor #(
       .state_entry (fsm_event_reg),
       .cause_valid (cause_event_valid_reg),
       .cause_entry (cause_event_reg),
-      .branch_valid(ev_valid && gstate_reg == GST_LOCKED && !abort),
+      .branch_valid(ev_valid && !abort),
       .branch_entry({ev_branch, ev_code, ev_symbol}),
       .hist_pop    (hist_pop),
       .hist_data   (hist_data),
@@ -645,7 +679,8 @@ module ool_supervisor #(
   // Symbol metadata
   ool_supervisor_meta #(
       .NUM_BRANCHES(NB),
-      .META_TABLE_W(META_TABLE_W)
+      .META_TABLE_W(META_TABLE_W),
+      .NODE_TABLE_W(NODE_TABLE_W)
   ) u_meta (
       .clk            (clk),
       .rst            (rst),
@@ -675,6 +710,7 @@ module ool_supervisor #(
       .dec_branch     (dec_branch),
       .dec_symbol     (dec_symbol),
       .dec_admit      (dec_admit),
+      .dec_node       (dec_node),
       .cp_branch      (s_cp_branch),
       .cp_symbol      (s_cp_symbol),
       .cp_tracked     (cp_tracked),
@@ -687,7 +723,10 @@ module ool_supervisor #(
       .complete_mask  (complete_mask),
       .look_symbol    (pass_ptr_reg),
       .look_send      (look_send),
-      .meta_table     (meta_table)
+      .casc_accepted  (casc_accepted),
+      .casc_symbol    (pass_symbol_reg),
+      .meta_table     (meta_table),
+      .node_table     (node_table)
   );
 
   // Branch validity
@@ -713,6 +752,7 @@ module ool_supervisor #(
       .dec_branch  (dec_branch),
       .dec_symbol  (dec_symbol),
       .dec_admit   (dec_admit),
+      .dec_node    (dec_node),
       .ev_valid    (ev_valid),
       .ev_code     (ev_code),
       .ev_branch   (ev_branch),

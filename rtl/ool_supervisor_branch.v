@@ -24,6 +24,7 @@ module ool_supervisor_branch #(
     output reg  [               1:0] dec_branch,
     output reg  [              15:0] dec_symbol,
     output reg                       dec_admit,
+    output reg                       dec_node,
     // Branch events
     output reg                       ev_valid,
     output reg  [               3:0] ev_code,
@@ -198,6 +199,7 @@ module ool_supervisor_branch #(
       dec_branch <= 2'd0;
       dec_symbol <= {SYM_W{1'b0}};
       dec_admit  <= 1'b0;
+      dec_node   <= 1'b0;
       ev_valid   <= 1'b0;
       ev_code    <= 4'd0;
       ev_branch  <= 2'd0;
@@ -227,6 +229,7 @@ module ool_supervisor_branch #(
         dec_branch                  <= out_branch;
         dec_symbol                  <= out_symbol;
         dec_admit                   <= 1'b0;
+        dec_node                    <= passed && out_blank_ok && branch_en[out_branch];
         ev_branch                   <= out_branch;
         ev_symbol                   <= out_symbol;
         last_symbol_reg[out_branch] <= out_symbol;

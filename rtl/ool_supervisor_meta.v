@@ -2,7 +2,8 @@
 
 module ool_supervisor_meta #(
     parameter integer NUM_BRANCHES = 4,
-    parameter integer META_TABLE_W = 2048
+    parameter integer META_TABLE_W = 2048,
+    parameter integer NODE_TABLE_W = 64
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -37,6 +38,7 @@ module ool_supervisor_meta #(
     input  wire [             1:0] dec_branch,
     input  wire [            15:0] dec_symbol,
     input  wire                    dec_admit,
+    input  wire                    dec_node,
     // Lookup for an arriving continual-pilot sum
     input  wire [             1:0] cp_branch,
     input  wire [            15:0] cp_symbol,
@@ -52,8 +54,12 @@ module ool_supervisor_meta #(
     // Lookup by symbol index for the pass sequencer
     input  wire [            15:0] look_symbol,
     output wire                    look_send,
-    // Whole table
-    output wire [META_TABLE_W-1:0] meta_table
+    // Cascade symbol accepted for a pass
+    input  wire                    casc_accepted,
+    input  wire [            15:0] casc_symbol,
+    // Whole table and the usable pilot nodes, entry e at [e*MAX_BRANCHES +: MAX_BRANCHES]
+    output wire [META_TABLE_W-1:0] meta_table,
+    output wire [NODE_TABLE_W-1:0] node_table
 );
 
   `include "ool_defs.vh"
@@ -69,6 +75,8 @@ module ool_supervisor_meta #(
   reg send_reg[0:META_DEPTH-1];
   reg live_reg[0:META_DEPTH-1];
   reg [MAX_BRANCHES-1:0] valid_reg[0:META_DEPTH-1];
+  reg [MAX_BRANCHES-1:0] node_reg[0:META_DEPTH-1];
+  reg cascade_reg[0:META_DEPTH-1];
   reg [MAX_BRANCHES*EXP_W-1:0] exp_reg[0:META_DEPTH-1];
   reg [MAX_BRANCHES*BLANK_CNT_W-1:0] blank_reg[0:META_DEPTH-1];
   reg [MAX_BRANCHES-1:0] impulse_reg[0:META_DEPTH-1];
@@ -93,11 +101,13 @@ module ool_supervisor_meta #(
   wire [ENTRY_W-1:0] cp_entry = cp_symbol[ENTRY_W-1:0];
   wire [ENTRY_W-1:0] ptr_entry = ptr_reg[ENTRY_W-1:0];
   wire [ENTRY_W-1:0] look_entry = look_symbol[ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] casc_entry = casc_symbol[ENTRY_W-1:0];
 
   wire stat_hit;
   wire bin_hit;
   wire routed_hit;
   wire dec_hit;
+  wire casc_hit;
   wire stat_energy_ok;
   wire stat_blank_ok;
   wire ptr_complete;
@@ -112,6 +122,7 @@ module ool_supervisor_meta #(
       && live_reg[bin_entry] && (index_reg[bin_entry] == bin_symbol);
   assign routed_hit = routed_valid && live_reg[routed_entry] && (index_reg[routed_entry] == routed_symbol);
   assign dec_hit = dec_valid && live_reg[dec_entry] && (index_reg[dec_entry] == dec_symbol);
+  assign casc_hit = casc_accepted && live_reg[casc_entry] && (index_reg[casc_entry] == casc_symbol);
 
   assign stat_energy_ok = s_stat_energy > {energy_floor, 16'hFFFF};
   assign stat_blank_ok = s_stat_blank <= blank_limit;
@@ -147,6 +158,8 @@ module ool_supervisor_meta #(
         send_reg[e]      <= 1'b0;
         tracked_reg[e]   <= 1'b0;
         valid_reg[e]     <= {MAX_BRANCHES{1'b0}};
+        node_reg[e]      <= {MAX_BRANCHES{1'b0}};
+        cascade_reg[e]   <= 1'b0;
         request_reg[e]   <= {NB{1'b0}};
         decided_reg[e]   <= {NB{1'b0}};
         routed_reg[e]    <= 3'd0;
@@ -173,7 +186,12 @@ module ool_supervisor_meta #(
 
       if (dec_hit) begin
         valid_reg[dec_entry][dec_branch]   <= dec_admit;
+        node_reg[dec_entry][dec_branch]    <= dec_node;
         decided_reg[dec_entry][dec_branch] <= 1'b1;
+      end
+
+      if (casc_hit) begin
+        cascade_reg[casc_entry] <= 1'b1;
       end
 
       // A new symbol takes its entry over
@@ -183,6 +201,8 @@ module ool_supervisor_meta #(
         send_reg[issue_entry]      <= issue_send;
         tracked_reg[issue_entry]   <= issue_tracked;
         valid_reg[issue_entry]     <= {MAX_BRANCHES{1'b0}};
+        node_reg[issue_entry]      <= {MAX_BRANCHES{1'b0}};
+        cascade_reg[issue_entry]   <= 1'b0;
         request_reg[issue_entry]   <= issue_mask;
         decided_reg[issue_entry]   <= {NB{1'b0}};
         routed_reg[issue_entry]    <= 3'd0;
@@ -250,10 +270,11 @@ module ool_supervisor_meta #(
       assign meta_table[g*META_W+META_BLANK_LSB+:MAX_BRANCHES*BLANK_CNT_W] = blank_reg[g];
       assign meta_table[g*META_W+META_OFFSET_LSB+:OFFSET_W] = offset_reg[g];
       assign meta_table[g*META_W+META_PHASE_LSB+:2] = index_reg[g][1:0];
-      assign meta_table[g*META_W+META_CASCADE] = 1'b0;
+      assign meta_table[g*META_W+META_CASCADE] = cascade_reg[g];
       assign meta_table[g*META_W+META_SEND] = send_reg[g];
       assign meta_table[g*META_W+META_LIVE] = live_reg[g];
       assign meta_table[g*META_W+META_IMPULSE_LSB+:MAX_BRANCHES] = impulse_reg[g];
+      assign node_table[g*MAX_BRANCHES+:MAX_BRANCHES] = node_reg[g];
     end
   endgenerate
 

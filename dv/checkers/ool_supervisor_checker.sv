@@ -21,7 +21,8 @@ module ool_supervisor_checker (
     input logic        m_pass_valid,
     input logic        m_pass_ready,
     input logic [15:0] m_pass_symbol,
-    input logic        m_pass_drain
+    input logic        m_pass_drain,
+    input logic        drain_expired
 );
 
   logic        have_issue;
@@ -85,7 +86,7 @@ module ool_supervisor_checker (
 
   a_pass_hold :
   assert property (@(posedge clk) disable iff (rst || abort)
-      m_pass_valid && !m_pass_ready |=> m_pass_valid && $stable(
+      m_pass_valid && !m_pass_ready && !drain_expired |=> m_pass_valid && $stable(
       m_pass_symbol
   ) && $stable(
       m_pass_drain
@@ -129,7 +130,8 @@ bind ool_supervisor ool_supervisor_checker u_supervisor_checker (
     .m_pass_valid   (m_pass_valid),
     .m_pass_ready   (m_pass_ready),
     .m_pass_symbol  (m_pass_symbol),
-    .m_pass_drain   (m_pass_drain)
+    .m_pass_drain   (m_pass_drain),
+    .drain_expired  (drain_expired)
 );
 
 // History checker

@@ -15,10 +15,11 @@ module tb_supervisor;
   localparam int DETECT_TIMEOUT = 60000;
   localparam int STEP_TIMEOUT = 40000;
   localparam int SYMBOL_TIMEOUT = 30000;
+  localparam int DRAIN_TIMEOUT = 20000;
   localparam int WATCHDOG = 3000000;
   localparam int EV_LOCK = 1, EV_LOSS = 2, EV_EXCLUDED = 3, EV_RECOVERING = 4, EV_READMITTED = 5;
   localparam int META_MODE = 16, META_GUARD_LSB = 17, META_VALID_LSB = 19, META_OFFSET_LSB = 103;
-  localparam int META_SEND = 122, META_LIVE = 123;
+  localparam int META_CASCADE = 121, META_SEND = 122, META_LIVE = 123;
   localparam int EV_SAMPLE_BREAK = 7, EV_DRAIN_DONE = 8, EV_ACQ_FAIL = 9;
 
   logic clk = 1'b0;
@@ -77,6 +78,10 @@ module tb_supervisor;
   logic [1:0] rx_guard;
   logic [16*META_W-1:0] meta_table;
   logic hist_pop = 0;
+  logic [63:0] node_table;
+  logic casc_accepted;
+  bit casc_on = 0;
+  bit drain_block = 0;
   logic [31:0] hist_data;
   logic [5:0] hist_level;
   logic [8:0] irq_events;
@@ -87,7 +92,8 @@ module tb_supervisor;
       .FFT_LOG2_MAX  (13),
       .DETECT_TIMEOUT(DETECT_TIMEOUT),
       .STEP_TIMEOUT  (STEP_TIMEOUT),
-      .SYMBOL_TIMEOUT(SYMBOL_TIMEOUT)
+      .SYMBOL_TIMEOUT(SYMBOL_TIMEOUT),
+      .DRAIN_TIMEOUT (DRAIN_TIMEOUT)
   ) dut (
       .clk              (clk),
       .rst              (rst),
@@ -154,6 +160,7 @@ module tb_supervisor;
       .m_pass_symbol    (m_pass_symbol),
       .m_pass_drain     (m_pass_drain),
       .pass_done        (pass_done),
+      .casc_accepted    (casc_accepted),
       .map_mode         (map_mode),
       .map_ready        (map_ready),
       .gstate           (gstate),
@@ -161,6 +168,7 @@ module tb_supervisor;
       .rx_mode          (rx_mode),
       .rx_guard         (rx_guard),
       .meta_table       (meta_table),
+      .node_table       (node_table),
       .hist_pop         (hist_pop),
       .hist_data        (hist_data),
       .hist_level       (hist_level),
@@ -378,7 +386,26 @@ module tb_supervisor;
 
   // Channel estimator model
   bit pass_busy = 0;
-  assign m_pass_ready = !pass_busy || (drain_stall && m_pass_drain);
+  assign m_pass_ready = (!pass_busy || (drain_stall && m_pass_drain)) && !(drain_block && gstate == 3'd4);
+
+  // Second chip: its symbol is accepted with every normal pass while casc_on is set
+  assign casc_accepted = casc_on && m_pass_valid && m_pass_ready && !m_pass_drain;
+  int cascade_passes = 0;
+  always @(posedge clk) begin
+    if (casc_accepted && !rst) begin
+      int index;
+      index = m_pass_symbol;
+      fork
+        begin
+          @(posedge clk);
+          #0.1;
+          if (!meta_entry(index) [META_CASCADE])
+            fail($sformatf("symbol %0d accepted a cascade symbol without CASCADE", index));
+          cascade_passes++;
+        end
+      join_none
+    end
+  end
 
   always @(posedge clk) begin
     if (m_pass_valid && m_pass_ready && !rst) begin
@@ -412,9 +439,12 @@ module tb_supervisor;
 
   // Validity decided per symbol
   logic [3:0] valid_of_index[int];
+  logic [3:0] node_of_index[int];
   always @(posedge clk)
-    if (dut.complete_valid && !rst)
+    if (dut.complete_valid && !rst) begin
       valid_of_index[int'(dut.complete_symbol)] = dut.complete_mask;
+      node_of_index[int'(dut.complete_symbol)] = node_table[(dut.complete_symbol%16)*4+:4];
+    end
 
   // Events
   always @(posedge clk) begin
@@ -499,7 +529,7 @@ module tb_supervisor;
 
   // Scenarios
   initial begin
-    int tx_drop, index_drop, index_back, pos, last_before, first_after;
+    int tx_drop, index_drop, index_back, pos, last_before, first_after, lock_pos;
     $display("supervisor: reset");
     repeat (10) @(posedge clk);
     rst <= 1'b0;
@@ -527,6 +557,17 @@ module tb_supervisor;
     glitch_first_track = 0;
     if (bstate != 8'hFF) fail($sformatf("branch states %h at lock", bstate));
     if (searches != 2) fail($sformatf("%0d integer searches, expected a retry", searches));
+    // Branch events are logged in TRACK too
+    lock_pos = find_event(EV_LOCK, 0);
+    for (int b = 0; b < NB; b++) begin
+      int found;
+      found = 0;
+      for (int i = 0; i < lock_pos; i++)
+        if (history_events[i] == EV_EXCLUDED && history_branch[i] == b
+            && history_index[i] == first_tracked)
+          found = 1;
+      if (!found) fail($sformatf("EXCLUDED of branch %0d in TRACK not logged", b));
+    end
     wait_symbols(14);
     if (passes_sent.size() < 5) fail($sformatf("only %0d passes after lock", passes_sent.size()));
     $display("supervisor: %0d passes sent", passes_sent.size());
@@ -552,7 +593,7 @@ module tb_supervisor;
     if (valid_of_index[index_drop] != 4'b1101)
       fail($sformatf("blanked symbol %0d VALID %b", index_drop, valid_of_index[index_drop]));
     if (valid_of_index[index_drop+1] != 4'b1111) fail("blanked branch not back on the next symbol");
-    if (find_event(EV_EXCLUDED, 0) >= 0) fail("blanking excluded the branch");
+    if (find_event(EV_EXCLUDED, lock_pos) >= 0) fail("blanking excluded the branch");
 
     // Branch 2 dies for ten symbols
     $display("supervisor: branch 2 dropout");
@@ -562,7 +603,7 @@ module tb_supervisor;
     wait_symbols(22);
     index_drop = tx_to_index(tx_drop);
     index_back = tx_to_index(tx_drop + 10);
-    pos = find_event(EV_EXCLUDED, 0);
+    pos = find_event(EV_EXCLUDED, lock_pos);
     if (pos < 0) fail("no EXCLUDED event");
     else if (history_index[pos] != index_drop || history_branch[pos] != 2)
       fail($sformatf(
@@ -571,7 +612,7 @@ module tb_supervisor;
            history_branch[pos],
            index_drop
            ));
-    pos = find_event(EV_READMITTED, 0);
+    pos = find_event(EV_READMITTED, lock_pos);
     if (pos < 0) fail("no READMITTED event");
     else if (history_index[pos] != index_back + 4)
       fail($sformatf("READMITTED at %0d, expected %0d", history_index[pos], index_back + 4));
@@ -583,6 +624,9 @@ module tb_supervisor;
         fail($sformatf("symbol %0d branch 2 VALID %0d", i, valid[2]));
       if (valid[1:0] != 2'b11 || valid[3] != 1'b1)
         fail($sformatf("symbol %0d lost a good branch", i));
+      // Passing symbols before the readmission are usable pilot nodes
+      if (node_of_index.exists(i) && node_of_index[i][2] != (i < index_drop || i > index_back))
+        fail($sformatf("symbol %0d branch 2 node %0d", i, node_of_index[i][2]));
     end
     $display("supervisor: branch 2 excluded at %0d, readmitted at %0d", index_drop, index_back + 4);
 
@@ -611,6 +655,32 @@ module tb_supervisor;
     first_after = passes_sent[$] - 1;
     if (passes_sent.size() == 0 || $signed(16'(passes_sent[$] - last_before)) <= 0)
       fail("symbol index went back after relock");
+
+    // Cascade symbols keep the receiver locked without any local branch
+    $display("supervisor: cascade alone");
+    casc_on = 1;
+    all_fail = 1;
+    wait_symbols(10);
+    if (gstate != 3'd3) fail("loss while cascade symbols were accepted");
+    if (cascade_passes < 8) fail($sformatf("only %0d passes with a cascade symbol", cascade_passes));
+    casc_on = 0;
+    wait_state(3'd4, 12 * SYMBOL_LEN * SAMPLE_DIV, "DRAIN once the cascade stops");
+    all_fail = 0;
+    wait_state(3'd3, 400000, "LOCKED after the cascade test");
+
+    // A drain pass that the estimator never takes is withdrawn after DRAIN_TIMEOUT
+    $display("supervisor: drain pass timeout");
+    drain_block = 1;
+    pos = history_events.size();
+    all_fail = 1;
+    wait_state(3'd4, 200000, "DRAIN with a blocked estimator");
+    all_fail = 0;
+    wait_state(3'd1, DRAIN_TIMEOUT + 4 * SYMBOL_LEN * SAMPLE_DIV, "ACQUIRE after a drain timeout");
+    repeat (10) @(posedge clk);
+    if (m_pass_valid) fail("drain pass still requested after the timeout");
+    if (find_event(EV_DRAIN_DONE, pos) < 0) fail("no DRAIN_DONE after the drain timeout");
+    drain_block = 0;
+    wait_state(3'd3, 400000, "LOCKED after the drain timeout");
 
     // ADC reset while locked
     $display("supervisor: ADC reset");
