@@ -5,6 +5,7 @@ rtl/ool_pilot_history.v
 rtl/ool_pass_seq.v
 rtl/ool_interp.v
 rtl/ool_fir.v
+rtl/ool_noise_factor.v
 rtl/ool_noise_est.v
 rtl/ool_doppler.v
 rtl/ool_cir_stage.v

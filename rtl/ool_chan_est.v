@@ -15,6 +15,7 @@ module ool_chan_est #(
     doppler_thr,
     fir_table,
     meta_table,
+    node_table,
     timing_drift,
     s_bin_valid,
     s_bin_first,
@@ -122,6 +123,7 @@ module ool_chan_est #(
   input wire [1:0] force_fir;
   input wire [FIR_SETS*FIR_SET_W-1:0] fir_table;
   input wire [META_DEPTH*META_W-1:0] meta_table;
+  input wire [META_DEPTH*MAX_BRANCHES-1:0] node_table;
   input wire [15:0] timing_drift;
   input wire s_bin_valid;
   input wire s_bin_first;
@@ -258,8 +260,8 @@ module ool_chan_est #(
   reg pass_cubic_reg;
   wire doppler_cubic;
   reg [1:0] pass_guard_reg;
-  reg [1:0] pass_set_reg;
   reg [MAX_BRANCHES-1:0] pass_mask_reg;
+  reg [MAX_BRANCHES-1:0] pass_node_reg;
   reg [FIR_SET_W-1:0] coefs_reg;
 
   wire pass_accept = s_pass_valid && s_pass_ready;
@@ -269,14 +271,14 @@ module ool_chan_est #(
       pass_mode_reg  <= MODE_2K;
       pass_cubic_reg <= 1'b0;
       pass_guard_reg <= GUARD_1_32;
-      pass_set_reg   <= GUARD_1_32;
       pass_mask_reg  <= {MAX_BRANCHES{1'b0}};
+      pass_node_reg  <= {MAX_BRANCHES{1'b0}};
     end else if (pass_accept) begin
       pass_mode_reg  <= request_mode;
       pass_cubic_reg <= force_interp_en ? force_interp : doppler_cubic;
       pass_guard_reg <= request_guard;
-      pass_set_reg   <= request_set;
       pass_mask_reg  <= request_entry[META_VALID_LSB+:MAX_BRANCHES];
+      pass_node_reg  <= node_table[s_pass_symbol[3:0]*MAX_BRANCHES+:MAX_BRANCHES];
     end
   end
 
@@ -407,6 +409,10 @@ module ool_chan_est #(
   wire [2*CELL_W:0] doppler_re;
   wire [2*CELL_W:0] doppler_im;
   wire [2*CELL_W:0] doppler_energy;
+  wire time_valid;
+  wire [BRANCH_W-1:0] time_branch;
+  wire [CELL_W+1:0] time_i;
+  wire [CELL_W+1:0] time_q;
   wire cir_valid;
   wire [BRANCH_W-1:0] cir_branch;
   wire [COLUMN_W-1:0] cir_column;
@@ -427,6 +433,7 @@ module ool_chan_est #(
       .clk(clk),
       .rst(rst),
       .meta_table(meta_table),
+      .node_table(node_table),
       .plan_start(plan_start),
       .pass_symbol(pass_symbol),
       .pass_mode(pass_mode_reg),
@@ -442,6 +449,10 @@ module ool_chan_est #(
       .m_doppler_re(doppler_re),
       .m_doppler_im(doppler_im),
       .m_doppler_energy(doppler_energy),
+      .m_time_valid(time_valid),
+      .m_time_branch(time_branch),
+      .m_time_i(time_i),
+      .m_time_q(time_q),
       .cir_valid(cir_valid),
       .cir_branch(cir_branch),
       .cir_column(cir_column),
@@ -508,8 +519,8 @@ module ool_chan_est #(
       .pass_start     (plan_start),
       .pass_mode      (pass_mode_reg),
       .pass_cubic     (pass_cubic_reg),
-      .pass_set       (pass_set_reg),
-      .pass_valid_mask(pass_mask_reg),
+      .pass_coefs     (coefs_reg),
+      .pass_node_mask (pass_node_reg),
       .pass_ended     (pass_ended),
       .s_valid        (fir_valid && fir_beat),
       .s_branch       (fir_branch),
@@ -519,6 +530,10 @@ module ool_chan_est #(
       .s_sum_q        (fir_sum_q),
       .s_centre_i     (fir_centre_i),
       .s_centre_q     (fir_centre_q),
+      .s_time_valid   (time_valid),
+      .s_time_branch  (time_branch),
+      .s_time_i       (time_i),
+      .s_time_q       (time_q),
       .weights        (weights),
       .branch_mer     (branch_mer)
   );

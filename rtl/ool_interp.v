@@ -7,6 +7,7 @@ module ool_interp #(
     clk,
     rst,
     meta_table,
+    node_table,
     plan_start,
     pass_symbol,
     pass_mode,
@@ -22,6 +23,10 @@ module ool_interp #(
     m_doppler_re,
     m_doppler_im,
     m_doppler_energy,
+    m_time_valid,
+    m_time_branch,
+    m_time_i,
+    m_time_q,
     cir_valid,
     cir_branch,
     cir_column,
@@ -52,12 +57,17 @@ module ool_interp #(
   localparam integer INDEX_W = (NUM_BRANCHES > 1) ? $clog2(NUM_BRANCHES) : 1;
   localparam integer PLAN_W = NODES * WEIGHT_W9 + 1;
   localparam integer DOPPLER_W = 2 * CELL_W + 1;
-  localparam integer ROTATE_TAG_W = 1 + 1 + 1 + BRANCH_W + COLUMN_W + FREQ_W + NODES * WEIGHT_W9 + TAG_W;
+  localparam integer ROTATE_TAG_W = 1 + 1 + 1 + 1 + BRANCH_W + COLUMN_W + FREQ_W + NODES * WEIGHT_W9 + TAG_W;
+  localparam integer TIME_W = CELL_W + 2;
+  localparam integer HALF_SPAN = 8;
+  localparam integer COLUMNS_2K = (CARRIERS_2K + 2) / 3;
+  localparam integer COLUMNS_8K = (CARRIERS_8K + 2) / 3;
   localparam integer CENTRE_TAG_W = 1 + 1 + BRANCH_W + TAG_W;
 
   input wire clk;
   input wire rst;
   input wire [META_DEPTH*META_W-1:0] meta_table;
+  input wire [META_DEPTH*MAX_BRANCHES-1:0] node_table;
   input wire plan_start;
   input wire [SYM_W-1:0] pass_symbol;
   input wire pass_mode;
@@ -73,6 +83,10 @@ module ool_interp #(
   output wire [DOPPLER_W-1:0] m_doppler_re;
   output wire [DOPPLER_W-1:0] m_doppler_im;
   output wire [DOPPLER_W-1:0] m_doppler_energy;
+  output wire m_time_valid;
+  output wire [BRANCH_W-1:0] m_time_branch;
+  output wire [TIME_W-1:0] m_time_i;
+  output wire [TIME_W-1:0] m_time_q;
   output wire cir_valid;
   output wire [BRANCH_W-1:0] cir_branch;
   output wire [COLUMN_W-1:0] cir_column;
@@ -119,6 +133,7 @@ module ool_interp #(
   wire [SYM_W-1:0] plan_symbol[0:NODES-1];
   wire [META_W-1:0] plan_entry[0:NODES-1];
   wire [NODES-1:0] plan_live;
+  wire [MAX_BRANCHES-1:0] plan_nodes[0:NODES-1];
   wire [OFFSET_W-1:0] offset_now = meta_table[pass_symbol[3:0]*META_W+META_OFFSET_LSB+:OFFSET_W];
 
   genvar node;
@@ -128,6 +143,7 @@ module ool_interp #(
       assign plan_entry[node] = meta_table[plan_symbol[node][3:0]*META_W+:META_W];
       assign plan_live[node]   = plan_entry[node][META_LIVE]
           && (plan_entry[node][META_INDEX_LSB+:SYM_W] == plan_symbol[node]);
+      assign plan_nodes[node] = node_table[plan_symbol[node][3:0]*MAX_BRANCHES+:MAX_BRANCHES];
     end
   endgenerate
 
@@ -165,12 +181,14 @@ module ool_interp #(
     end
   end
 
-  // A node is usable when its symbol was captured and the branch was valid in it
+  // A node is usable when its symbol was captured and the branch passed its
+  // checks in it, whether or not the branch was admitted for that symbol
   function node_usable;
     input [1:0] position;
     input integer branch_index;
     begin
-      node_usable = plan_live[position] && plan_entry[position][META_VALID_LSB+branch_index];
+      node_usable = plan_live[position]
+          && |(plan_nodes[position] & ({{(MAX_BRANCHES - 1) {1'b0}}, 1'b1} << branch_index));
     end
   endfunction
 
@@ -217,11 +235,14 @@ module ool_interp #(
   wire [CARRIER_W:0] in_centre = pass_mode ? CENTRE_8K[CARRIER_W:0] : CENTRE_2K[CARRIER_W:0];
   wire [PLAN_W-1:0] in_plan = plan_reg[plan_index(in_phase, s_branch)];
   wire [NODES-1:0] in_usable = plan_usable_reg[plan_index(in_phase, s_branch)];
+  wire [COLUMN_W-1:0] in_columns = pass_mode ? COLUMNS_8K[COLUMN_W-1:0] : COLUMNS_2K[COLUMN_W-1:0];
+  wire in_inner = (s_column >= HALF_SPAN[COLUMN_W-1:0]) && (s_column < in_columns - HALF_SPAN[COLUMN_W-1:0]);
 
   reg c1_valid_reg;
   reg c1_fetch_reg;
   reg c1_ok_reg;
   reg c1_doppler_reg;
+  reg c1_time_reg;
   reg [BRANCH_W-1:0] c1_branch_reg;
   reg [COLUMN_W-1:0] c1_column_reg;
   reg [NODE_W-1:0] c1_node_reg[0:NODES-1];
@@ -242,6 +263,8 @@ module ool_interp #(
     c1_fetch_reg   <= s_fetch;
     c1_ok_reg      <= in_plan[PLAN_W-1];
     c1_doppler_reg <= s_fetch && plan_exact_reg[in_phase] && in_usable[0] && in_usable[1];
+    c1_time_reg    <= s_fetch && plan_exact_reg[in_phase] && in_inner && in_usable[0] && in_usable[1]
+        && in_usable[2];
     c1_branch_reg  <= s_branch;
     c1_column_reg  <= s_column;
     c1_freq_reg    <= $signed(in_carrier - in_centre);
@@ -263,6 +286,7 @@ module ool_interp #(
   reg c2_fetch_reg;
   reg c2_ok_reg;
   reg c2_doppler_reg;
+  reg c2_time_reg;
   reg [BRANCH_W-1:0] c2_branch_reg;
   reg [COLUMN_W-1:0] c2_column_reg;
   reg [NODE_W-1:0] c2_node_reg[0:NODES-1];
@@ -287,6 +311,7 @@ module ool_interp #(
     c2_fetch_reg   <= c1_fetch_reg;
     c2_ok_reg      <= c1_ok_reg;
     c2_doppler_reg <= c1_doppler_reg;
+    c2_time_reg    <= c1_time_reg;
     c2_branch_reg  <= c1_branch_reg;
     c2_column_reg  <= c1_column_reg;
     c2_freq_reg    <= c1_freq_reg;
@@ -324,6 +349,7 @@ module ool_interp #(
           .s_q(c2_node_reg[node][0+:CELL_W]),
           .s_phase(phase),
           .s_tag({
+            c2_time_reg,
             c2_doppler_reg,
             c2_fetch_reg,
             c2_ok_reg,
@@ -343,11 +369,12 @@ module ool_interp #(
 
   wire [ROTATE_TAG_W-1:0] rot_tag = rot_tag_out[0];
 
-  wire rot_doppler = rot_tag[ROTATE_TAG_W-1];
-  wire rot_fetch = rot_tag[ROTATE_TAG_W-2];
-  wire rot_ok = rot_tag[ROTATE_TAG_W-3];
-  wire [BRANCH_W-1:0] rot_branch = rot_tag[ROTATE_TAG_W-4-:BRANCH_W];
-  wire [COLUMN_W-1:0] rot_column = rot_tag[ROTATE_TAG_W-4-BRANCH_W-:COLUMN_W];
+  wire rot_time = rot_tag[ROTATE_TAG_W-1];
+  wire rot_doppler = rot_tag[ROTATE_TAG_W-2];
+  wire rot_fetch = rot_tag[ROTATE_TAG_W-3];
+  wire rot_ok = rot_tag[ROTATE_TAG_W-4];
+  wire [BRANCH_W-1:0] rot_branch = rot_tag[ROTATE_TAG_W-5-:BRANCH_W];
+  wire [COLUMN_W-1:0] rot_column = rot_tag[ROTATE_TAG_W-5-BRANCH_W-:COLUMN_W];
   wire [FREQ_W-1:0] rot_freq = rot_tag[NODES*WEIGHT_W9+TAG_W+:FREQ_W];
   wire [NODES*WEIGHT_W9-1:0] rot_weights = rot_tag[TAG_W+:NODES*WEIGHT_W9];
   wire [TAG_W-1:0] rot_user_tag = rot_tag[0+:TAG_W];
@@ -434,6 +461,42 @@ module ool_interp #(
   assign m_doppler_re     = d2_re_reg;
   assign m_doppler_im     = d2_im_reg;
   assign m_doppler_energy = d2_energy[DOPPLER_W:1];
+
+  // Second difference in time at a pilot of symbol m: 2 P_m - P_(m-4) - P_(m+4),
+  // all in m's window basis. It holds no channel term on a static channel.
+  reg t1_valid_reg;
+  reg [BRANCH_W-1:0] t1_branch_reg;
+  reg signed [TIME_W-1:0] t1_i_reg;
+  reg signed [TIME_W-1:0] t1_q_reg;
+
+  function signed [TIME_W-1:0] second_difference;
+    input [CELL_W-1:0] early;
+    input [CELL_W-1:0] now;
+    input [CELL_W-1:0] late;
+    begin
+      second_difference = ($signed({{2{now[CELL_W-1]}}, now}) <<< 1)
+          - $signed({{2{early[CELL_W-1]}}, early}) - $signed({{2{late[CELL_W-1]}}, late});
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      t1_valid_reg <= 1'b0;
+    end else begin
+      t1_valid_reg <= rot_valid[0] && rot_time;
+    end
+  end
+
+  always @(posedge clk) begin
+    t1_branch_reg <= rot_branch;
+    t1_i_reg      <= second_difference(rot_i[0], rot_i[1], rot_i[2]);
+    t1_q_reg      <= second_difference(rot_q[0], rot_q[1], rot_q[2]);
+  end
+
+  assign m_time_valid  = t1_valid_reg;
+  assign m_time_branch = t1_branch_reg;
+  assign m_time_i      = t1_i_reg;
+  assign m_time_q      = t1_q_reg;
 
 
   // Weighted nodes, weights in 1/128

@@ -8,8 +8,8 @@ module ool_noise_est #(
     pass_start,
     pass_mode,
     pass_cubic,
-    pass_set,
-    pass_valid_mask,
+    pass_coefs,
+    pass_node_mask,
     pass_ended,
     s_valid,
     s_branch,
@@ -19,6 +19,10 @@ module ool_noise_est #(
     s_sum_q,
     s_centre_i,
     s_centre_q,
+    s_time_valid,
+    s_time_branch,
+    s_time_i,
+    s_time_q,
     weights,
     branch_mer
 );
@@ -29,6 +33,7 @@ module ool_noise_est #(
   localparam integer COEF_FRAC = 14;
   localparam integer RESID_FRAC = 2;
   localparam integer RESID_W = CELL_W + RESID_FRAC + 2;
+  localparam integer TIME_W = CELL_W + 2;
   localparam integer ACC_WIDE_W = 48;
   localparam integer FACTOR_W = 26;
   localparam integer FACTOR_FRAC = 22;
@@ -40,45 +45,18 @@ module ool_noise_est #(
   localparam [WEIGHT_MANT_W-1:0] DEFAULT_MANT = 16'h8000;
   localparam [WEIGHT_EXP_W-1:0] DEFAULT_EXP = 5'd23;
 
-  // Noise correction per interpolation, mode and set: 16 / (9 nf count) in Q.22, for the
-  // built-in sets. nf is the residual noise factor of the set with the neighbour columns
-  // interpolated linearly (the FIR generator prints it) or by four pilots, count the inner
-  // pilots of a symbol.
-  function [FACTOR_W-1:0] sigma_factor;
-    input cubic;
-    input fft_mode;
-    input [1:0] set;
-    begin
-      case ({
-        cubic, fft_mode, set
-      })
-        4'b0000: sigma_factor = 26'd125407;
-        4'b0001: sigma_factor = 26'd160002;
-        4'b0010: sigma_factor = 26'd328755;
-        4'b0011: sigma_factor = 26'd21793564;
-        4'b0100: sigma_factor = 26'd30685;
-        4'b0101: sigma_factor = 26'd39149;
-        4'b0110: sigma_factor = 26'd80440;
-        4'b0111: sigma_factor = 26'd5332468;
-        4'b1000: sigma_factor = 26'd118829;
-        4'b1001: sigma_factor = 26'd149301;
-        4'b1010: sigma_factor = 26'd295086;
-        4'b1011: sigma_factor = 26'd18871435;
-        4'b1100: sigma_factor = 26'd29075;
-        4'b1101: sigma_factor = 26'd36531;
-        4'b1110: sigma_factor = 26'd72202;
-        default: sigma_factor = 26'd4617479;
-      endcase
-    end
-  endfunction
+  // Second-difference factor 256 / (54 count) in Q.22: the difference carries six
+  // times the pilot noise, and data cells carry 16/9 of the pilot noise
+  localparam [FACTOR_W-1:0] TIME_FACTOR_2K = 26'd144088;
+  localparam [FACTOR_W-1:0] TIME_FACTOR_8K = 26'd35256;
 
   input wire clk;
   input wire rst;
   input wire pass_start;
   input wire pass_mode;
   input wire pass_cubic;
-  input wire [1:0] pass_set;
-  input wire [MAX_BRANCHES-1:0] pass_valid_mask;
+  input wire [FIR_TAPS*FIR_COEF_W-1:0] pass_coefs;
+  input wire [MAX_BRANCHES-1:0] pass_node_mask;
   input wire pass_ended;
   input wire s_valid;
   input wire [BRANCH_W-1:0] s_branch;
@@ -88,6 +66,10 @@ module ool_noise_est #(
   input wire [SUM_W-1:0] s_sum_q;
   input wire [CELL_W-1:0] s_centre_i;
   input wire [CELL_W-1:0] s_centre_q;
+  input wire s_time_valid;
+  input wire [BRANCH_W-1:0] s_time_branch;
+  input wire [TIME_W-1:0] s_time_i;
+  input wire [TIME_W-1:0] s_time_q;
   output wire [NUM_BRANCHES*WEIGHT_W-1:0] weights;
   output wire [NUM_BRANCHES*NOISE_W-1:0] branch_mer;
 
@@ -181,14 +163,47 @@ module ool_noise_est #(
     n3_power_reg  <= {1'b0, n2_power_ii_reg} + {1'b0, n2_power_qq_reg};
   end
 
+  // Squares of the second difference in time
+  reg t1_valid_reg;
+  reg [BRANCH_W-1:0] t1_branch_reg;
+  reg [2*TIME_W-1:0] t1_ii_reg;
+  reg [2*TIME_W-1:0] t1_qq_reg;
+  reg t2_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BRANCH_W-1:0] t2_branch_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*TIME_W:0] t2_power_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      t1_valid_reg <= 1'b0;
+      t2_valid_reg <= 1'b0;
+    end else begin
+      t1_valid_reg <= s_time_valid;
+      t2_valid_reg <= t1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    t1_branch_reg <= s_time_branch;
+    t1_ii_reg     <= $signed(s_time_i) * $signed(s_time_i);
+    t1_qq_reg     <= $signed(s_time_q) * $signed(s_time_q);
+    t2_branch_reg <= t1_branch_reg;
+    t2_power_reg  <= {1'b0, t1_ii_reg} + {1'b0, t1_qq_reg};
+  end
+
   // Branch index into arrays of NUM_BRANCHES entries
   localparam integer INDEX_W = (NUM_BRANCHES > 1) ? $clog2(NUM_BRANCHES) : 1;
+
+  wire [INDEX_W-1:0] t2_index = t2_branch_reg[INDEX_W-1:0];
 
   wire [INDEX_W-1:0] n3_index = n3_branch_reg[INDEX_W-1:0];
 
   // Accumulate per branch over the pass
   wire [ACC_WIDE_W-1:0] resid_acc_reg[0:NUM_BRANCHES-1];
   wire [ACC_WIDE_W-1:0] power_acc_reg[0:NUM_BRANCHES-1];
+  wire [ACC_WIDE_W-1:0] time_acc_reg[0:NUM_BRANCHES-1];
+  reg [NUM_BRANCHES-1:0] time_seen_reg;
 
   integer index;
 
@@ -209,6 +224,29 @@ module ool_noise_est #(
           .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n3_resid_reg}),
           .sum    (resid_acc_reg[branch])
       );
+
+      wire time_hit = t2_valid_reg && (t2_index == branch[INDEX_W-1:0]);
+
+      ool_split_acc #(
+          .WIDTH(ACC_WIDE_W),
+          .LOW_W(ACC_WIDE_W / 2)
+      ) u_time (
+          .clk    (clk),
+          .rst    (rst),
+          .clear  (pass_start),
+          .s_valid(time_hit),
+          .s_first(1'b0),
+          .s_term ({{(ACC_WIDE_W - 2 * TIME_W - 1) {1'b0}}, t2_power_reg}),
+          .sum    (time_acc_reg[branch])
+      );
+
+      always @(posedge clk) begin
+        if (rst || pass_start) begin
+          time_seen_reg[branch] <= 1'b0;
+        end else if (time_hit) begin
+          time_seen_reg[branch] <= 1'b1;
+        end
+      end
 
       ool_split_acc #(
           .WIDTH(ACC_WIDE_W),
@@ -238,22 +276,30 @@ module ool_noise_est #(
   localparam [3:0] UP_MER = 4'd9;
   localparam [3:0] UP_STORE = 4'd10;
   localparam [3:0] UP_NEXT = 4'd11;
+  localparam [3:0] UP_SIGMA_TIME = 4'd12;
+  localparam [3:0] UP_MEASURE_TIME = 4'd13;
 
   reg [3:0] up_state_reg;
+  reg ended_pending_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BRANCH_W-1:0] up_branch_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MAX_BRANCHES-1:0] up_mask_reg;
   reg [FACTOR_W-1:0] up_factor_reg;
+  reg [FACTOR_W-1:0] up_time_factor_reg;
+  reg [7:0] up_offset_reg;
+  reg [NUM_BRANCHES-1:0] up_time_mask_reg;
   reg [FACTOR_W-1:0] up_mean_factor_reg;
   reg [5:0] up_count_reg;
   reg [ACC_WIDE_W-1:0] up_multiplicand_reg;
   reg [ACC_WIDE_W:0] up_high_reg;
   reg [FACTOR_W-1:0] up_low_reg;
   reg [SIGMA_W-1:0] up_measured_reg;
-  // The smoothed variance stays positive, so the step's top bits drop out
+  reg [SIGMA_W-1:0] up_measured_time_reg;
+  // The smoothed variances stay positive, so the steps' top bits drop out
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [SIGMA_W+1:0] up_step_reg;
+  reg signed [SIGMA_W+1:0] up_step_time_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [SIGMA_W-1:0] up_divisor_reg;
   reg [5:0] up_lead_reg;
@@ -265,22 +311,49 @@ module ool_noise_est #(
   reg [WEIGHT_MANT_W-1:0] up_mant_reg;
   reg [5:0] up_exp_reg;
 
-  reg [FACTOR_W-1:0] pending_factor_reg;
+  reg [FACTOR_W-1:0] pending_time_factor_reg;
   reg [FACTOR_W-1:0] pending_mean_factor_reg;
   reg [MAX_BRANCHES-1:0] pending_mask_reg;
+  reg [NUM_BRANCHES-1:0] time_hold_mask_reg;
   reg [ACC_WIDE_W-1:0] resid_hold_reg[0:NUM_BRANCHES-1];
+  reg [ACC_WIDE_W-1:0] time_hold_reg[0:NUM_BRANCHES-1];
   reg [ACC_WIDE_W-1:0] power_hold_reg[0:NUM_BRANCHES-1];
+
+  // Residual factor of the pass's filter set, ready long before the pass ends
+  wire factor_done;
+  wire [FACTOR_W-1:0] factor;
+  wire [7:0] mer_offset;
+
+  ool_noise_factor u_factor (
+      .clk   (clk),
+      .rst   (rst),
+      .start (pass_start),
+      .mode  (pass_mode),
+      .cubic (pass_cubic),
+      .coefs (pass_coefs),
+      .done      (factor_done),
+      .factor    (factor),
+      .mer_offset(mer_offset)
+  );
 
   // Keep the pass's factors and sums, so the next pass can start during the update
   always @(posedge clk) begin
     if (rst) begin
-      pending_factor_reg      <= {FACTOR_W{1'b0}};
+      pending_time_factor_reg <= {FACTOR_W{1'b0}};
       pending_mean_factor_reg <= {FACTOR_W{1'b0}};
       pending_mask_reg        <= {MAX_BRANCHES{1'b0}};
     end else if (pass_start) begin
-      pending_factor_reg      <= sigma_factor(pass_cubic, pass_mode, pass_set);
+      pending_time_factor_reg <= pass_mode ? TIME_FACTOR_8K : TIME_FACTOR_2K;
       pending_mean_factor_reg <= pass_mode ? 26'd29747 : 26'd121574;
-      pending_mask_reg        <= pass_valid_mask;
+      pending_mask_reg        <= pass_node_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      time_hold_mask_reg <= {NUM_BRANCHES{1'b0}};
+    end else if (pass_ended) begin
+      time_hold_mask_reg <= time_seen_reg;
     end
   end
 
@@ -288,13 +361,18 @@ module ool_noise_est #(
     if (pass_ended) begin
       for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
         resid_hold_reg[index] <= resid_acc_reg[index];
+        time_hold_reg[index]  <= time_acc_reg[index];
         power_hold_reg[index] <= power_acc_reg[index];
       end
     end
   end
 
+  // Two estimates per branch: from the residual across frequency and from the
+  // second difference in time. Each is smoothed on its own.
   reg [SIGMA_W-1:0] sigma_reg[0:NUM_BRANCHES-1];
   reg [NUM_BRANCHES-1:0] sigma_known_reg;
+  reg [SIGMA_W-1:0] sigma_time_reg[0:NUM_BRANCHES-1];
+  reg [NUM_BRANCHES-1:0] sigma_time_known_reg;
   reg [WEIGHT_MANT_W-1:0] weight_mant_reg[0:NUM_BRANCHES-1];
   reg [WEIGHT_EXP_W-1:0] weight_exp_reg[0:NUM_BRANCHES-1];
   reg [NOISE_W-1:0] mer_reg[0:NUM_BRANCHES-1];
@@ -330,6 +408,14 @@ module ool_noise_est #(
 
   wire [INDEX_W-1:0] up_index = up_branch_reg[INDEX_W-1:0];
   wire [SIGMA_W-1:0] sigma_now = sigma_reg[up_index];
+  wire [SIGMA_W-1:0] sigma_time_now = sigma_time_reg[up_index];
+  wire [SIGMA_W-1:0] sigma_next = sigma_known_reg[up_index] ? sigma_now + up_step_reg[SIGMA_W-1:0] :
+      up_measured_reg;
+  wire time_measured = up_time_mask_reg[up_index];
+  wire [SIGMA_W-1:0] sigma_time_next = !time_measured ? sigma_time_now :
+      sigma_time_known_reg[up_index] ? sigma_time_now + up_step_time_reg[SIGMA_W-1:0] :
+      up_measured_time_reg;
+  wire sigma_time_valid = time_measured || sigma_time_known_reg[up_index];
   wire [PRODUCT_W:0] sigma_scaled = up_product >> FACTOR_FRAC;
   wire [DIVIDEND_BITS:0] remainder_shifted = {
     up_remainder_reg[DIVIDEND_BITS-1:0], up_count_reg == 6'd0
@@ -347,12 +433,17 @@ module ool_noise_est #(
       up_branch_reg      <= {BRANCH_W{1'b0}};
       up_mask_reg        <= {MAX_BRANCHES{1'b0}};
       up_factor_reg      <= {FACTOR_W{1'b0}};
+      up_time_factor_reg <= {FACTOR_W{1'b0}};
+      up_offset_reg      <= 8'd0;
+      up_time_mask_reg   <= {NUM_BRANCHES{1'b0}};
       up_mean_factor_reg <= {FACTOR_W{1'b0}};
       up_count_reg       <= 6'd0;
       up_half_reg        <= 1'b0;
       sigma_known_reg    <= {NUM_BRANCHES{1'b0}};
+      sigma_time_known_reg <= {NUM_BRANCHES{1'b0}};
       for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
         sigma_reg[index]       <= {SIGMA_W{1'b0}};
+        sigma_time_reg[index]  <= {SIGMA_W{1'b0}};
         weight_mant_reg[index] <= DEFAULT_MANT;
         weight_exp_reg[index]  <= DEFAULT_EXP;
         mer_reg[index]         <= {NOISE_W{1'b0}};
@@ -360,8 +451,11 @@ module ool_noise_est #(
     end else begin
       case (up_state_reg)
         UP_IDLE: begin
-          if (pass_ended) begin
-            up_factor_reg      <= pending_factor_reg;
+          if ((pass_ended || ended_pending_reg) && factor_done) begin
+            up_factor_reg      <= factor;
+            up_offset_reg      <= mer_offset;
+            up_time_factor_reg <= pending_time_factor_reg;
+            up_time_mask_reg   <= pass_ended ? time_seen_reg : time_hold_mask_reg;
             up_mean_factor_reg <= pending_mean_factor_reg;
             up_mask_reg        <= pending_mask_reg;
             up_branch_reg      <= {BRANCH_W{1'b0}};
@@ -396,28 +490,63 @@ module ool_noise_est #(
         UP_MEASURE: begin
           up_measured_reg <= (|sigma_scaled[PRODUCT_W:SIGMA_W]) ? {SIGMA_W{1'b1}} :
               sigma_scaled[SIGMA_W-1:0];
+          up_count_reg <= 6'd0;
+          up_state_reg <= UP_SIGMA_TIME;
+        end
+
+        // Second-difference sum times its factor
+        UP_SIGMA_TIME: begin
+          if (up_count_reg == 6'd0) begin
+            up_multiplicand_reg <= time_hold_reg[up_index];
+            up_high_reg         <= {(ACC_WIDE_W + 1) {1'b0}};
+            up_low_reg          <= up_time_factor_reg;
+            up_count_reg        <= 6'd1;
+            up_half_reg         <= 1'b0;
+          end else begin
+            up_half_reg <= !up_half_reg;
+            if (!up_half_reg) begin
+              up_sum_low_reg <= up_low_sum[HALF_W-1:0];
+              up_carry_reg   <= up_low_sum[HALF_W];
+            end else begin
+              {up_high_reg, up_low_reg} <= {up_sum, up_low_reg} >> 1;
+              up_count_reg <= up_count_reg + 6'd1;
+            end
+            if (up_multiply_done) begin
+              up_state_reg <= UP_MEASURE_TIME;
+            end
+          end
+        end
+
+        UP_MEASURE_TIME: begin
+          up_measured_time_reg <= (|sigma_scaled[PRODUCT_W:SIGMA_W]) ? {SIGMA_W{1'b1}} :
+              sigma_scaled[SIGMA_W-1:0];
           up_state_reg <= UP_STEP;
         end
 
-        // Smooth over symbols in which the branch is valid, restart after an absence
+        // Smooth over symbols whose pilots the branch passed, restart after an absence
         UP_STEP: begin
           up_step_reg <= ($signed({2'b00, up_measured_reg}) - $signed({2'b00, sigma_now})) >>> 3;
+          up_step_time_reg <= ($signed({2'b00, up_measured_time_reg})
+              - $signed({2'b00, sigma_time_now})) >>> 3;
           if (!up_mask_reg[up_branch_reg]) begin
             sigma_known_reg[up_index] <= 1'b0;
+            sigma_time_known_reg[up_index] <= 1'b0;
             up_state_reg <= UP_NEXT;
           end else begin
             up_state_reg <= UP_SMOOTH;
           end
         end
 
+        // The smaller estimate wins, because each holds the noise plus an error of its own
         UP_SMOOTH: begin
           sigma_known_reg[up_index] <= 1'b1;
-          if (!sigma_known_reg[up_index]) begin
-            sigma_reg[up_index] <= up_measured_reg;
-            up_divisor_reg <= up_measured_reg;
+          sigma_reg[up_index] <= sigma_next;
+          sigma_time_known_reg[up_index] <= sigma_time_valid;
+          sigma_time_reg[up_index] <= sigma_time_next;
+          if (sigma_time_valid && (sigma_time_next < sigma_next)) begin
+            up_divisor_reg <= sigma_time_next;
           end else begin
-            sigma_reg[up_index] <= sigma_now + up_step_reg[SIGMA_W-1:0];
-            up_divisor_reg <= sigma_now + up_step_reg[SIGMA_W-1:0];
+            up_divisor_reg <= sigma_next;
           end
           up_state_reg <= UP_NORMALIZE;
         end
@@ -521,9 +650,11 @@ module ool_noise_est #(
           end
         end
 
+        // Remove the estimate's own noise from the mean power
         UP_STORE: begin
           mer_reg[up_index] <= (|mer_value[PRODUCT_W:NOISE_W]) ? {NOISE_W{1'b1}} :
-              mer_value[NOISE_W-1:0];
+              (mer_value[NOISE_W-1:0] > {8'd0, up_offset_reg}) ?
+              mer_value[NOISE_W-1:0] - {8'd0, up_offset_reg} : {NOISE_W{1'b0}};
           up_state_reg <= UP_NEXT;
         end
 
@@ -541,6 +672,17 @@ module ool_noise_est #(
           up_state_reg <= UP_IDLE;
         end
       endcase
+    end
+  end
+
+  // The factor is ready long before a pass can end, the flag only covers the order
+  always @(posedge clk) begin
+    if (rst) begin
+      ended_pending_reg <= 1'b0;
+    end else if (up_state_reg == UP_IDLE && factor_done) begin
+      ended_pending_reg <= 1'b0;
+    end else if (pass_ended) begin
+      ended_pending_reg <= 1'b1;
     end
   end
 

@@ -222,6 +222,7 @@ module ool_top #(
   wire                      rx_mode;
   wire [               1:0] rx_guard;
   wire [META_DEPTH*META_W-1:0] meta_table;
+  wire [META_DEPTH*MAX_BRANCHES-1:0] node_table;
   wire                      trk_load;
   wire                      trk_enable;
   wire                      win_adj_valid;
@@ -669,6 +670,7 @@ module ool_top #(
       .m_pass_symbol    (sup_pass_symbol),
       .m_pass_drain     (sup_pass_drain),
       .pass_done        (pass_done),
+      .casc_accepted    (casc_accepted),
       .map_mode         (map_mode),
       .map_ready        (map_ready),
       .gstate           (gstate),
@@ -676,6 +678,7 @@ module ool_top #(
       .rx_mode          (rx_mode),
       .rx_guard         (rx_guard),
       .meta_table       (meta_table),
+      .node_table       (node_table),
       .hist_pop         (hist_pop),
       .hist_data        (hist_data),
       .hist_level       (hist_level),
@@ -699,6 +702,7 @@ module ool_top #(
       .doppler_thr      (cfg_doppler_thr),
       .fir_table        (cfg_fir_table),
       .meta_table       (meta_table),
+      .node_table       (node_table),
       .timing_drift     (timing_drift),
       .s_bin_valid      (bin_valid),
       .s_bin_first      (bin_first),

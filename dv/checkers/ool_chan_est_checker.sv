@@ -19,6 +19,7 @@ module ool_chan_est_checker #(
     input logic [ 1:0] m_pass_branch,
     input logic        m_pass_last_branch,
     input logic        m_pass_last,
+    input logic        m_pass_use,
     input logic        m_inv_valid,
     input logic        m_inv_ready,
     input logic        m_inv_first,
@@ -49,13 +50,13 @@ module ool_chan_est_checker #(
   assert property (s_pass_valid && s_pass_ready |=> !s_pass_ready throughout pass_done [-> 1])
   else $error("a second pass was accepted before pass_done");
 
-  // Every beat carries its delay-line read
+  // Every beat in use carries its delay-line read
   a_read_with_beat :
-  assert property (m_dlr_valid == m_pass_valid)
+  assert property (m_dlr_valid == (m_pass_valid && m_pass_use))
   else $error("delay-line read and pass beat apart");
 
   a_read_matches_beat :
-  assert property (m_pass_valid |-> m_dlr_branch == m_pass_branch && m_dlr_carrier == m_pass_carrier
+  assert property (m_dlr_valid |-> m_dlr_branch == m_pass_branch && m_dlr_carrier == m_pass_carrier
       && m_dlr_slot == m_pass_symbol[2:0])
   else $error("delay-line read addresses another cell than the beat");
 
@@ -147,6 +148,7 @@ bind ool_chan_est ool_chan_est_checker #(
     .m_pass_branch     (m_pass_branch),
     .m_pass_last_branch(m_pass_last_branch),
     .m_pass_last       (m_pass_last),
+    .m_pass_use        (m_pass_use),
     .m_inv_valid       (m_inv_valid),
     .m_inv_ready       (m_inv_ready),
     .m_inv_first       (m_inv_first),

@@ -64,6 +64,37 @@ def carrier_map(mode_name, count):
 
 
 CUBIC = {1: (-7, 105, 35, -5), 2: (-8, 72, 72, -8), 3: (-5, 35, 105, -7)}
+DEFAULT_WEIGHT = (23, 0x8000)
+TIME_FACTOR_2K = 144088
+TIME_FACTOR_8K = 35256
+COUNT_FACTOR = {11: 54035, 13: 13221}
+
+
+def residual_factor_fixed(coefs, cubic, log2n):
+    """16 / (9 nf count) in Q.22, computed from the taps as the hardware does."""
+    scale = {False: (16384, 10240, 8192, 10240), True: (16384, 12324, 10496, 12324)}[bool(cubic)]
+    total = 0
+    for i in range(17):
+        deviation = int(coefs[3 * i]) - (COEF_ONE if i == 8 else 0)
+        total += deviation * deviation * scale[i % 4]
+    if total == 0:
+        return (1 << 26) - 1
+    lead = total.bit_length() - 1
+    mantissa = (total >> (lead - 15)) if lead >= 15 else (total << (15 - lead))
+    quotient = ((1 << 31) // mantissa) & ((1 << 17) - 1)
+    product = (quotient * COUNT_FACTOR[log2n]) & ((1 << 33) - 1)
+    factor = product >> max(lead - 26, 0)
+    return min(factor, (1 << 26) - 1)
+
+
+def mer_offset_fixed(coefs, cubic):
+    """9 G in MER codes, G the filter's noise gain at a pilot, as the hardware rounds it."""
+    scale = {False: (16384, 10240, 8192, 10240), True: (16384, 12324, 10496, 12324)}[bool(cubic)]
+    total = sum(int(coefs[3 * i]) ** 2 * scale[i % 4] for i in range(17))
+    if total >> 43:
+        return 255
+    nine = 9 * ((total >> 30) & 0x1FFF)
+    return (nine >> 12) + ((nine >> 11) & 1)
 
 
 def residual_factor(coefs, cubic=False):
@@ -156,8 +187,14 @@ def main():
     drift[drift_symbol] = 32
     timing = offsets + np.cumsum(drift) / 256.0
     valid = np.full((symbols, branches), True)
+    passing = np.full((symbols, branches), True)
     if branches > 1:
         valid[10, 1] = False
+        passing[10, 1] = False
+        # Branch 1 fails symbol 4 and passes from 5 on, but is admitted only
+        # from 8, whose linear-interpolation nodes are all passing symbols
+        valid[4:8, 1] = False
+        passing[4, 1] = False
     exps = np.array([[3 - (b % 3) for b in range(branches)] for _ in range(symbols)])
 
     # Two-path channel per branch, first path at the window back-off, static unless --doppler
@@ -229,8 +266,10 @@ def main():
     with open(out / "meta.txt", "w") as handle:
         for l in range(symbols):
             mask = sum(int(valid[l, b]) << b for b in range(branches))
+            nodes_ok = sum(int(passing[l, b]) << b for b in range(branches))
             handle.write(f"{l} {mask} {offsets[l] & 0xffff} {drift[l] & 0xffff} "
-                         + " ".join(str(exps[l, b] & 63) for b in range(branches)) + "\n")
+                         + " ".join(str(exps[l, b] & 63) for b in range(branches))
+                         + f" {nodes_ok}\n")
 
     # Continual-pilot and TPS products
     with open(out / "products.txt", "w") as handle:
@@ -271,17 +310,14 @@ def main():
     def phase_of(f, d):
         return (np.asarray(f, dtype=np.int64) * d * (65536 // size)) % 65536
 
-    sigma_factor = {}
-    for bits, sp_count in ((11, 138), (13, 564)):
-        for cubic_mode in (False, True):
-            sigma_factor[bits, cubic_mode] = [
-                int(round(16.0 / (9.0 * residual_factor(fir[s], cubic_mode) * sp_count) * (1 << 22)))
-                for s in range(4)]
     doppler_cubic = False
     mean_factor = {11: int(round(16.0 / 138 * (1 << 20))), 13: int(round(16.0 / 564 * (1 << 20)))}
-    sigma = np.zeros(branches, dtype=np.int64)
-    known = np.zeros(branches, dtype=bool)
-    weight = [(23, 0x8000)] * branches
+    time_factor = {11: TIME_FACTOR_2K, 13: TIME_FACTOR_8K}
+    sigma = [0] * branches
+    known = [False] * branches
+    sigma_time = [0] * branches
+    known_time = [False] * branches
+    weight = [DEFAULT_WEIGHT] * branches
     last_cir = 0
     passes = list(range(0, symbols - 7))
     column_freq = 3 * np.arange(columns) - centre
@@ -301,6 +337,8 @@ def main():
         floats_centred = np.zeros((branches, columns), dtype=complex)
         ests = np.zeros((branches, columns), dtype=complex)
         col_ok = np.zeros((branches, columns), dtype=bool)
+        time_acc = [0] * branches
+        time_seen = [False] * branches
         for c in range(columns):
             back = (m - c) % 4
             l0 = m - back
@@ -308,7 +346,7 @@ def main():
             f = column_freq[c]
             nodes = (l0 - 4, l0, l1, l1 + 4)
             for b in range(branches):
-                ok = [live(l) and valid[l, b] for l in nodes]
+                ok = [live(l) and passing[l, b] for l in nodes]
                 if back == 0 and ok[1]:
                     weights = (0, 128, 0, 0)
                 elif pass_cubic and all(ok):
@@ -337,6 +375,14 @@ def main():
                 ests[b, c] = value
                 ests_centred[b, c] = rotate_round(value, centre_phase[c])
 
+                # Second difference in time at the pass's own inner pilots
+                if back == 0 and ok[0] and ok[1] and ok[2] and HALF_SPAN <= c < columns - HALF_SPAN:
+                    terms = [rotate_round(pilot[n, b, 3 * c], phase_of(f, offsets[m] - offsets[n]))
+                             for n in nodes[:3]]
+                    second = 2 * terms[1] - terms[0] - terms[2]
+                    time_acc[b] += int(second.real) ** 2 + int(second.imag) ** 2
+                    time_seen[b] = True
+
                 # Doppler products of the pass, counted once per fetch of the column
                 if back == 0 and ok[0] and ok[1]:
                     fetches = 9 if c in (0, columns - 1) else 1
@@ -351,6 +397,7 @@ def main():
         resid_acc = np.zeros(branches, dtype=np.int64)
         power_acc = np.zeros(branches, dtype=np.int64)
         valid_m = valid[m]
+        beat_weight = list(weight)
         for k in range(count):
             c, p = divmod(k, 3)
             pilot_here = p == 0 and (c % 4) == (m % 4)
@@ -382,7 +429,7 @@ def main():
                     if use:
                         fixed_error.append(np.abs(h - exact) ** 2)
                         estimate_power.append(np.abs(exact) ** 2)
-                    exp_w, mant_w = weight[b]
+                    exp_w, mant_w = beat_weight[b]
                     pass_file.write(f"{m} {k} {b} {int(h.real)} {int(h.imag)} {int(use)} "
                                     f"{(exp_w << 16) | mant_w} {exact.real:.3f} {exact.imag:.3f} "
                                     f"{int(pass_cubic)}\n")
@@ -391,18 +438,23 @@ def main():
                         truth_error.append(np.abs(h - truth) ** 2 / np.abs(amplitude) ** 2)
 
         # Per-symbol noise update, as the hardware does it
+        factor = residual_factor_fixed(taps, pass_cubic, log2n)
+        offset = mer_offset_fixed(taps, pass_cubic)
+        node_m = passing[m]
         for b in range(branches):
-            if not valid_m[b]:
+            if not node_m[b]:
                 known[b] = False
+                known_time[b] = False
+                weight[b] = DEFAULT_WEIGHT
                 continue
-            measured = (int(resid_acc[b]) * sigma_factor[log2n, pass_cubic][guard_code]) >> 22
-            measured = min(measured, (1 << 32) - 1)
-            if not known[b]:
-                sigma[b] = measured
-            else:
-                sigma[b] = sigma[b] + ((measured - int(sigma[b])) >> 3)
+            measured = min((int(resid_acc[b]) * factor) >> 22, (1 << 32) - 1)
+            sigma[b] = measured if not known[b] else sigma[b] + ((measured - sigma[b]) >> 3)
             known[b] = True
-            x = int(sigma[b])
+            if time_seen[b]:
+                measured = min((time_acc[b] * time_factor[log2n]) >> 22, (1 << 32) - 1)
+                sigma_time[b] = measured if not known_time[b] else sigma_time[b] + ((measured - sigma_time[b]) >> 3)
+                known_time[b] = True
+            x = sigma_time[b] if known_time[b] and sigma_time[b] < sigma[b] else sigma[b]
             if x == 0:
                 mant, exp_value = 0xFFFF, 12
             else:
@@ -419,6 +471,7 @@ def main():
             weight[b] = (exp_value, mant)
             mean_power = (int(power_acc[b]) * mean_factor[log2n]) >> 20
             mer = (mean_power * mant) >> exp_value
+            mer = 65535 if mer > 65535 else max(mer - offset, 0)
             mer_file.write(f"{m} {b} {min(mer, 65535)} {mant} {exp_value}\n")
 
         # Interpolation of the next pass, with hysteresis

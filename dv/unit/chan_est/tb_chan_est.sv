@@ -9,11 +9,13 @@ module tb_chan_est;
 `ifdef CHAN_EST_8K
   localparam integer NB = 4;
   localparam integer FFT_LOG2_MAX = 13;
-  localparam string SCENARIO = "--mode 8k --guard 4";
+  localparam string MODE = "8k";
+  localparam integer GUARD = 4;
 `else
   localparam integer NB = 2;
   localparam integer FFT_LOG2_MAX = 11;
-  localparam string SCENARIO = "--mode 2k --guard 8";
+  localparam string MODE = "2k";
+  localparam integer GUARD = 8;
 `endif
   localparam integer H_TOLERANCE = 6;
   localparam integer WATCHDOG_CYCLES = 3000000;
@@ -24,6 +26,7 @@ module tb_chan_est;
 
   // Stimulus
   reg [META_DEPTH*META_W-1:0] meta_table = {(META_DEPTH * META_W) {1'b0}};
+  reg [META_DEPTH*MAX_BRANCHES-1:0] node_table = {(META_DEPTH * MAX_BRANCHES) {1'b0}};
   reg [15:0] timing_drift = 16'd0;
   reg bin_valid = 1'b0;
   reg bin_first = 1'b0;
@@ -122,6 +125,7 @@ module tb_chan_est;
       .doppler_thr       ({8'd48, 8'd64}),
       .fir_table         (fir_table),
       .meta_table        (meta_table),
+      .node_table        (node_table),
       .timing_drift      (timing_drift),
       .s_bin_valid       (bin_valid),
       .s_bin_first       (bin_first),
@@ -207,6 +211,7 @@ module tb_chan_est;
   integer passes;
   integer cfg_guard;
   integer meta_mask[0:63];
+  integer meta_node[0:63];
   integer meta_offset[0:63];
   integer meta_drift[0:63];
   integer meta_exp[0:63][0:3];
@@ -266,6 +271,7 @@ module tb_chan_est;
       entry[META_SEND] = 1'b1;
       entry[META_LIVE] = 1'b1;
       meta_table[(l%META_DEPTH)*META_W+:META_W] = entry;
+      node_table[(l%META_DEPTH)*MAX_BRANCHES+:MAX_BRANCHES] = meta_node[l][MAX_BRANCHES-1:0];
     end
   endtask
 
@@ -575,9 +581,9 @@ module tb_chan_est;
                next_weight
                ));
         end
-        if (!dlr_valid || dlr_branch != beat_branch || dlr_carrier != beat_carrier
-            || dlr_slot != beat_symbol[SLOT_W-1:0]) begin
-          fail("delay-line read not issued with its beat");
+        if (dlr_valid != beat_use || (beat_use && (dlr_branch != beat_branch
+            || dlr_carrier != beat_carrier || dlr_slot != beat_symbol[SLOT_W-1:0]))) begin
+          fail("delay-line read not issued with its beat in use");
         end
         if (beat_last_branch != (beat_branch == NB - 1)) fail("last_branch flag wrong");
         beat_count = beat_count + 1;
@@ -695,9 +701,10 @@ module tb_chan_est;
     integer exp_value;
     integer status;
     integer index;
+    real mer_db;
     begin
       for (index = 0; index < branches; index = index + 1) begin
-        if (meta_mask[m] & (1 << index)) begin
+        if (meta_node[m] & (1 << index)) begin
           status = $fscanf(mer_fd, "%d %d %d %d %d\n", line_m, b, mer, mant, exp_value);
           if (status != 5 || line_m != m || b != index) begin
             fail($sformatf("MER file out of step at symbol %0d", m));
@@ -710,6 +717,16 @@ module tb_chan_est;
                  branch_mer[b*NOISE_W+:NOISE_W],
                  mer
                  ));
+          end
+          // Against the true channel power to noise ratio, once the second
+          // difference has nodes and away from the timing step
+          if (truth_db > 0.0 && m >= 4 && m < 9) begin
+            mer_db = 10.0 * $log10((real'(branch_mer[b*NOISE_W+:NOISE_W]) + 0.5) / true_mer);
+            if (magnitude(mer_db) > max_truth_db) max_truth_db = magnitude(mer_db);
+            if (magnitude(mer_db) > truth_db) begin
+              fail($sformatf("MER of branch %0d after symbol %0d is %.2f dB from the truth", b, m,
+                             mer_db));
+            end
           end
         end
       end
@@ -746,6 +763,7 @@ module tb_chan_est;
     cir_transforms = 0;
     routed_count = 0;
     meta_table = {(META_DEPTH * META_W) {1'b0}};
+    node_table = {(META_DEPTH * MAX_BRANCHES) {1'b0}};
     read_beat();
   endtask
 
@@ -791,6 +809,11 @@ module tb_chan_est;
   string root;
   real model_error_db;
   real true_mer;
+  real truth_db = 0.0;
+  real max_truth_db = 0.0;
+  integer guard_den;
+  integer doppler_hz;
+  real snr_db;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "chan_est";
@@ -798,14 +821,19 @@ module tb_chan_est;
     if (!$value$plusargs("root=%s", root)) root = ".";
     cubic = $test$plusargs("cubic");
     doppler = $test$plusargs("doppler");
+    if (!$value$plusargs("guard=%d", guard_den)) guard_den = GUARD;
+    if (!$value$plusargs("doppler_hz=%d", doppler_hz)) doppler_hz = doppler ? 200 : 0;
+    if (!$value$plusargs("snr=%f", snr_db)) snr_db = 25.0;
+    if (!$value$plusargs("truth_db=%f", truth_db)) truth_db = 0.0;
     folder = "chan_est_vectors";
     command = $sformatf(
-        "python3 %s/dv/unit/chan_est/gen_chan_est.py %s%s --seed %0d --branches %0d --out %s",
+        "python3 %s/dv/unit/chan_est/gen_chan_est.py --mode %s --guard %0d --doppler %0d --snr %.1f%s --seed %0d --branches %0d --out %s",
         root,
-        SCENARIO,
-        {
-          cubic ? " --cubic" : "", doppler ? " --doppler 200" : ""
-        },
+        MODE,
+        guard_den,
+        doppler_hz,
+        snr_db,
+        cubic ? " --cubic" : "",
         seed,
         NB,
         folder
@@ -827,6 +855,7 @@ module tb_chan_est;
     for (l = 0; l < symbols; l = l + 1) begin
       void'($fscanf(status, "%d %d %d %d", b, meta_mask[l], meta_offset[l], meta_drift[l]));
       for (b = 0; b < branches; b = b + 1) void'($fscanf(status, "%d", meta_exp[l][b]));
+      void'($fscanf(status, "%d", meta_node[l]));
     end
     $fclose(status);
     guard_code = cfg_guard[1:0];
@@ -864,6 +893,9 @@ module tb_chan_est;
     $display("H against the same algorithm without rounding: %.2f dB", 10.0 * $log10
              (float_error_power / float_power));
     $display("model estimate against the true channel %.2f dB", model_error_db);
+    if (truth_db > 0.0) begin
+      $display("MER estimates within %.2f dB of the truth (limit %.2f dB)", max_truth_db, truth_db);
+    end
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
