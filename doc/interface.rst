@@ -98,8 +98,12 @@ assumes 0.25 dB per code step. The code resets to 96. The AGC holds its code
 while the branch's input power is below the loss threshold, so a returning
 antenna comes back at its old gain. While the receiver is in TRACK or LOCKED the
 AGC keeps the code inside a dead band and moves at most one step per symbol
-period, except on sustained clipping: more than 32 clipped samples with no
-pause of 8 unclipped samples between them.
+period, except on clipping. Clipping steps the code down by eight at once in two
+cases: more than 32 clipped samples with no pause of 8 unclipped samples between
+them, or three power windows in a row that each hold at least 4 clipped samples
+(an overloaded input). An input 12 dB over the target therefore loses most of
+its excess within a few windows, and the rest follows at one step per symbol
+period.
 Samples flagged by the impulse detector are excluded from the AGC's power and
 clip measurements.
 
@@ -245,7 +249,8 @@ Offset  Name             Access Fields (reset value)
                                 running RMS (6). [4] BLANK_EN (1). [11:8] LEARN,
                                 agreeing intervals to learn a train (3)
 0x034   LOCK_CFG         RW     [3:0] R, passing symbols before RECOVERING (2).
-                                [7:4] L, symbols without any valid branch before global
+                                [7:4] L, symbols without any valid branch or accepted
+                                cascade symbol before global
                                 loss (4). [21:8] BLANK_LIMIT, blanked samples in a window
                                 above which the branch is left out of that symbol (256)
 0x038   QUALITY          RW     [7:0] THR: a branch passes a symbol when the magnitude of
@@ -273,7 +278,13 @@ Offset  Name             Access Fields (reset value)
 0x06C   DETECT           RO     [10:0] integer carrier offset, signed. [17:16] pilot phase
 0x070   CLOCK_OFFSET     RO     Farrow rate word minus its nominal value, signed, in units
                                 of 2^-30 input samples per output sample
-0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean ``|H|^2 / sigma^2``, 1.0 = 16
+0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean ``|H|^2 / sigma^2``, 1.0 = 16.
+                                Within 1 dB of the branch's channel power over its
+                                noise variance at 8 dB and more, and within 1.5 dB
+                                from 2 to 8 dB, for every guard's set, on static
+                                channels and on channels that change by less than
+                                0.15 rad over four symbols (20 Hz Doppler in 2K at
+                                guard 1/4). Faster fading reads low
 0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
 0x088   BRANCH0_AGC      RO     [7:0] gain code. [31:16] input power
 0x08C   BRANCH0_CLIPS    RO     [15:0] clip count. [31:16] impulse count (ADC domain,
@@ -308,8 +319,10 @@ output overflow, 15 cascade duplicate or early.
 Lock history events: 1 LOCK, 2 LOSS, 3 EXCLUDED, 4 RECOVERING, 5 READMITTED,
 6 MODE_CHANGE, 7 SAMPLE_BREAK, 8 DRAIN_DONE, 9 ACQUISITION_FAIL. An event that
 concerns a branch carries its number, others carry 0. Exclusion and readmission
-carry the index of the first data symbol they apply to. The FIFO holds 32
-entries; an event that finds it full is discarded.
+carry the index of the first data symbol they apply to, and are logged in every
+state (counted and raised as interrupts only while LOCKED). DRAIN_DONE carries
+the index of the first symbol not sent. The FIFO holds 32 entries; an event that
+finds it full is discarded.
 
 Tables and their banks
 ----------------------
@@ -383,10 +396,12 @@ correlation (mode, guard, symbol start, fractional carrier offset), then the
 continual-pilot integer search, then the scattered-pilot phase. TRACK settles
 the loops. LOCKED is entered after the loops settle, and from then every symbol
 is sent. Global loss (no valid branch and no accepted cascade for L consecutive
-symbols, a sample FIFO overflow or break, or another mode seen by the background
+symbols, where each accepted cascade symbol restarts the count as it is combined, a sample FIFO overflow or break, or another mode seen by the background
 guard correlator) leads to DRAIN: every symbol already captured while LOCKED is
 combined and sent, paced at one symbol per symbol period counted in clk cycles,
-and acquisition restarts. After relock the symbol index continues above the last
+and acquisition restarts. A drain pass that the channel estimator has not taken
+within 1,048,576 clk cycles is withdrawn: that symbol and every later one still
+to drain are not sent, and the drain ends at once with DRAIN_DONE. After relock the symbol index continues above the last
 index sent, aligned so that index mod 4 equals the pilot phase.
 
 Each enabled branch is VALID, LOST or RECOVERING. A VALID branch that fails a

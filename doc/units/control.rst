@@ -73,6 +73,7 @@ STEP_TIMEOUT   4,194,304 Longest wait for the other acquisition steps
 SYMBOL_TIMEOUT 2,097,152 Longest time without a completed symbol in TRACK or
                          LOCKED before global loss
 DEFAULT_PERIOD 131,072   Drain pacing when no symbol period has been measured
+DRAIN_TIMEOUT  1,048,576 Longest wait for the estimator to take a drain pass
 SETTLE_SAMPLES 64        Samples after an NCO change before a symbol is clean
 ============== ========= ======================================================
 
@@ -95,7 +96,16 @@ When a symbol's first window is requested its metadata entry (index mod 16) is
 written: INDEX, MODE, GUARD, OFFSET, PHASE (index mod 4), LIVE, and SEND when
 the receiver is LOCKED. VALID, EXP, BLANK and IMPULSE start at zero. EXP is
 taken from s_bin_exp at the first point of each forward transform, BLANK and
-IMPULSE from the window statistics. CASCADE stays 0 in this release.
+IMPULSE from the window statistics. CASCADE is set when the cascade gate
+accepts the second chip's symbol with the symbol's pass handshake
+(casc_accepted), and the combiner marks exactly the cells that used it.
+
+Beside the metadata the supervisor exports node_table, one bit per entry and
+branch (entry e at bits 4e to 4e + 3). The bit is set when the branch passed its
+checks in that symbol and its window held no more than BLANK_LIMIT blanked
+samples, whatever its state. VALID is that bit in the VALID state only, so the
+passing symbols of a RECOVERING branch are usable interpolation nodes and update
+its noise estimate without being combined.
 
 Branch validity
 ---------------
@@ -128,7 +138,7 @@ m uses nodes from m - 3 to m + 3, so s + 3 is the first symbol whose nodes all
 come from passing symbols. A branch whose antenna returns at symbol r still
 fails r (its product is with the dead symbol r - 1), so it is admitted at r + 4.
 A branch enabled while the receiver runs starts in LOST. Branch events are
-logged, counted and raised as interrupts only while LOCKED.
+logged in every state, and counted and raised as interrupts only while LOCKED.
 
 Combine passes and drain
 ------------------------
@@ -139,7 +149,11 @@ admitted branch still gets its pass, and the combiner sends it erased.
 
 Global loss is declared in TRACK or LOCKED on any of: sample_break,
 sample_overflow, adc_in_reset, acq_mode_mismatch or SYMBOL_TIMEOUT, and in
-LOCKED also on L completed symbols in a row with no admitted branch. The
+LOCKED also on L completed symbols in a row with no admitted branch. An accepted
+cascade symbol is a contribution too, so every casc_accepted restarts that run.
+The cascade symbol of m is judged when m is combined, seven symbols after m
+completed, so a master whose own branches all die stays locked while the second
+chip's symbols keep being accepted, and loses lock L symbols after they stop. The
 sequencer stops and the receiver enters DRAIN. From LOCKED this raises LOSS and
 logs LOSS with the next unused index, plus SAMPLE_BREAK or MODE_CHANGE for
 those causes. From TRACK it logs ACQUISITION_FAIL instead.
@@ -150,6 +164,12 @@ window requests, counted in clk cycles, so pacing never depends on samples, the
 cascade, pass_done or the sink. The first drain pass waits one period. When the
 last captured symbol has been requested the supervisor logs DRAIN_DONE and
 returns to the Hold step, which after an ADC reset waits for capture_cfg_ack.
+
+A pass request in DRAIN that has not been accepted after DRAIN_TIMEOUT clk
+cycles is withdrawn. That symbol and every later symbol still to drain are not
+sent, DRAIN_DONE is logged with the index of the withdrawn symbol, and the
+supervisor returns to the Hold step at once. The default is more than three
+times the longest symbol period, so the estimator is then known to be stuck.
 
 ABORT returns to IDLE in the next cycle from any state, clears LIVE in every
 metadata entry and withdraws a pass request that has not been accepted.
@@ -225,6 +245,9 @@ s_bin_exp          Added to ool_tracking, needed to compare profiles with
                    different block exponents
 acq_phase          Added to every later index, as the acquisition defines it
 pass_done          Not used, passes are paced by their handshake
+casc_accepted      Pulse with the pass handshake when the cascade gate accepts
+                   the second chip's symbol
+node_table         Usable-node bits, 16 entries of MAX_BRANCHES bits
 META_TABLE_W       Parameter of both units, 16 x META_W = 2048
 ================== =============================================================
 
@@ -240,7 +263,11 @@ supervisor             Detection timeout and restart, one failed integer search,
                        metadata contents, pilot alignment, an 8-sample window
                        move, one symbol blanked beyond the limit on one branch, a
                        branch dropped for ten symbols (excluded at r, admitted at
-                       r + 4), global loss with drain passes that never finish,
+                       r + 4, node bits set from r + 1), branch exclusions in
+                       TRACK in the history, global loss with drain passes that
+                       never finish, ten symbols held by accepted cascade symbols
+                       alone with CASCADE set, loss once they stop, a drain pass
+                       never accepted (withdrawn after DRAIN_TIMEOUT),
                        relock with a higher index, ADC reset waiting for
                        capture_cfg_ack, a mode mismatch, a TRACK that never
                        locks, and ABORT

@@ -34,6 +34,14 @@ so strictly consecutive clips would never be seen. Clipped samples inside a
 predicted burst window do not count, and an unlearned burst shorter than 32
 samples never reaches the limit.
 
+An overloaded input clips often but in short runs, so it also takes the attack
+step when three power windows in a row each hold at least 4 clipped samples
+outside predicted bursts. A burst shorter than 32 samples spans at most two
+windows and cannot trigger it. An input 12 dB over the target therefore drops
+about 4 dB within 4,096 samples, and the rest, which no longer clips, follows
+at one step per PERIOD. These are the only steps of more than one code while
+TRACKING.
+
 Impulse trains
 ~~~~~~~~~~~~~~
 
@@ -175,7 +183,9 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     TRACKING, a clipping impulse train while TRACKING that
                     must not move the code, learning, a weak burst in the
                     predicted window, forgetting, clip and impulse counts,
-                    fast attack
+                    an input 12 dB over the target while TRACKING (at least
+                    16 codes down within 4,096 samples, settled within
+                    100,000, fine steps one per PERIOD), fast attack
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build
