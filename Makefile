@@ -91,9 +91,18 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --unit $(UNIT) --count $(COUNT)
 
+# The flow scripts' folder comes from the environment (synth and pnr only)
+check_flow_home = \
+  if [ -z "$(FLOW_HOME)" ]; then \
+    echo "FLOW_HOME is not set: point it at the flow folder of OpenROAD-flow-scripts"; exit 1; \
+  fi; \
+  if [ ! -d "$(FLOW_HOME)" ]; then \
+    echo "FLOW_HOME is $(FLOW_HOME), which is not a folder"; exit 1; \
+  fi
+
 # Synthesis of the full build at the core clock
-FLOW_HOME ?= /opt/orfs/flow
 synth:
+	@$(check_flow_home)
 	mkdir -p $(BUILD)/synth
 	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(BUILD)/synth $(BUILD_FULL)) 2>&1 | tee $(BUILD)/synth/synth.log
 
@@ -101,6 +110,7 @@ synth:
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(PNR_DIR)/synth/ool_top.v
 pnr:
+	@$(check_flow_home)
 	mkdir -p $(PNR_DIR)/synth
 	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(PNR_DIR)/synth $(BUILD_SMALL)) 2>&1 | tee $(PNR_DIR)/synth/synth.log
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
