@@ -15,7 +15,9 @@ module ool_recip (
   localparam integer INDEX_W = 7;
   localparam integer PRODUCT_W = MANT_W + SEED_W;
   localparam integer CORRECTION_W = 17;
-  localparam integer LATENCY = 4;
+  localparam integer BYTE_W = 8;
+  localparam integer CORRECTION_HIGH_W = CORRECTION_W - BYTE_W;
+  localparam integer LATENCY = 6;
 
   input wire clk;
   input wire rst;
@@ -27,10 +29,15 @@ module ool_recip (
   reg [LATENCY-1:0] valid_reg;
   reg [MANT_W-1:0] mantissa_reg;
   reg [SEED_W-1:0] seed_reg;
+  reg [SEED_W-1:0] seed_half_reg;
+  reg [MANT_W+BYTE_W-1:0] product_high_reg;
+  reg [MANT_W+BYTE_W-1:0] product_low_reg;
   reg [SEED_W-1:0] seed_product_reg;
   reg [PRODUCT_W-1:0] product_reg;
   reg [SEED_W-1:0] seed_correction_reg;
   reg [CORRECTION_W-1:0] correction_reg;
+  reg [SEED_W+CORRECTION_HIGH_W-1:0] refine_high_reg;
+  reg [SEED_W+BYTE_W-1:0] refine_low_reg;
   reg [RECIP_W-1:0] reciprocal_reg;
   reg [SEED_W-1:0] seed;
   wire [INDEX_W-1:0] index;
@@ -188,10 +195,17 @@ module ool_recip (
     seed_reg <= seed;
   end
 
-  // Multiply the mantissa by the seed, Q1.31
+  // Multiply the mantissa by the seed bytes
   always @(posedge clk) begin
-    product_reg <= mantissa_reg * seed_reg;
-    seed_product_reg <= seed_reg;
+    product_high_reg <= mantissa_reg * seed_reg[SEED_W-1:BYTE_W];
+    product_low_reg <= mantissa_reg * seed_reg[BYTE_W-1:0];
+    seed_half_reg <= seed_reg;
+  end
+
+  // Join the bytes, d r0 in Q1.31
+  always @(posedge clk) begin
+    product_reg <= {product_high_reg, {BYTE_W{1'b0}}} + {{BYTE_W{1'b0}}, product_low_reg};
+    seed_product_reg <= seed_half_reg;
   end
 
   // Form 2 - d r0 in Q1.16, rounded
@@ -202,8 +216,15 @@ module ool_recip (
     seed_correction_reg <= seed_product_reg;
   end
 
+  // Multiply the seed by the correction bytes
+  always @(posedge clk) begin
+    refine_high_reg <= seed_correction_reg * correction_reg[CORRECTION_W-1:BYTE_W];
+    refine_low_reg  <= seed_correction_reg * correction_reg[BYTE_W-1:0];
+  end
+
   // Newton step r1 = r0 (2 - d r0), rounded to Q1.16
-  assign refined = seed_correction_reg * correction_reg + (1 << 15);
+  assign refined = {refine_high_reg, {BYTE_W{1'b0}}}
+      + {{(CORRECTION_W - BYTE_W) {1'b0}}, refine_low_reg} + (1 << 15);
 
   always @(posedge clk) begin
     reciprocal_reg <= refined[SEED_W+CORRECTION_W-1-:RECIP_W];

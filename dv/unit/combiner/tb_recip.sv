@@ -4,7 +4,7 @@ module tb_recip;
 
   localparam int MantissaWidth = 16;
   localparam int ReciprocalWidth = 17;
-  localparam int Latency = 4;
+  localparam int Latency = 6;
   localparam int LimitLsb = 2;
   localparam int WatchdogCycles = 40000;
 
