@@ -536,6 +536,116 @@ module ool_cell_router #(
   wire signed [CELL_W-1:0] old_i = rot_i;
   wire signed [CELL_W-1:0] old_q = rot_q;
 
+  // Copy the operands once per product. No register then drives more than
+  // one multiplier, and the copies are kept apart because synthesis would
+  // otherwise join the equal registers again.
+  reg copy_valid_reg;
+  reg copy_first_reg;
+  reg copy_last_reg;
+  reg copy_cp_reg;
+  reg copy_tps_reg;
+  reg [BRANCH_W-1:0] copy_branch_reg;
+  reg [SYM_W-1:0] copy_symbol_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ac_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ac_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bd_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bd_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bc_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bc_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ad_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ad_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_new_i_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_new_q_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_old_i_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_old_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_valid_reg <= 1'b0;
+    end else begin
+      copy_valid_reg <= rot_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_first_reg  <= rot_first;
+    copy_last_reg   <= rot_last;
+    copy_cp_reg     <= rot_cp;
+    copy_tps_reg    <= rot_tps;
+    copy_branch_reg <= rot_branch;
+    copy_symbol_reg <= rot_symbol;
+  end
+
+  always @(posedge clk) begin
+    copy_ac_new_reg <= new_i;
+    copy_ac_old_reg <= old_i;
+    copy_bd_new_reg <= new_q;
+    copy_bd_old_reg <= old_q;
+    copy_bc_new_reg <= new_q;
+    copy_bc_old_reg <= old_i;
+    copy_ad_new_reg <= new_i;
+    copy_ad_old_reg <= old_q;
+    copy_new_i_reg  <= new_i;
+    copy_new_q_reg  <= new_q;
+    copy_old_i_reg  <= old_i;
+    copy_old_q_reg  <= old_q;
+  end
+
+  // Multiply by the high and low bytes of the second operand
+  localparam integer BYTE_W = 8;
+
+  reg half_valid_reg;
+  reg half_first_reg;
+  reg half_last_reg;
+  reg half_cp_reg;
+  reg half_tps_reg;
+  reg [BRANCH_W-1:0] half_branch_reg;
+  reg [SYM_W-1:0] half_symbol_reg;
+  reg signed [CELL_W+BYTE_W-1:0] half_high_reg[0:7];
+  reg signed [CELL_W+BYTE_W:0] half_low_reg[0:7];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      half_valid_reg <= 1'b0;
+    end else begin
+      half_valid_reg <= copy_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    half_first_reg   <= copy_first_reg;
+    half_last_reg    <= copy_last_reg;
+    half_cp_reg      <= copy_cp_reg;
+    half_tps_reg     <= copy_tps_reg;
+    half_branch_reg  <= copy_branch_reg;
+    half_symbol_reg  <= copy_symbol_reg;
+    half_high_reg[0] <= copy_ac_new_reg * $signed(copy_ac_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[0]  <= copy_ac_new_reg * $signed({1'b0, copy_ac_old_reg[BYTE_W-1:0]});
+    half_high_reg[1] <= copy_bd_new_reg * $signed(copy_bd_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[1]  <= copy_bd_new_reg * $signed({1'b0, copy_bd_old_reg[BYTE_W-1:0]});
+    half_high_reg[2] <= copy_bc_new_reg * $signed(copy_bc_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[2]  <= copy_bc_new_reg * $signed({1'b0, copy_bc_old_reg[BYTE_W-1:0]});
+    half_high_reg[3] <= copy_ad_new_reg * $signed(copy_ad_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[3]  <= copy_ad_new_reg * $signed({1'b0, copy_ad_old_reg[BYTE_W-1:0]});
+    half_high_reg[4] <= copy_new_i_reg * $signed(copy_new_i_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[4]  <= copy_new_i_reg * $signed({1'b0, copy_new_i_reg[BYTE_W-1:0]});
+    half_high_reg[5] <= copy_new_q_reg * $signed(copy_new_q_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[5]  <= copy_new_q_reg * $signed({1'b0, copy_new_q_reg[BYTE_W-1:0]});
+    half_high_reg[6] <= copy_old_i_reg * $signed(copy_old_i_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[6]  <= copy_old_i_reg * $signed({1'b0, copy_old_i_reg[BYTE_W-1:0]});
+    half_high_reg[7] <= copy_old_q_reg * $signed(copy_old_q_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[7]  <= copy_old_q_reg * $signed({1'b0, copy_old_q_reg[BYTE_W-1:0]});
+  end
+
+  // Join a product from its byte parts
+  function [PRODUCT_W-1:0] join_bytes;
+    input [CELL_W+BYTE_W-1:0] high;
+    input [CELL_W+BYTE_W:0] low;
+    begin
+      join_bytes = {high, {BYTE_W{1'b0}}} + {{(CELL_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
+    end
+  endfunction
+
   // Products: new times conj(old), and both energies
   reg m1_valid_reg;
   reg m1_first_reg;
@@ -557,25 +667,25 @@ module ool_cell_router #(
     if (rst) begin
       m1_valid_reg <= 1'b0;
     end else begin
-      m1_valid_reg <= rot_valid;
+      m1_valid_reg <= half_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    m1_first_reg  <= rot_first;
-    m1_last_reg   <= rot_last;
-    m1_cp_reg     <= rot_cp;
-    m1_tps_reg    <= rot_tps;
-    m1_branch_reg <= rot_branch;
-    m1_symbol_reg <= rot_symbol;
-    m1_ac_reg     <= new_i * old_i;
-    m1_bd_reg     <= new_q * old_q;
-    m1_bc_reg     <= new_q * old_i;
-    m1_ad_reg     <= new_i * old_q;
-    m1_new_ii_reg <= new_i * new_i;
-    m1_new_qq_reg <= new_q * new_q;
-    m1_old_ii_reg <= old_i * old_i;
-    m1_old_qq_reg <= old_q * old_q;
+    m1_first_reg  <= half_first_reg;
+    m1_last_reg   <= half_last_reg;
+    m1_cp_reg     <= half_cp_reg;
+    m1_tps_reg    <= half_tps_reg;
+    m1_branch_reg <= half_branch_reg;
+    m1_symbol_reg <= half_symbol_reg;
+    m1_ac_reg     <= join_bytes(half_high_reg[0], half_low_reg[0]);
+    m1_bd_reg     <= join_bytes(half_high_reg[1], half_low_reg[1]);
+    m1_bc_reg     <= join_bytes(half_high_reg[2], half_low_reg[2]);
+    m1_ad_reg     <= join_bytes(half_high_reg[3], half_low_reg[3]);
+    m1_new_ii_reg <= join_bytes(half_high_reg[4], half_low_reg[4]);
+    m1_new_qq_reg <= join_bytes(half_high_reg[5], half_low_reg[5]);
+    m1_old_ii_reg <= join_bytes(half_high_reg[6], half_low_reg[6]);
+    m1_old_qq_reg <= join_bytes(half_high_reg[7], half_low_reg[7]);
   end
 
   // Sum the parts

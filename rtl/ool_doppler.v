@@ -23,6 +23,7 @@ module ool_doppler (
   localparam integer SQUARE_W = 2 * MANT_W;
   localparam integer LEAD_W = 6;
   localparam integer COMPARE_W = SQUARE_W - 8;
+  localparam integer NIBBLE_PRODUCT_W = 20;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_NORMALIZE = 3'd1;
@@ -57,16 +58,36 @@ module ool_doppler (
   reg [HIGH_W-1:0] energy_high_reg;
   reg energy_carry_reg;
 
+  // Register the terms, which come straight from the interpolator's adders
+  reg term_valid_reg;
+  reg [TERM_W-1:0] term_re_reg;
+  reg [TERM_W-1:0] term_im_reg;
+  reg [TERM_W-1:0] term_energy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      term_valid_reg <= 1'b0;
+    end else begin
+      term_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    term_re_reg     <= s_re;
+    term_im_reg     <= s_im;
+    term_energy_reg <= s_energy;
+  end
+
   // Terms as seen by each half; the high halves take the sign extension
-  wire [LOW_W-1:0] re_term_low = s_valid ? s_re[LOW_W-1:0] : {LOW_W{1'b0}};
-  wire [LOW_W-1:0] im_term_low = s_valid ? s_im[LOW_W-1:0] : {LOW_W{1'b0}};
-  wire [LOW_W-1:0] energy_term_low = s_valid ? s_energy[LOW_W-1:0] : {LOW_W{1'b0}};
-  wire [HIGH_W-1:0] re_term_high =
-      s_valid ? {{(SUM_W - TERM_W) {s_re[TERM_W-1]}}, s_re[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
-  wire [HIGH_W-1:0] im_term_high =
-      s_valid ? {{(SUM_W - TERM_W) {s_im[TERM_W-1]}}, s_im[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
-  wire [HIGH_W-1:0] energy_term_high =
-      s_valid ? {{(SUM_W - TERM_W) {1'b0}}, s_energy[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
+  wire [LOW_W-1:0] re_term_low = term_valid_reg ? term_re_reg[LOW_W-1:0] : {LOW_W{1'b0}};
+  wire [LOW_W-1:0] im_term_low = term_valid_reg ? term_im_reg[LOW_W-1:0] : {LOW_W{1'b0}};
+  wire [LOW_W-1:0] energy_term_low = term_valid_reg ? term_energy_reg[LOW_W-1:0] : {LOW_W{1'b0}};
+  wire [HIGH_W-1:0] re_term_high = term_valid_reg ?
+      {{(SUM_W - TERM_W) {term_re_reg[TERM_W-1]}}, term_re_reg[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
+  wire [HIGH_W-1:0] im_term_high = term_valid_reg ?
+      {{(SUM_W - TERM_W) {term_im_reg[TERM_W-1]}}, term_im_reg[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
+  wire [HIGH_W-1:0] energy_term_high = term_valid_reg ?
+      {{(SUM_W - TERM_W) {1'b0}}, term_energy_reg[TERM_W-1:LOW_W]} : {HIGH_W{1'b0}};
 
   wire [LOW_W:0] re_low_sum = {1'b0, re_low_reg} + {1'b0, re_term_low};
   wire [LOW_W:0] im_low_sum = {1'b0, im_low_reg} + {1'b0, im_term_low};
@@ -142,6 +163,10 @@ module ool_doppler (
   reg [COMPARE_W-1:0] gap_reg;
   reg [COMPARE_W-1:0] up_reg;
   reg [COMPARE_W-1:0] down_reg;
+  reg [NIBBLE_PRODUCT_W-1:0] up_high_reg;
+  reg [NIBBLE_PRODUCT_W-1:0] up_low_reg;
+  reg [NIBBLE_PRODUCT_W-1:0] down_high_reg;
+  reg [NIBBLE_PRODUCT_W-1:0] down_low_reg;
 
   wire [LEAD_W-1:0] lead = lead_one(energy_acc);
   // After the shift the energy fits 16 bits, and |rho| never exceeds it
@@ -158,11 +183,20 @@ module ool_doppler (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] energy_square_high = energy_square[SQUARE_W-3:SQUARE_W-18];
 
-  function [23:0] threshold_product;
+  // Threshold products in two nibble parts, joined in the next state
+  function [NIBBLE_PRODUCT_W-1:0] nibble_product;
     input [15:0] energy;
-    input [7:0] threshold;
+    input [3:0] nibble;
     begin
-      threshold_product = {8'd0, energy} * {16'd0, threshold};
+      nibble_product = {4'd0, energy} * {16'd0, nibble};
+    end
+  endfunction
+
+  function [23:0] join_nibbles;
+    input [NIBBLE_PRODUCT_W-1:0] high;
+    input [NIBBLE_PRODUCT_W-1:0] low;
+    begin
+      join_nibbles = {high, 4'd0} + {4'd0, low};
     end
   endfunction
 
@@ -222,14 +256,14 @@ module ool_doppler (
       im_square_reg     <= im_mant_reg * im_mant_reg;
     end
     if (state_reg == ST_THRESHOLD) begin
-      up_reg <= {
-        {(COMPARE_W - 24) {1'b0}}, threshold_product(energy_square_high, up_threshold_reg)
-      };
-      down_reg <= {
-        {(COMPARE_W - 24) {1'b0}}, threshold_product(energy_square_high, down_threshold_reg)
-      };
+      up_high_reg   <= nibble_product(energy_square_high, up_threshold_reg[7:4]);
+      up_low_reg    <= nibble_product(energy_square_high, up_threshold_reg[3:0]);
+      down_high_reg <= nibble_product(energy_square_high, down_threshold_reg[7:4]);
+      down_low_reg  <= nibble_product(energy_square_high, down_threshold_reg[3:0]);
     end
     if (state_reg == ST_COMPARE) begin
+      up_reg <= {{(COMPARE_W - 24) {1'b0}}, join_nibbles(up_high_reg, up_low_reg)};
+      down_reg <= {{(COMPARE_W - 24) {1'b0}}, join_nibbles(down_high_reg, down_low_reg)};
       partial_reg <= {{2{energy_square_reg[SQUARE_W-1]}}, energy_square_reg}
           - {{2{re_square_reg[SQUARE_W-1]}}, re_square_reg};
     end

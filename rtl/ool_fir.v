@@ -119,7 +119,12 @@ module ool_fir #(
   reg f1_ok_reg;
   reg signed [CELL_W-1:0] f1_data_i_reg[0:WINDOW-1];
   reg signed [CELL_W-1:0] f1_data_q_reg[0:WINDOW-1];
-  reg signed [FIR_COEF_W-1:0] f1_coef_reg[0:WINDOW-1];
+
+  // Each component takes its own copy of the taps, so that no register drives
+  // more than one multiplier. The copies are kept apart because synthesis
+  // would otherwise join the equal registers again.
+  (* keep *) reg signed [FIR_COEF_W-1:0] f1_coef_i_reg[0:WINDOW-1];
+  (* keep *) reg signed [FIR_COEF_W-1:0] f1_coef_q_reg[0:WINDOW-1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BRANCH_W-1:0] f0_branch = f0_branch_reg;
@@ -137,22 +142,87 @@ module ool_fir #(
   end
 
   // Tap 3i+p weighs the column i places below the newest
+  function [FIR_COEF_W-1:0] tap;
+    input [FIR_TAPS*FIR_COEF_W-1:0] set;
+    input integer column;
+    input [1:0] phase;
+    begin
+      if (column == WINDOW - 1) begin
+        tap = (phase == 2'd0) ? set[(FIR_TAPS-1)*FIR_COEF_W+:FIR_COEF_W] : {FIR_COEF_W{1'b0}};
+      end else begin
+        tap = set[(3*column+{30'd0, phase})*FIR_COEF_W+:FIR_COEF_W];
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     f1_tag_reg <= f0_tag_reg;
     f1_ok_reg  <= centre_ok && ((f0_phase_reg == 2'd0) || next_ok);
     for (position = 0; position < WINDOW; position = position + 1) begin
       f1_data_i_reg[position] <= window_i_reg[f0_index*WINDOW+WINDOW-1-position];
       f1_data_q_reg[position] <= window_q_reg[f0_index*WINDOW+WINDOW-1-position];
-      if (position == WINDOW - 1) begin
-        f1_coef_reg[position] <= (f0_phase_reg == 2'd0) ?
-            coefs[(FIR_TAPS-1)*FIR_COEF_W+:FIR_COEF_W] : {FIR_COEF_W{1'b0}};
-      end else begin
-        f1_coef_reg[position] <= coefs[(3*position+{30'd0, f0_phase_reg})*FIR_COEF_W+:FIR_COEF_W];
-      end
     end
   end
 
-  // Stage 2: products
+  always @(posedge clk) begin
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      f1_coef_i_reg[position] <= tap(coefs, position, f0_phase_reg);
+      f1_coef_q_reg[position] <= tap(coefs, position, f0_phase_reg);
+    end
+  end
+
+  // Stage 2: products with the high and low bytes of the taps
+  localparam integer BYTE_W = 8;
+
+  reg fh_valid_reg;
+  reg [TAG_W-1:0] fh_tag_reg;
+  reg fh_ok_reg;
+  reg [CELL_W-1:0] fh_centre_i_reg;
+  reg [CELL_W-1:0] fh_centre_q_reg;
+  reg signed [CELL_W+BYTE_W-1:0] fh_high_i_reg[0:WINDOW-1];
+  reg signed [CELL_W+BYTE_W:0] fh_low_i_reg[0:WINDOW-1];
+  reg signed [CELL_W+BYTE_W-1:0] fh_high_q_reg[0:WINDOW-1];
+  reg signed [CELL_W+BYTE_W:0] fh_low_q_reg[0:WINDOW-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fh_valid_reg <= 1'b0;
+    end else begin
+      fh_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    fh_tag_reg      <= f1_tag_reg;
+    fh_ok_reg       <= f1_ok_reg;
+    fh_centre_i_reg <= f1_data_i_reg[CENTRE];
+    fh_centre_q_reg <= f1_data_q_reg[CENTRE];
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      fh_high_i_reg[position] <= f1_data_i_reg[position] * $signed(
+          f1_coef_i_reg[position][FIR_COEF_W-1-:BYTE_W]
+      );
+      fh_low_i_reg[position] <= f1_data_i_reg[position] * $signed(
+          {1'b0, f1_coef_i_reg[position][BYTE_W-1:0]}
+      );
+      fh_high_q_reg[position] <= f1_data_q_reg[position] * $signed(
+          f1_coef_q_reg[position][FIR_COEF_W-1-:BYTE_W]
+      );
+      fh_low_q_reg[position] <= f1_data_q_reg[position] * $signed(
+          {1'b0, f1_coef_q_reg[position][BYTE_W-1:0]}
+      );
+    end
+  end
+
+  // Join a product from its byte parts
+  function [PRODUCT_W-1:0] join_bytes;
+    input [CELL_W+BYTE_W-1:0] high;
+    input [CELL_W+BYTE_W:0] low;
+    begin
+      join_bytes = {high, {BYTE_W{1'b0}}} + {{(FIR_COEF_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
+    end
+  endfunction
+
+  // Stage 3: products
   reg f2_valid_reg;
   reg [TAG_W-1:0] f2_tag_reg;
   reg f2_ok_reg;
@@ -165,18 +235,18 @@ module ool_fir #(
     if (rst) begin
       f2_valid_reg <= 1'b0;
     end else begin
-      f2_valid_reg <= f1_valid_reg;
+      f2_valid_reg <= fh_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    f2_tag_reg      <= f1_tag_reg;
-    f2_ok_reg       <= f1_ok_reg;
-    f2_centre_i_reg <= f1_data_i_reg[CENTRE];
-    f2_centre_q_reg <= f1_data_q_reg[CENTRE];
+    f2_tag_reg      <= fh_tag_reg;
+    f2_ok_reg       <= fh_ok_reg;
+    f2_centre_i_reg <= fh_centre_i_reg;
+    f2_centre_q_reg <= fh_centre_q_reg;
     for (position = 0; position < WINDOW; position = position + 1) begin
-      f2_product_i_reg[position] <= f1_data_i_reg[position] * f1_coef_reg[position];
-      f2_product_q_reg[position] <= f1_data_q_reg[position] * f1_coef_reg[position];
+      f2_product_i_reg[position] <= join_bytes(fh_high_i_reg[position], fh_low_i_reg[position]);
+      f2_product_q_reg[position] <= join_bytes(fh_high_q_reg[position], fh_low_q_reg[position]);
     end
   end
 

@@ -199,12 +199,6 @@ module ool_pilot_history #(
 
   reg have_previous_reg;
   reg [NODE_W-1:0] previous_reg;
-  reg product_valid_reg;
-  reg product_last_reg;
-  reg signed [PRODUCT_W-1:0] product_ac_reg;
-  reg signed [PRODUCT_W-1:0] product_bd_reg;
-  reg signed [PRODUCT_W-1:0] product_bc_reg;
-  reg signed [PRODUCT_W-1:0] product_ad_reg;
 
   wire signed [CELL_W-1:0] next_i = scan_data[CELL_W+:CELL_W];
   wire signed [CELL_W-1:0] next_q = scan_data[0+:CELL_W];
@@ -214,16 +208,10 @@ module ool_pilot_history #(
   always @(posedge clk) begin
     if (rst) begin
       have_previous_reg <= 1'b0;
-      product_valid_reg <= 1'b0;
-      product_last_reg  <= 1'b0;
-    end else begin
-      if (scan_start) begin
-        have_previous_reg <= 1'b0;
-      end else if (scan_data_valid_reg) begin
-        have_previous_reg <= 1'b1;
-      end
-      product_valid_reg <= scan_data_valid_reg && have_previous_reg;
-      product_last_reg  <= scan_data_valid_reg && scan_data_last_reg;
+    end else if (scan_start) begin
+      have_previous_reg <= 1'b0;
+    end else if (scan_data_valid_reg) begin
+      have_previous_reg <= 1'b1;
     end
   end
 
@@ -231,10 +219,103 @@ module ool_pilot_history #(
     if (scan_data_valid_reg) begin
       previous_reg <= scan_data;
     end
-    product_ac_reg <= next_i * prev_i;
-    product_bd_reg <= next_q * prev_q;
-    product_bc_reg <= next_q * prev_i;
-    product_ad_reg <= next_i * prev_q;
+  end
+
+  // Copy the operands once per product, so that the RAM read meets no
+  // multiplier in its cycle and no register drives more than one multiplier.
+  // The copies are kept apart because synthesis would otherwise join them.
+  reg copy_valid_reg;
+  reg copy_last_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ac_next_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ac_prev_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bd_next_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bd_prev_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bc_next_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bc_prev_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ad_next_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ad_prev_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_valid_reg <= 1'b0;
+      copy_last_reg  <= 1'b0;
+    end else begin
+      copy_valid_reg <= scan_data_valid_reg && have_previous_reg;
+      copy_last_reg  <= scan_data_valid_reg && scan_data_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_ac_next_reg <= next_i;
+    copy_ac_prev_reg <= prev_i;
+    copy_bd_next_reg <= next_q;
+    copy_bd_prev_reg <= prev_q;
+    copy_bc_next_reg <= next_q;
+    copy_bc_prev_reg <= prev_i;
+    copy_ad_next_reg <= next_i;
+    copy_ad_prev_reg <= prev_q;
+  end
+
+  // Multiply by the high and low bytes of the older pilot
+  localparam integer BYTE_W = 8;
+
+  reg half_valid_reg;
+  reg half_last_reg;
+  reg signed [CELL_W+BYTE_W-1:0] half_high_reg[0:3];
+  reg signed [CELL_W+BYTE_W:0] half_low_reg[0:3];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      half_valid_reg <= 1'b0;
+      half_last_reg  <= 1'b0;
+    end else begin
+      half_valid_reg <= copy_valid_reg;
+      half_last_reg  <= copy_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    half_high_reg[0] <= copy_ac_next_reg * $signed(copy_ac_prev_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[0]  <= copy_ac_next_reg * $signed({1'b0, copy_ac_prev_reg[BYTE_W-1:0]});
+    half_high_reg[1] <= copy_bd_next_reg * $signed(copy_bd_prev_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[1]  <= copy_bd_next_reg * $signed({1'b0, copy_bd_prev_reg[BYTE_W-1:0]});
+    half_high_reg[2] <= copy_bc_next_reg * $signed(copy_bc_prev_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[2]  <= copy_bc_next_reg * $signed({1'b0, copy_bc_prev_reg[BYTE_W-1:0]});
+    half_high_reg[3] <= copy_ad_next_reg * $signed(copy_ad_prev_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[3]  <= copy_ad_next_reg * $signed({1'b0, copy_ad_prev_reg[BYTE_W-1:0]});
+  end
+
+  // Join a product from its byte parts
+  function [PRODUCT_W-1:0] join_bytes;
+    input [CELL_W+BYTE_W-1:0] high;
+    input [CELL_W+BYTE_W:0] low;
+    begin
+      join_bytes = {high, {BYTE_W{1'b0}}} + {{(CELL_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
+    end
+  endfunction
+
+  reg product_valid_reg;
+  reg product_last_reg;
+  reg signed [PRODUCT_W-1:0] product_ac_reg;
+  reg signed [PRODUCT_W-1:0] product_bd_reg;
+  reg signed [PRODUCT_W-1:0] product_bc_reg;
+  reg signed [PRODUCT_W-1:0] product_ad_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      product_valid_reg <= 1'b0;
+      product_last_reg  <= 1'b0;
+    end else begin
+      product_valid_reg <= half_valid_reg;
+      product_last_reg  <= half_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    product_ac_reg <= join_bytes(half_high_reg[0], half_low_reg[0]);
+    product_bd_reg <= join_bytes(half_high_reg[1], half_low_reg[1]);
+    product_bc_reg <= join_bytes(half_high_reg[2], half_low_reg[2]);
+    product_ad_reg <= join_bytes(half_high_reg[3], half_low_reg[3]);
   end
 
   // Sum and accumulate
