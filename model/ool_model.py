@@ -12,19 +12,40 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ool_hexio  # noqa: E402
 import ool_tables as tb  # noqa: E402
 
+SCRIPTS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts")
+
 RESAMPLE_TAPS = 64
 RESAMPLE_PHASES = 1024
 RESAMPLE_BETA = 7.5
+ADC_RMS = 360.0
+GUARD_DENS = (32, 16, 8, 4)
+ACQ_SYMBOLS = 6
+CLOCK_FILL = 5
+CHIP_BRANCHES = 4
+
+# Register defaults of the interface specification
 BACKOFF = 16
 PATH_FRACTION = 32 / 256
 QUALITY_THR = 96 / 256
+ENERGY_FLOOR = 64 * 65536
 RECOVER_PASSES = 2
 LOSS_SYMBOLS = 4
-NOISE_SMOOTH = 0.25
-FIR_TAPS = 49
-FIR_BETA = 5.0
-ADC_RMS = 360.0
-GUARD_DENS = (32, 16, 8, 4)
+CARRIER_KP, CARRIER_KI = 4, 8
+CLOCK_SETTLED_KP, CLOCK_SETTLED_KI = 3, 7
+CLOCK_PULL_KP, CLOCK_PULL_KI = 6, 2
+RATE_LIMIT = 202e-6
+DOPPLER_UP, DOPPLER_DOWN = 64, 48
+
+# Channel estimator constants
+LOCK_TRACKED = 12
+MEASURE_SKIP = 2
+DEBUG = bool(os.environ.get("OOL_MODEL_DEBUG"))
+PASS_DELAY = 7
+NOISE_EDGE = 8
+DEFAULT_WEIGHT = 2.0 ** 15 * 2.0 ** -23
+FIR_ONE = 16384
+FIR_CENTRE_COLUMN = 8
+LAGRANGE = np.array([[0, 128, 0, 0], [-7, 105, 35, -5], [-8, 72, 72, -8], [-5, 35, 105, -7]]) / 128.0
 
 
 # ---------------------------------------------------------------- input
@@ -91,14 +112,18 @@ def tx_cells(run, symbol):
 
 # ---------------------------------------------------------------- quantization
 
+def round_half_up(values):
+    return np.floor(values + 0.5)
+
+
 def quantize(values, frac_bits, total_bits):
-    """Round to frac_bits fractional bits and saturate to total_bits signed."""
+    """Round half up to frac_bits fractional bits and saturate to total_bits signed."""
     scale = float(1 << frac_bits)
     top = (1 << (total_bits - 1)) - 1
     if np.iscomplexobj(values):
-        return (np.clip(np.round(values.real * scale), -top - 1, top)
-                + 1j * np.clip(np.round(values.imag * scale), -top - 1, top)) / scale
-    return np.clip(np.round(values * scale), -top - 1, top) / scale
+        return (np.clip(round_half_up(values.real * scale), -top - 1, top)
+                + 1j * np.clip(round_half_up(values.imag * scale), -top - 1, top)) / scale
+    return np.clip(round_half_up(values * scale), -top - 1, top) / scale
 
 
 def block_scale(values, bits):
@@ -108,131 +133,233 @@ def block_scale(values, bits):
     return values * 2.0 ** exponent, exponent
 
 
+def adc_gain(samples):
+    """One gain per branch that brings the live samples to the AGC target."""
+    samples = samples.astype(np.float64)
+    live = samples != 0
+    power = (samples ** 2 * live).sum(axis=0) / np.maximum(live.sum(axis=0), 1)
+    return ADC_RMS / np.maximum(np.sqrt(power), 1e-12)
+
+
 class FloatHooks:
-    """Quantization hooks of the floating-point receiver (identity)."""
+    """Formats of the floating-point receiver: every step exact."""
 
     name = "float"
 
-    def adc(self, samples):
-        return samples.astype(np.float64)
+    def nco(self, phase):
+        return np.exp(-1j * phase)
 
-    def mixer(self, values):
-        return values
+    def nco_frequency(self, freq, fs):
+        return freq
 
-    def resampler(self, values):
+    def elementary(self, values):
         return values
 
     def fft(self, window, n_fft):
-        return np.fft.fft(window, axis=-1) / np.sqrt(n_fft)
+        return np.fft.fft(window, axis=-1)
 
-    def delay_line(self, cells):
-        return cells
+    def cell(self, values):
+        return values
 
-    def channel(self, estimate):
-        return estimate
+    def node(self, cells, ref):
+        return cells * 0.75 * ref
 
-    def fir(self, taps):
-        return taps
+    def rotate(self, values):
+        return values
 
-    def weight(self, weights):
-        return weights
+    def column(self, values):
+        return values
 
-    def output(self, cells, csi):
-        return cells, csi
+    def filtered(self, values):
+        return values
+
+    def residual(self, values):
+        return values
+
+    def sigma2(self, value):
+        return value
+
+    def weight(self, sigma2):
+        return 1.0 / sigma2
+
+    def terms(self, products, weight):
+        return products * weight
+
+    def slave_sums(self, num, den):
+        return num, den
+
+    def output(self, num, den):
+        with np.errstate(divide="ignore", invalid="ignore"):
+            cell = np.where(den > 0, num / np.where(den > 0, den, 1), 0)
+        return cell, den
 
 
 class FixedHooks(FloatHooks):
-    """Fixed-point formats of the datapath."""
+    """Formats of the fixed-point specification, applied at every unit boundary."""
 
     name = "fixed"
 
-    def __init__(self, adc_rms=ADC_RMS):
-        self.adc_rms = adc_rms
-        self.gain = None
+    def nco(self, phase):
+        # 16-bit sine and cosine
+        return quantize(np.exp(-1j * phase), 15, 16)
 
-    def adc(self, samples):
-        # Stand in for the settled AGC with one gain per branch
-        samples = samples.astype(np.float64)
-        rms = np.sqrt(np.mean(samples ** 2, axis=0)) + 1e-12
-        self.gain = self.adc_rms / rms
-        return np.clip(np.round(samples * self.gain), -2048, 2047)
+    def nco_frequency(self, freq, fs):
+        # 32-bit phase word
+        return np.round(freq / fs * 2.0 ** 32) * fs / 2.0 ** 32
 
-    def mixer(self, values):
-        return quantize(values, 0, 12)
-
-    def resampler(self, values):
+    def elementary(self, values):
         return quantize(values, 0, 12)
 
     def fft(self, window, n_fft):
-        # Scale the window into 18 bits, run radix-2 stages with 16-bit twiddles
-        # Leave two bits of headroom for growth the shift schedule does not remove
-        scaled, exponent = block_scale(window, 16)
+        # Scale the window's peak into the 18-bit input, then run the fixed stages
+        scaled, exponent = block_scale(window, 18)
         data = quantize(scaled, 0, 18)
-        out = fixed_fft(data, n_fft)
-        return out * 2.0 ** (-exponent) / np.sqrt(n_fft) * self.fft_gain
+        return fixed_fft(data, n_fft) * 2.0 ** (-exponent)
 
-    fft_gain = 1.0
+    def cell(self, values):
+        return quantize(values, 0, 16)
 
-    def delay_line(self, cells):
-        scaled, exponent = block_scale(cells, 16)
-        return quantize(scaled, 0, 16) * 2.0 ** (-exponent)
+    def node(self, cells, ref):
+        # P = (1 - 2 w) floor((3 Y + 2) / 4) per component
+        return (np.floor((3 * cells.real + 2) / 4) + 1j * np.floor((3 * cells.imag + 2) / 4)) * ref
 
-    def channel(self, estimate):
-        scaled, exponent = block_scale(estimate, 16)
-        return quantize(scaled, 0, 16) * 2.0 ** (-exponent)
+    def rotate(self, values):
+        return quantize(values, 0, 16)
 
-    def fir(self, taps):
-        return quantize(taps, 14, 16)
+    def column(self, values):
+        return quantize(values, 0, 16)
 
-    def weight(self, weights):
-        scaled, exponent = block_scale(weights.astype(np.complex128), 16)
-        return (quantize(scaled, 0, 16) * 2.0 ** (-exponent)).real
+    def filtered(self, values):
+        return quantize(values, 0, 16)
 
-    def output(self, cells, csi):
-        return quantize(cells, 12, 16), np.clip(np.round(csi * 16), 0, 65535) / 16
+    def residual(self, values):
+        return quantize(values, 2, 20)
+
+    def sigma2(self, value):
+        return np.minimum(np.floor(value * 16), 2.0 ** 32 - 1) / 16
+
+    def weight(self, sigma2):
+        # w = M 2^-E with M in [2^15, 2^16) and E at most 31, by restoring division
+        sigma2 = np.maximum(sigma2, 1.0 / 16)
+        exponent = np.clip(np.floor(15 + np.log2(sigma2)), 0, 31)
+        mantissa = np.floor(2.0 ** exponent / sigma2)
+        high = mantissa >= 65536
+        exponent = np.where(high, exponent - 1, exponent)
+        mantissa = np.floor(2.0 ** exponent / sigma2)
+        return np.minimum(mantissa, 65535) * 2.0 ** (-exponent)
+
+    def terms(self, products, weight):
+        # floor(P M 2^16 / 2^E), 36-bit saturating, in units of 2^-16
+        limit = 2.0 ** 35
+        scaled = products * weight * 65536
+        if np.iscomplexobj(scaled):
+            scaled = np.floor(scaled.real) + 1j * np.floor(scaled.imag)
+        else:
+            scaled = np.floor(scaled)
+        return clip_complex(scaled, limit) / 65536
+
+    def slave_sums(self, num, den):
+        # Block format of the cascade: 12-bit den, 16-bit num, one exponent per carrier
+        den_int = np.floor(den * 65536)
+        top = np.floor(np.log2(np.maximum(den_int, 1)))
+        exponent = np.clip(top - 19, 0, 15)
+        shift = 2.0 ** (exponent + 8)
+        den_m = np.minimum(np.floor(den_int / shift), 4095)
+        num_int = num * 65536
+        num_m = clip_complex(np.floor(num_int.real / shift) + 1j * np.floor(num_int.imag / shift), 32768)
+        return num_m * shift / 65536, den_m * shift / 65536
+
+    def output(self, num, den):
+        num = clip_complex(num * 65536, 2.0 ** 35) / 65536
+        den = np.minimum(den, (2.0 ** 35 - 1) / 65536)
+        cell, _ = FloatHooks.output(self, num, den)
+        cell = quantize(cell, 12, 16)
+        csi = np.clip(np.floor(den * 16), 0, 65535) / 16
+        csi = np.where((den > 0) & (csi == 0), 1.0 / 16, csi)
+        return cell, csi
+
+
+def clip_complex(values, limit):
+    if np.iscomplexobj(values):
+        return np.clip(values.real, -limit, limit - 1) + 1j * np.clip(values.imag, -limit, limit - 1)
+    return np.clip(values, -limit, limit - 1)
 
 
 _TWIDDLES = {}
+_ORDER = {}
+
+
+def round_even(values):
+    return np.round(values.real) + 1j * np.round(values.imag)
+
+
+def fft_order(n_fft):
+    """Frequency index of every output position of the radix-2^2 stages."""
+    if n_fft not in _ORDER:
+        index = np.zeros(1, dtype=np.int64)
+        weight = 1
+        length = n_fft
+        while length >= 4:
+            index = (index[:, None] + weight * np.arange(4)[None, :]).ravel()
+            weight *= 4
+            length //= 4
+        if length == 2:
+            index = (index[:, None] + weight * np.arange(2)[None, :]).ravel()
+        _ORDER[n_fft] = index
+    return _ORDER[n_fft]
 
 
 def fixed_fft(data, n_fft):
-    """Radix-2 decimation-in-frequency FFT with 16-bit twiddles and a shift per two stages."""
+    """Radix-2^2 decimation-in-frequency FFT of 18-bit data, returned in DFT units.
+
+    The input is halved once and every butterfly halves its sum and difference
+    with round-half-even. Twiddles are s16 (1.0 = 2^14) and their products are
+    rounded half up.
+    """
     if n_fft not in _TWIDDLES:
-        _TWIDDLES[n_fft] = quantize(np.exp(-2j * np.pi * np.arange(n_fft // 2) / n_fft), 14, 16)
+        _TWIDDLES[n_fft] = quantize(np.exp(-2j * np.pi * np.arange(n_fft) / n_fft), 14, 16)
     twiddle = _TWIDDLES[n_fft]
-    stages = int(np.log2(n_fft))
-    x = data.reshape(-1, n_fft).copy()
-    for stage in range(stages):
-        span = n_fft >> (stage + 1)
-        x = x.reshape(x.shape[0], -1, 2, span)
-        top = x[:, :, 0, :]
-        bottom = x[:, :, 1, :]
-        tw = twiddle[:: (1 << stage)][:span]
-        upper = top + bottom
-        lower = (top - bottom) * tw
-        x = np.stack([upper, lower], axis=2).reshape(x.shape[0], n_fft)
-        # Drop one bit on odd stages to keep the 18-bit range
-        if stage % 2 == 1:
-            x = quantize(x / 2, 0, 18)
-        else:
-            x = quantize(x, 0, 18)
-    shift = stages // 2
-    order = bit_reverse(n_fft)
-    return x[:, order].reshape(data.shape) * 2.0 ** shift
+    shape = data.shape
+    x = round_even(data.reshape(-1, 1, n_fft) / 2)
+    length = n_fft
+    shift = 1
+    while length >= 4:
+        quarter = length // 4
+        x = x.reshape(x.shape[0], x.shape[1], 4, quarter)
+        a, b, c, d = x[:, :, 0], x[:, :, 1], x[:, :, 2], x[:, :, 3]
+
+        # Stage one: sums and differences half a span apart
+        s0 = round_even((a + c) / 2)
+        s1 = round_even((b + d) / 2)
+        d0 = round_even((a - c) / 2)
+        d1 = round_even((b - d) / 2)
+
+        # Stage two: the trivial -j rotation, then the twiddles
+        y0 = round_even((s0 + s1) / 2)
+        y2 = round_even((s0 - s1) / 2)
+        y1 = round_even((d0 - 1j * d1) / 2)
+        y3 = round_even((d0 + 1j * d1) / 2)
+        n = np.arange(quarter)
+        stride = n_fft // length
+        y1 = round_half_up_complex(y1 * twiddle[(n * stride) % n_fft])
+        y2 = round_half_up_complex(y2 * twiddle[(2 * n * stride) % n_fft])
+        y3 = round_half_up_complex(y3 * twiddle[(3 * n * stride) % n_fft])
+        x = np.stack([y0, y1, y2, y3], axis=2).reshape(x.shape[0], -1, quarter)
+        length = quarter
+        shift += 2
+    if length == 2:
+        x = x.reshape(x.shape[0], x.shape[1], 2, 1)
+        x = np.stack([round_even((x[:, :, 0] + x[:, :, 1]) / 2),
+                      round_even((x[:, :, 0] - x[:, :, 1]) / 2)], axis=2)
+        shift += 1
+    flat = x.reshape(x.shape[0], n_fft)
+    out = np.empty_like(flat)
+    out[:, fft_order(n_fft)] = flat
+    return out.reshape(shape) * 2.0 ** shift
 
 
-_BITREV = {}
-
-
-def bit_reverse(n_fft):
-    if n_fft not in _BITREV:
-        bits = int(np.log2(n_fft))
-        index = np.arange(n_fft)
-        rev = np.zeros(n_fft, dtype=np.int64)
-        for b in range(bits):
-            rev |= ((index >> b) & 1) << (bits - 1 - b)
-        _BITREV[n_fft] = rev
-    return _BITREV[n_fft]
+def round_half_up_complex(values):
+    return round_half_up(values.real) + 1j * round_half_up(values.imag)
 
 
 # ---------------------------------------------------------------- resampler
@@ -271,53 +398,35 @@ class Resampler:
         return out
 
 
-# ---------------------------------------------------------------- frequency FIR
+# ---------------------------------------------------------------- frequency filter
 
-def fir_prototype(guard_den, n_fft):
-    """Real 49-tap interpolate-by-3 prototype for a guard ratio, each phase of unit gain."""
-    guard = n_fft // guard_den
-    passband = (guard / 2 + BACKOFF) / n_fft
-    stop = min(1.0 / 3.0 - passband, passband + 0.08)
-    # Keep the cutoff below a third of the column rate, else the set is a Nyquist
-    # filter and the residual at the pilots carries no noise.
-    cutoff = passband + 0.3 * (stop - passband)
-    j = np.arange(FIR_TAPS) - FIR_TAPS // 2
-    taps = 2 * cutoff * np.sinc(2 * cutoff * j) * np.kaiser(FIR_TAPS, FIR_BETA)
-    for phase in range(3):
-        sel = (j - phase) % 3 == 0
-        taps[sel] /= taps[sel].sum()
-    return taps
+_FIR_SETS = {}
 
 
-def fir_centre(guard_den, n_fft):
-    return n_fft / guard_den / 2
+def fir_set(guard_den):
+    """Built-in filter set of a guard ratio (49 taps, 1.0 = 16384) and its noise factor."""
+    if guard_den not in _FIR_SETS:
+        sys.path.insert(0, SCRIPTS)
+        import gen_fir_default  # noqa: E402
+        coefs, _, _ = gen_fir_default.design_set(guard_den)
+        _FIR_SETS[guard_den] = (coefs.astype(np.float64) / FIR_ONE, gen_fir_default.noise_factor(coefs))
+    return _FIR_SETS[guard_den]
 
 
-def fir_noise_factor(taps):
-    """Ratio of raw-pilot noise to the residual noise after filtering, equal column noise."""
-    centre = FIR_TAPS // 2
-    column_taps = taps[centre % 3::3]
-    middle = np.argmin(np.abs(np.arange(centre % 3, FIR_TAPS, 3) - centre))
-    residual = np.sum(column_taps ** 2) - 2 * column_taps[middle] + 1
-    return 1.0 / residual
-
-
-def frequency_interp(columns, taps, centre, n_fft, kc):
-    """Interpolate column estimates (.., C) at carriers 3c onto every carrier."""
+def frequency_filter(columns, taps):
+    """Carrier k = 3c + p from columns c + 8 - i with tap 3i + p, columns clamped at the edges."""
     count = columns.shape[-1]
     k_active = 3 * (count - 1) + 1
-    freq_col = 3 * np.arange(count) - kc
-    derot = columns * np.exp(2j * np.pi * freq_col * centre / n_fft)
-    half = FIR_TAPS // 2
     out = np.zeros(columns.shape[:-1] + (k_active,), dtype=np.complex128)
-    carriers = np.arange(k_active)
-    for j in range(-half, half + 1):
-        source = carriers - j
-        on_column = source % 3 == 0
-        col = np.clip(source // 3, 0, count - 1)
-        out[..., on_column] += taps[j + half] * derot[..., col[on_column]]
-    freq = carriers - kc
-    return out * np.exp(-2j * np.pi * freq * centre / n_fft)
+    c = np.arange(count)
+    for p in range(3):
+        last = count if p == 0 else count - 1
+        acc = np.zeros(columns.shape[:-1] + (last,), dtype=np.complex128)
+        for i in range(17 if p == 0 else 16):
+            source = np.clip(c[:last] + FIR_CENTRE_COLUMN - i, 0, count - 1)
+            acc += taps[3 * i + p] * columns[..., source]
+        out[..., p::3] = acc
+    return out
 
 
 # ---------------------------------------------------------------- receiver
@@ -325,8 +434,9 @@ def frequency_interp(columns, taps, centre, n_fft, kc):
 class Receiver:
     """Floating or fixed-point receiver over one generator run."""
 
-    def __init__(self, run, hooks, genie=False, interp="linear", log=print):
+    def __init__(self, run, hooks, genie=False, interp="auto", log=print, clock_detector="halves"):
         self.run = run
+        self.clock_detector = clock_detector
         self.meta = run["meta"]
         self.hooks = hooks
         self.genie = genie
@@ -340,8 +450,13 @@ class Receiver:
         self.tables = tb.load_tables()
         self.plans = {m: tb.CarrierPlan(m, self.tables) for m in ("2k", "8k")}
         self.resampler = Resampler(self.fs_adc, self.fs_el)
-        adc = run["adc"][:, :self.branches]
-        self.adc = hooks.adc(adc).T / 16.0
+
+        # Stand in for the settled AGC with one gain per branch, then take 12 bits
+        adc = run["adc"][:, :self.branches].astype(np.float64)
+        self.adc = np.clip(round_half_up(adc * adc_gain(adc)), -2048, 2047).T
+        self.outputs = []
+        self.lock_symbols = []
+        self.segments = []
 
     def event(self, symbol, text):
         self.events.append({"symbol": int(symbol), "event": text})
@@ -350,8 +465,9 @@ class Receiver:
     # mixing
     def mix(self, lo, hi, freq, phase):
         m = np.arange(lo, hi)
-        nco = np.exp(-1j * (phase[:, None] + 2 * np.pi * (self.if_hz + freq[:, None]) * (m[None, :] - lo) / self.fs_adc))
-        return self.hooks.mixer(2 * self.adc[:, lo:hi] * nco)
+        freq = self.hooks.nco_frequency(self.if_hz + freq, self.fs_adc) - self.if_hz
+        nco = self.hooks.nco(phase[:, None] + 2 * np.pi * (self.if_hz + freq[:, None]) * (m[None, :] - lo) / self.fs_adc)
+        return 2 * self.adc[:, lo:hi] * nco
 
     # acquisition
     def acquire(self, start_adc=0):
@@ -444,313 +560,439 @@ class Receiver:
         pilot_phase = int(np.argmax(power))
         return shift, margin, pilot_phase
 
-    # main symbol loop
+    # symbol loop
     def run_symbols(self):
+        """Acquire, track and combine until the samples end, restarting after every loss."""
+        start_adc = 0
+        index_floor = 0
+        while True:
+            restart = self.track_segment(start_adc, index_floor)
+            if restart is None:
+                break
+            start_adc, index_floor = restart
+        return self.outputs
+
+    def track_segment(self, start_adc, index_floor):
         run = self.run
         meta = self.meta
         starts = run["start_adc"]
-        n_tx = len(starts)
         tx_modes = ["2k" if n == 2048 else "8k" for n in run["symbol_modes"]]
-        guard_den = int(meta["guard_den"])
+        branches = self.branches
         if self.genie:
-            mode = tx_modes[0]
-            step = self.fs_adc / (self.fs_el * (1 + meta["sfo_ppm"] * 1e-6))
+            if start_adc > 0:
+                return None
+            mode, guard_den = tx_modes[0], int(meta["guard_den"])
+            n_fft = tb.MODES[mode][0]
+            nominal = self.fs_adc / (self.fs_el * (1 + meta["sfo_ppm"] * 1e-6))
             pos = starts[0]
-            freq = np.full(self.branches, meta["cfo_hz"])
-            first_tx = 0
+            cfo = meta["cfo_hz"]
             rx_index = int(run["symbol_index"][0])
             self.event(rx_index, f"genie start mode {mode} guard 1/{guard_den}")
-            lock_symbol = rx_index
         else:
-            acq = self.acquire()
+            acq = self.acquire(start_adc)
             if acq is None:
-                self.event(0, "acquisition failed")
+                self.event(index_floor, "acquisition failed")
                 return None
             mode, guard_den = acq["mode"], acq["guard_den"]
-            step = self.fs_adc / self.fs_el
-            pos = acq["stream_start"] + acq["start_el"] * step
-            shift, margin, pilot_phase = self.integer_search(mode, guard_den, pos, acq["frac_cfo"])
             n_fft = tb.MODES[mode][0]
+            nominal = self.fs_adc / self.fs_el
+            pos = acq["stream_start"] + acq["start_el"] * nominal
+            shift, margin, pilot_phase = self.integer_search(mode, guard_den, pos, acq["frac_cfo"])
             cfo = acq["frac_cfo"] + shift * self.fs_el / n_fft
-            freq = np.full(self.branches, cfo)
-            # Skip the symbols spent on acquisition
-            acq_symbols = 6
-            pos += acq_symbols * (n_fft + n_fft // guard_den) * step
-            rx_index = pilot_phase + acq_symbols
-            first_tx = None
+
+            # Skip the symbols spent on acquisition and align the index to the pilot phase
+            pos += ACQ_SYMBOLS * (n_fft + n_fft // guard_den) * nominal
+            rx_index = index_floor + ((pilot_phase + ACQ_SYMBOLS - index_floor) % 4)
             self.event(rx_index, f"acquired mode {mode} guard 1/{guard_den} cfo {cfo:.0f} Hz "
                        f"integer {shift} margin {margin:.2f} pilot phase {pilot_phase}")
-            lock_symbol = None
 
         plan = self.plans[mode]
         n_fft, k_active, kc = plan.n_fft, plan.k_active, plan.kc
         guard = n_fft // guard_den
         total = n_fft + guard
-        phase = np.zeros(self.branches)
-        phase_ref = int(np.floor(pos)) - RESAMPLE_TAPS
+        columns = (k_active - 1) // 3 + 1
+        cell_shift = 6 if mode == "2k" else 7
+        spacing = self.fs_el / n_fft
+        pilot = plan.pilot_value()
+        ref = plan.ref
+        taps, noise_factor = fir_set(guard_den)
 
-        records = []
+        # Loop and supervisor state
+        step = nominal
+        freq = np.full(branches, cfo)
+        carrier_integral = np.zeros(branches)
+        rate_integral = 0.0
+        rate_offset = 0.0
+        settled = False
+        quiet_symbols = 0
+        drifts = []
+        timing_drift = 0.0
+        phase = np.zeros(branches)
+        phase_ref = int(np.floor(pos)) - RESAMPLE_TAPS
+        states = ["VALID"] * branches
+        run_length = [0] * branches
+        run_start = [0] * branches
         offset = 0
+        move = 0
         prev_cp = None
-        prev_sp_sum = None
-        freq_int = np.zeros(self.branches)
-        states = ["VALID"] * self.branches
-        passes = [0] * self.branches
-        fail_run = 0
-        track_count = 0
-        carrier_kp, carrier_ki = 2.0 ** -3, 2.0 ** -6
-        clock_gain = 0.125
+        prev_cp_raw = None
+        lock_symbol = None
+        empty_symbols = 0
+        tracked = 0
+        records = []
+        est = EstimatorState(branches, self.interp)
+        segment = {"mode": mode, "guard_den": guard_den, "first": rx_index}
+        self.segments.append(segment)
+
         while True:
             window_pos = pos + (guard - BACKOFF + np.arange(n_fft)) * step
             lo = int(np.floor(window_pos[0])) - RESAMPLE_TAPS
             hi = int(np.ceil(window_pos[-1])) + RESAMPLE_TAPS
             if hi >= self.adc.shape[1]:
-                break
-            # Advance each NCO phase to this window, then mix and resample
+                segment["last"] = rx_index - 1
+                return None
+
+            # Advance each NCO phase to this window, then mix, resample and transform
             phase = phase + 2 * np.pi * (self.if_hz + freq) * (lo - phase_ref) / self.fs_adc
             phase_ref = lo
             mixed = self.mix(lo, hi, freq, phase)
-            window = self.hooks.resampler(self.resampler(mixed, window_pos - lo))
+            window = self.hooks.elementary(self.resampler(mixed, window_pos - lo))
+            energy = np.sum(np.abs(window) ** 2, axis=1)
             spectrum = self.hooks.fft(window, n_fft)
-            cells = spectrum[:, plan.bins]
-            energy = np.mean(np.abs(window) ** 2, axis=1)
+            cells = self.hooks.cell(spectrum[:, plan.bins] * 2.0 ** (-cell_shift))
 
             # Find the transmitted symbol this window belongs to
             tx = int(np.argmin(np.abs(starts - pos)))
-            if self.genie:
-                tx = first_tx + len(records)
-            if tx >= n_tx or abs(starts[tx] - pos) > guard * step:
-                tx = -1
-            if not self.genie and tx >= 0 and (run["symbol_index"][tx] - rx_index) % 4 != 0:
+            if tx >= len(starts) or abs(starts[tx] - pos) > guard * step or \
+                    (run["symbol_index"][tx] - rx_index) % 4 != 0 or tx_modes[tx] != mode:
                 tx = -1
 
-            # Score each branch on the continual pilots
-            sp_mask = plan.sp_mask(rx_index)
+            # Split out the scattered pilots as nodes
+            sp = plan.carriers[plan.sp_mask(rx_index)]
+            nodes = np.zeros((branches, columns), dtype=np.complex128)
+            nodes[:, sp // 3] = self.hooks.node(cells[:, sp], ref[sp])
+
+            # Score every branch on the continual-pilot product with the previous symbol
             cp_now = cells[:, plan.cp]
-            valid = np.ones(self.branches, bool)
             if prev_cp is not None:
-                rotate = np.exp(2j * np.pi * (plan.cp - kc) * records[-1]["move"] / n_fft)
-                product = (cp_now * np.conj(prev_cp * rotate)).sum(axis=1)
+                turn = np.exp(2j * np.pi * (plan.cp - kc) * (move - timing_drift) / n_fft)
+                cp_sum = (cp_now * np.conj(prev_cp * turn)).sum(axis=1)
                 cp_energy = 0.5 * (np.abs(cp_now) ** 2 + np.abs(prev_cp) ** 2).sum(axis=1)
-                valid = np.abs(product) > QUALITY_THR * cp_energy
+                passed = (np.abs(cp_sum) > QUALITY_THR * cp_energy) & (energy > ENERGY_FLOOR)
             else:
-                product = np.zeros(self.branches, complex)
-            floor = 1e-3 * np.median(energy) if np.median(energy) > 0 else 1e-12
-            valid &= energy > floor
+                cp_sum = np.zeros(branches, complex)
+                passed = np.zeros(branches, bool)
+            prev_cp_raw = prev_cp
             prev_cp = cp_now
 
-            # Update branch states
-            admitted_now = np.zeros(self.branches, bool)
-            for b in range(self.branches):
-                if states[b] == "VALID":
-                    if valid[b]:
-                        admitted_now[b] = True
+            # Update the branch states; the first tracked symbol has no product and is skipped
+            valid = np.zeros(branches, bool)
+            for b in range(branches):
+                if tracked == 0:
+                    valid[b] = False
+                elif states[b] == "VALID":
+                    if passed[b]:
+                        valid[b] = True
                     else:
                         states[b] = "LOST"
-                        passes[b] = 0
-                        self.event(rx_index, f"branch {b} excluded")
+                        run_length[b] = 0
+                        if lock_symbol is not None:
+                            self.event(rx_index, f"branch {b} excluded")
                 elif states[b] == "LOST":
-                    passes[b] = passes[b] + 1 if valid[b] else 0
-                    if passes[b] >= RECOVER_PASSES:
+                    run_length[b] = run_length[b] + 1 if passed[b] else 0
+                    if run_length[b] == 1:
+                        run_start[b] = rx_index
+                    if run_length[b] >= RECOVER_PASSES:
                         states[b] = "RECOVERING"
-                        self.event(rx_index, f"branch {b} recovering")
-                elif states[b] == "RECOVERING" and not valid[b]:
-                    states[b] = "LOST"
-                    passes[b] = 0
+                        alive = [i for i in range(branches) if states[i] == "VALID"]
+                        if alive:
+                            carrier_integral[b] = carrier_integral[alive].mean()
+                            freq[b] = freq[alive].mean()
+                elif states[b] == "RECOVERING":
+                    if not passed[b]:
+                        states[b] = "LOST"
+                        run_length[b] = 0
+                    elif rx_index >= run_start[b] + 3:
+                        states[b] = "VALID"
+                        valid[b] = True
+                        if lock_symbol is not None:
+                            self.event(rx_index, f"branch {b} readmitted")
 
-            # Track carrier and clock once acquired
-            sp_sum = None
-            if not self.genie and prev_sp_sum is not None or not self.genie:
-                sp_carriers = np.nonzero(sp_mask)[0]
-                pilots = cells[:, sp_carriers] / plan.pilot_value()[sp_carriers]
-                sp_sum = (pilots[:, 1:] * np.conj(pilots[:, :-1]) * valid[:, None]).sum()
-            if not self.genie:
-                t_sym = total / self.fs_el
-                if len(records) > 0:
-                    theta = np.angle(product)
-                    error = theta / (2 * np.pi * t_sym) * valid
-                    freq_int += carrier_ki * error
-                    freq = freq + carrier_kp * error + carrier_ki * error
-                    # Take a lost branch's carrier offset from the surviving branches
-                    lost = np.array([st != "VALID" for st in states])
-                    if lost.any() and (~lost).any():
-                        freq[lost] = freq[~lost].mean()
-                if prev_sp_sum is not None:
-                    drift = -np.angle(sp_sum * np.conj(prev_sp_sum)) * n_fft / (2 * np.pi * tb.SP_SPACING)
-                    drift += records[-1]["move"]
-                    step = step * (1 + clock_gain * drift / total)
-                prev_sp_sum = sp_sum
-                track_count += 1
-                if lock_symbol is None and track_count >= 6:
-                    lock_symbol = rx_index
-                    self.event(rx_index, "LOCK")
+            # Sample-clock loop
+            chosen = valid if settled else np.ones(branches, bool)
+            drift = None
+            if len(records) >= 4 and prev_cp_raw is not None:
+                older = records[-4]
+                if self.clock_detector == "halves":
+                    # Compare the continual-pilot phase change of the upper and the lower half band
+                    raw = cp_now * np.conj(prev_cp_raw * np.exp(2j * np.pi * (plan.cp - kc) * move / n_fft)[None, :])
+                    upper = plan.cp > kc
+                    high = (raw[:, upper].sum(axis=1) * chosen).sum()
+                    low = (raw[:, ~upper].sum(axis=1) * chosen).sum()
+                    span = (plan.cp[upper] - kc).mean() - (plan.cp[~upper] - kc).mean()
+                    angle = np.angle(high * np.conj(low)) * 4 * tb.SP_SPACING / span
+                else:
+                    # Take the scattered-pilot slope against the same comb four symbols back
+                    sums = [(n[:, sp[1:] // 3] * np.conj(n[:, sp[:-1] // 3])).sum(axis=1)
+                            for n in (nodes, older["nodes"])]
+                    angle = np.angle(np.sum(sums[0] * chosen) * np.conj(np.sum(sums[1] * chosen)))
+                    angle -= 2 * np.pi * tb.SP_SPACING * (offset - older["offset"]) / n_fft
+                    angle = np.angle(np.exp(1j * angle))
+            if not self.genie and len(records) >= CLOCK_FILL:
+                drift = -angle * n_fft / (4 * 2 * np.pi * tb.SP_SPACING)
+                if abs(drift) <= 2.5:
+                    error = drift / n_fft
+                    kp, ki = (CLOCK_SETTLED_KP, CLOCK_SETTLED_KI) if settled else (CLOCK_PULL_KP, CLOCK_PULL_KI)
+                    rate_offset = np.clip(rate_integral + error * 2.0 ** -kp, -RATE_LIMIT, RATE_LIMIT)
+                    rate_integral = np.clip(rate_integral + error * 2.0 ** -ki, -RATE_LIMIT, RATE_LIMIT)
+                    step = nominal * (1 + rate_offset)
+                    drifts.append(drift)
+                    timing_drift = float(np.mean(drifts[-2:]))
+                    quiet_symbols = quiet_symbols + 1 if abs(drift) < 1 / 32 else 0
+                    if quiet_symbols >= 4 and not settled:
+                        settled = True
 
-            records.append({"rx": rx_index, "tx": tx, "cells": self.hooks.delay_line(cells),
-                            "valid": valid.copy(), "offset": offset, "move": 0, "pos": pos,
-                            "state": list(states)})
+            # Carrier loop per branch on the continual-pilot phase
+            if not self.genie and tracked > 0:
+                error = np.angle(cp_sum) / (2 * np.pi) * spacing
+                chosen = valid if settled else np.ones(branches, bool)
+                carrier_integral = np.where(chosen, carrier_integral + error * 2.0 ** -CARRIER_KI, carrier_integral)
+                freq = np.where(chosen, cfo + carrier_integral + error * 2.0 ** -CARRIER_KP, freq)
 
-            # Place the next window, following the first path of the pilot snapshot
+            if DEBUG:
+                truth = (starts[tx] - pos) / step if tx >= 0 else float("nan")
+                self.log(f"debug: l {rx_index} tx {tx} offset {offset} truth {truth:.1f} "
+                         f"rate {rate_offset * 1e6:.1f} ppm drift {drift} freq {np.round(freq - meta['cfo_hz'], 1)} "
+                         f"valid {valid.astype(int)} passed {passed.astype(int)} "
+                         f"q {np.round(np.abs(cp_sum) / np.maximum(1e-9, cp_energy if prev_cp is not None else 1), 2) if tracked else ''}")
+            tracked += 1
+            if lock_symbol is None and (settled or tracked >= LOCK_TRACKED or self.genie):
+                lock_symbol = rx_index
+                self.lock_symbols.append(lock_symbol)
+                self.event(rx_index, "LOCK")
+
+            records.append({"rx": rx_index, "tx": tx, "cells": cells, "nodes": nodes, "valid": valid.copy(),
+                            "offset": offset, "send": lock_symbol is not None, "state": list(states)})
+
+            # Combine symbol m = l - 7 once symbol l is in
             move = 0
-            if len(records) >= 4 and not self.genie:
-                move = self.window_move(records, plan, guard)
-            records[-1]["move"] = move
+            if len(records) > PASS_DELAY and records[-1 - PASS_DELAY]["send"]:
+                index = len(records) - 1 - PASS_DELAY
+                out = self.combine(records, index, plan, guard, taps, noise_factor, est, lookahead=True)
+                self.outputs.append(out)
+                if not self.genie:
+                    move = self.window_move(records, index, out, plan, guard, est, offset)
+
+            # Declare loss after L symbols without a valid branch, drain and start again
+            empty_symbols = empty_symbols + 1 if not valid.any() else 0
+            # The model stands in for the background mode monitor with the same rule in TRACK
+            if lock_symbol is None and empty_symbols >= LOSS_SYMBOLS and tracked > LOSS_SYMBOLS and not self.genie:
+                self.event(rx_index, "ACQUISITION_FAIL")
+                segment["last"] = rx_index
+                return int(window_pos[-1]), rx_index + 1
+            if lock_symbol is not None and empty_symbols >= LOSS_SYMBOLS and not self.genie:
+                self.event(rx_index, "LOSS")
+                for index in range(max(0, len(records) - PASS_DELAY), len(records)):
+                    if records[index]["send"]:
+                        self.outputs.append(self.combine(records, index, plan, guard, taps, noise_factor, est,
+                                                         lookahead=False))
+                self.event(rx_index, "DRAIN_DONE")
+                segment["last"] = rx_index
+                next_start = int(window_pos[-1])
+                return next_start, rx_index + 1
+
             offset += move
             pos += (total + move) * step
             rx_index += 1
 
-        self.lock_symbol = lock_symbol
-        self.mode = mode
-        self.guard_den = guard_den
-        return records
+    # channel estimation and combining of one symbol
+    def combine(self, records, index, plan, guard, taps, noise_factor, est, lookahead):
+        hooks = self.hooks
+        branches = self.branches
+        n_fft, k_active, kc = plan.n_fft, plan.k_active, plan.kc
+        count = (k_active - 1) // 3 + 1
+        record = records[index]
+        rx = record["rx"]
+        c = np.arange(count)
+        col_freq = 3 * c - kc
+        back = (rx - c) % 4
+        cubic = est.cubic
 
-    def window_move(self, records, plan, guard):
-        """Move the window so that the first path sits BACKOFF samples into it."""
-        n_fft, kc = plan.n_fft, plan.kc
-        count = (plan.k_active - 1) // 3 + 1
-        columns = np.zeros(count, dtype=np.complex128)
-        latest = records[-1]
-        # Use the combined column power profile of all branches
-        profile = np.zeros(n_fft // 3 + 1)
-        for b in range(records[-1]["cells"].shape[0]):
-            columns[:] = 0
-            for record in records[-4:]:
-                if not record["valid"][b]:
-                    continue
-                sel = plan.carriers % tb.SP_SPACING == tb.SP_STEP * (record["rx"] % 4)
-                k = plan.carriers[sel]
-                rotate = np.exp(2j * np.pi * (k - kc) * (latest["offset"] - record["offset"]) / n_fft)
-                columns[k // 3] = record["cells"][b, k] / plan.pilot_value()[k] * rotate
-            spectrum = np.zeros(n_fft // 3 + 1, dtype=np.complex128)
-            spectrum[(np.arange(count) * 1 - kc // 3) % len(spectrum)] = columns
-            profile += np.abs(np.fft.ifft(spectrum)) ** 2
-        length = len(profile)
-        delays = np.arange(length)
-        delays = np.where(delays > length * 3 // 4, delays - length, delays)
+        # Fetch the four nodes of every column, rotated into this symbol's window basis
+        def fetch(relative):
+            where = index + relative
+            inside = (where >= 0) & (where < len(records))
+            safe = np.clip(where, 0, len(records) - 1)
+            value = np.zeros((branches, count), dtype=np.complex128)
+            usable = np.zeros((branches, count), dtype=bool)
+            for j in np.unique(safe[inside]):
+                sel = inside & (safe == j)
+                node = records[j]
+                turn = np.exp(2j * np.pi * col_freq[sel] * (record["offset"] - node["offset"]) / n_fft)
+                value[:, sel] = hooks.rotate(node["nodes"][:, sel] * turn[None, :])
+                usable[:, sel] = node["valid"][:, None]
+            return value, usable
+
+        v0, u0 = fetch(-back)
+        v1, u1 = fetch(-back + 4)
+        vm, um = fetch(-back - 4)
+        v2, u2 = fetch(-back + 8)
+
+        # Pick the time weights of every column by the first rule that applies
+        weights = np.zeros((4, branches, count))
+        usable = np.zeros((branches, count), dtype=bool)
+        done = np.zeros((branches, count), dtype=bool)
+        b_back = np.broadcast_to(back, (branches, count))
+
+        def apply(rule, row):
+            nonlocal done
+            take = rule & ~done
+            for slot in range(4):
+                weights[slot][take] = row[slot][take] if np.ndim(row[slot]) else row[slot]
+            usable[take] = True
+            done |= take
+
+        apply((b_back == 0) & u0, (0, 1, 0, 0))
+        if cubic:
+            lagrange = LAGRANGE[b_back]
+            apply(u0 & u1 & um & u2, tuple(lagrange[..., slot] for slot in range(4)))
+        apply(u0 & u1, (0, 1 - b_back / 4, b_back / 4, 0))
+        apply(u0, (0, 1, 0, 0))
+        apply(u1, (0, 0, 1, 0))
+        column = hooks.column(weights[0] * vm + weights[1] * v0 + weights[2] * v1 + weights[3] * v2)
+
+        # Centre the delay range by half a guard, filter across frequency and undo the shift
+        centre = np.exp(2j * np.pi * col_freq * guard / (2 * n_fft))
+        shifted = hooks.rotate(column * centre[None, :])
+        filtered = frequency_filter(shifted, taps)
+        carriers = np.arange(k_active)
+        uncentre = np.exp(-2j * np.pi * (carriers - kc) * guard / (2 * n_fft))
+        h = hooks.rotate(hooks.filtered(filtered) * uncentre[None, :])
+
+        # Use a carrier when its columns are usable and the branch is valid in this symbol
+        p = carriers % 3
+        left = usable[:, carriers // 3]
+        right = usable[:, np.minimum(carriers // 3 + 1, count - 1)]
+        use = left & np.where(p[None, :] == 0, True, right) & record["valid"][:, None]
+
+        # Combine with the weights of the passes before this one
+        y = record["cells"]
+        weight = est.weights(hooks)
+        products = np.conj(h) * y
+        power = np.abs(h) ** 2
+        num = np.zeros(k_active, dtype=np.complex128)
+        den = np.zeros(k_active)
+        slave_num = np.zeros(k_active, dtype=np.complex128)
+        slave_den = np.zeros(k_active)
+        for b in range(branches):
+            term_num = np.where(use[b], hooks.terms(products[b], weight[b]), 0)
+            term_den = np.where(use[b], hooks.terms(power[b], weight[b]), 0)
+            if b < CHIP_BRANCHES:
+                num += term_num
+                den += term_den
+            else:
+                slave_num += term_num
+                slave_den += term_den
+        if branches > CHIP_BRANCHES:
+            slave_num, slave_den = hooks.slave_sums(slave_num, slave_den)
+            num += slave_num
+            den += slave_den
+        cell, csi = hooks.output(num, den)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            branch_cells = np.where(use & (power > 0), y / np.where(power > 0, h, 1), 0)
+
+        # Update the noise estimate from the inner pilots of this symbol
+        sp_cols = c[(c % 4 == rx % 4) & (c >= NOISE_EDGE) & (c <= count - 1 - NOISE_EDGE)]
+        residual = hooks.residual(shifted[:, sp_cols] - filtered[:, 3 * sp_cols])
+        residual_sum = np.sum(np.abs(residual) ** 2, axis=1)
+        sigma2 = hooks.sigma2(residual_sum * 16.0 / (9.0 * noise_factor * len(sp_cols)))
+        est.update_noise(hooks, sigma2, record["valid"])
+
+        # Measure Doppler on the pilot columns of this symbol against four symbols back
+        if self.interp == "auto":
+            v_old, u_old = fetch(np.full(count, -4))
+            here = (c % 4 == rx % 4)
+            pair = u0 & u_old & here[None, :]
+            repeat = np.where((c == 0) | (c == count - 1), 9, 1)[None, :]
+            rho = np.sum((v0 * np.conj(v_old) * repeat)[pair])
+            energy = np.sum((0.5 * (np.abs(v0) ** 2 + np.abs(v_old) ** 2) * repeat)[pair])
+            if energy > 0:
+                est.doppler(256 * (1 - abs(rho) ** 2 / energy ** 2))
+
+        return {"rx": rx, "tx": record["tx"], "cells": cell, "csi": csi, "branch_cells": branch_cells,
+                "admitted": record["valid"].copy(), "columns": column, "cubic": cubic,
+                "complete": lookahead, "offset": record["offset"]}
+
+    def window_move(self, records, index, out, plan, guard, est, offset):
+        """First path of one branch's impulse response, and the window move it asks for."""
+        n_fft, k_active, kc = plan.n_fft, plan.k_active, plan.kc
+        record = records[index]
+        valid = np.nonzero(record["valid"])[0]
+        if len(valid) == 0:
+            return 0
+        later = [b for b in valid if b > est.cir_branch]
+        branch = later[0] if later else valid[0]
+        est.cir_branch = branch
+
+        # Inverse transform of the column estimates, zero between columns and outside the band
+        spectrum = np.zeros(n_fft, dtype=np.complex128)
+        carriers = np.arange(0, k_active, 3)
+        spectrum[(carriers - kc) % n_fft] = out["columns"][branch]
+        profile = np.abs(np.fft.ifft(spectrum)) ** 2
         peak = profile.max()
         if peak <= 0:
             return 0
-        candidates = delays[profile > PATH_FRACTION * peak]
-        first = candidates.min() * n_fft / (3 * length)
-        target = first - BACKOFF
-        if abs(target) <= 2:
+        reference = est.peaks.get(branch, peak)
+        est.peaks[branch] = peak
+
+        # Take the earliest tap above the threshold; early taps wrap to the top of the transform
+        late = n_fft // 4 + n_fft // 32
+        early = n_fft // 32
+        delays = np.concatenate([np.arange(-early, 0), np.arange(late)])
+        taps = np.concatenate([profile[n_fft - early:], profile[:late]])
+        above = delays[taps > PATH_FRACTION * reference]
+        if len(above) == 0:
             return 0
-        return int(np.clip(target, -guard // 8, guard // 8))
+        est.first_path[branch] = int(above.min()) + record["offset"]
 
-    # channel estimation and combining
-    def equalize(self, records):
-        plan = self.plans[self.mode]
-        n_fft, k_active, kc = plan.n_fft, plan.k_active, plan.kc
-        count = (k_active - 1) // 3 + 1
-        n_sym = len(records)
-        branches = self.branches
-        taps = self.hooks.fir(fir_prototype(self.guard_den, n_fft))
-        centre = fir_centre(self.guard_den, n_fft)
-        factor = fir_noise_factor(taps)
-        pilot = plan.pilot_value()
-        col_freq = 3 * np.arange(count) - kc
+        known = [est.first_path[b] for b in valid if b in est.first_path]
+        target = min(known) - BACKOFF
+        move = target - offset
+        if abs(move) <= 1:
+            return 0
+        return int(np.clip(move, -(guard // 8), guard // 8))
 
-        # Collect pilot nodes per symbol and column
-        nodes = np.zeros((n_sym, branches, count), dtype=np.complex128)
-        node_ok = np.zeros((n_sym, branches, count), dtype=bool)
-        offsets = np.array([r["offset"] for r in records], dtype=float)
-        for j, record in enumerate(records):
-            sel = plan.sp_mask(record["rx"])
-            k = plan.carriers[sel]
-            nodes[j][:, k // 3] = record["cells"][:, k] / pilot[k]
-            node_ok[j][:, k // 3] = record["valid"][:, None]
 
-        results = []
-        noise = np.full(branches, np.nan)
-        for m, record in enumerate(records):
-            rx = record["rx"]
-            column_phase = (rx - np.arange(count)) % 4
-            j0 = m - column_phase
-            estimate = np.zeros((branches, count), dtype=np.complex128)
-            usable = np.ones(branches, bool)
+class EstimatorState:
+    """Noise estimates, interpolation choice and first paths carried from pass to pass."""
 
-            # Interpolate every column in time from rotated nodes
-            def node(index):
-                index = np.asarray(index)
-                inside = (index >= 0) & (index < n_sym)
-                clipped = np.clip(index, 0, n_sym - 1)
-                rot = np.exp(2j * np.pi * col_freq * (offsets[m] - offsets[clipped]) / n_fft)
-                cols = np.arange(count)
-                value = nodes[clipped, :, cols].T * rot[None, :]
-                ok = node_ok[clipped, :, cols].T & inside[None, :]
-                return value, ok
+    def __init__(self, branches, interp):
+        self.sigma2 = np.full(branches, np.nan)
+        self.cubic = interp == "cubic"
+        self.cir_branch = -1
+        self.peaks = {}
+        self.first_path = {}
 
-            v0, ok0 = node(j0)
-            v1, ok1 = node(j0 + 4)
-            t = (m - j0) / 4.0
-            linear = v0 + t[None, :] * (v1 - v0)
-            both = ok0 & ok1
-            if self.interp == "cubic":
-                vm, okm = node(j0 - 4)
-                v2, ok2 = node(j0 + 8)
-                x = t
-                cubic = (-x * (x - 1) * (x - 2) / 6 * vm + (x + 1) * (x - 1) * (x - 2) / 2 * v0
-                         - (x + 1) * x * (x - 2) / 2 * v1 + (x + 1) * x * (x - 1) / 6 * v2)
-                four = both & okm & ok2
-                estimate = np.where(four, cubic, np.where(both, linear, np.where(ok0, v0, v1)))
+    def weights(self, hooks):
+        default = np.full(len(self.sigma2), DEFAULT_WEIGHT)
+        known = np.isfinite(self.sigma2) & (self.sigma2 > 0)
+        weight = np.where(known, hooks.weight(np.where(known, self.sigma2, 1.0)), default)
+        return weight
+
+    def update_noise(self, hooks, sigma2, valid):
+        for b in range(len(self.sigma2)):
+            if not valid[b]:
+                self.sigma2[b] = np.nan
+            elif np.isnan(self.sigma2[b]):
+                self.sigma2[b] = sigma2[b]
             else:
-                estimate = np.where(both, linear, np.where(t[None, :] < 0.5, np.where(ok0, v0, v1), np.where(ok1, v1, v0)))
-            any_node = ok0 | ok1
-            usable = any_node.all(axis=1)
-            estimate = self.hooks.channel(estimate)
+                self.sigma2[b] = hooks.sigma2(self.sigma2[b] + (sigma2[b] - self.sigma2[b]) / 8)
 
-            # Interpolate across frequency and estimate the noise
-            h = self.hooks.channel(frequency_interp(estimate, taps, centre, n_fft, kc))
-            sel = plan.sp_mask(rx)
-            k = plan.carriers[sel]
-            raw = record["cells"][:, k] / pilot[k]
-            residual = np.mean(np.abs(raw - h[:, k]) ** 2, axis=1) * factor
-            sigma2 = residual * (16.0 / 9.0)
-            for b in range(branches):
-                if record["valid"][b]:
-                    if np.isnan(noise[b]):
-                        noise[b] = sigma2[b]
-                    else:
-                        noise[b] += NOISE_SMOOTH * (sigma2[b] - noise[b])
-            results.append({"h": h, "noise": noise.copy(), "linear_ok": (both.all(axis=1))})
-
-        # Admit branches and combine
-        out = []
-        admitted_prev = np.ones(branches, bool)
-        state = ["VALID"] * branches
-        for m, record in enumerate(records):
-            h = results[m]["h"]
-            noise_m = results[m]["noise"]
-            admitted = np.zeros(branches, bool)
-            for b in range(branches):
-                rec_state = record["state"][b]
-                if rec_state == "VALID":
-                    admitted[b] = record["valid"][b]
-                    if state[b] != "VALID" and admitted[b]:
-                        state[b] = "VALID"
-                elif rec_state == "RECOVERING":
-                    ready = all(records[i]["valid"][b] for i in range(max(0, m - 3), min(n_sym, m + 4)))
-                    if ready and record["valid"][b]:
-                        admitted[b] = True
-                        if state[b] != "VALID":
-                            self.event(record["rx"], f"branch {b} readmitted")
-                            # Later symbols see the branch as valid again
-                            for later in records[m + 1:]:
-                                if later["state"][b] == "RECOVERING":
-                                    later["state"][b] = "VALID"
-                            state[b] = "VALID"
-                else:
-                    state[b] = "LOST"
-            weight = self.hooks.weight(np.where(admitted & np.isfinite(noise_m), 1.0 / np.maximum(noise_m, 1e-30), 0.0))
-            y = record["cells"]
-            num = (weight[:, None] * np.conj(h) * y).sum(axis=0)
-            den = (weight[:, None] * np.abs(h) ** 2).sum(axis=0)
-            with np.errstate(divide="ignore", invalid="ignore"):
-                cell = np.where(den > 0, num / np.maximum(den, 1e-30), 0)
-                per_branch = np.where(np.abs(h) > 0, y / np.where(np.abs(h) > 0, h, 1), 0)
-            cell, csi = self.hooks.output(cell, den)
-            out.append({"rx": record["rx"], "tx": record["tx"], "cells": cell, "csi": csi,
-                        "branch_cells": per_branch, "admitted": admitted})
-        return out
+    def doppler(self, metric):
+        if metric > DOPPLER_UP:
+            self.cubic = True
+        elif metric < DOPPLER_DOWN:
+            self.cubic = False
 
 
 # ---------------------------------------------------------------- MER
@@ -763,7 +1005,7 @@ def mer_db(received, reference):
 
 def measure(run, outputs, plans, skip, count=None, branches=1):
     """MER per branch and combined over data cells of the symbols after skip."""
-    chosen = [o for o in outputs if o["tx"] >= 0][skip:]
+    chosen = [o for o in outputs[skip:] if o["tx"] >= 0]
     if count:
         chosen = chosen[:count]
     if not chosen:
@@ -784,6 +1026,8 @@ def measure(run, outputs, plans, skip, count=None, branches=1):
             if o["admitted"][b]:
                 branch_rx[b].append(o["branch_cells"][b][data])
                 branch_tx[b].append(ref)
+    if not combined_rx:
+        return None
     result = {"symbols": len(combined_rx), "first_rx": chosen[0]["rx"], "first_tx": int(chosen[0]["tx"]),
               "combined": mer_db(np.concatenate(combined_rx), np.concatenate(combined_tx)), "branch": []}
     for b in range(branches):
@@ -791,34 +1035,37 @@ def measure(run, outputs, plans, skip, count=None, branches=1):
             result["branch"].append(mer_db(np.concatenate(branch_rx[b]), np.concatenate(branch_tx[b])))
         else:
             result["branch"].append(None)
+    linear = [10 ** (m / 10) for m in result["branch"] if m is not None]
+    result["ideal"] = float(10 * np.log10(sum(linear))) if linear else None
     return result
 
 
-def run_model(directory, fixed=False, genie=False, interp="linear", skip=None, count=None, log=print):
+def run_model(directory, fixed=False, genie=False, interp="auto", skip=None, count=None, log=print,
+              clock_detector="halves"):
     started = time.time()
     run = load_run(directory)
     hooks = FixedHooks() if fixed else FloatHooks()
-    receiver = Receiver(run, hooks, genie=genie, interp=interp, log=log)
+    receiver = Receiver(run, hooks, genie=genie, interp=interp, log=log, clock_detector=clock_detector)
     log(f"model: {directory} {hooks.name}{' genie' if genie else ''} {interp} interpolation, "
         f"{receiver.branches} branches, {run['adc'].shape[0]} ADC samples")
-    records = receiver.run_symbols()
-    if records is None:
-        return {"events": receiver.events, "mer": None}
-    log(f"model: {len(records)} symbols demodulated, {time.time() - started:.1f} s")
-    outputs = receiver.equalize(records)
-    # Skip the time-interpolation fill and loop settling
-    if skip is None:
-        skip = 8
-        if receiver.lock_symbol is not None:
-            skip = max(skip, sum(1 for o in outputs if o["rx"] < receiver.lock_symbol + 7))
-    result = measure(run, outputs, receiver.plans, skip, count, receiver.branches)
+    outputs = receiver.run_symbols()
+    log(f"model: {len(outputs)} symbols combined, {time.time() - started:.1f} s")
+
+    # Skip the first symbols sent after lock, as the top-level tests do
+    result = measure(run, outputs, receiver.plans, MEASURE_SKIP if skip is None else skip, count,
+                     receiver.branches)
     if result:
         text = " ".join(f"b{b} {m:.2f}" for b, m in enumerate(result["branch"]) if m is not None)
         log(f"model: MER over {result['symbols']} symbols from rx {result['first_rx']} "
             f"(tx {result['first_tx']}): combined {result['combined']:.2f} dB, {text}")
+        if len(result["branch"]) > 1 and result["ideal"] is not None:
+            log(f"model: ideal MRC of the branch MERs {result['ideal']:.2f} dB")
     log(f"model: done, {time.time() - started:.1f} s")
+    segments = receiver.segments
     return {"directory": directory, "fixed": fixed, "genie": genie, "interp": interp,
-            "mode": receiver.mode, "guard_den": receiver.guard_den,
+            "mode": segments[0]["mode"] if segments else None,
+            "guard_den": segments[0]["guard_den"] if segments else None,
+            "segments": segments, "lock_symbols": receiver.lock_symbols,
             "mer": result, "events": receiver.events, "outputs": outputs}
 
 
@@ -827,13 +1074,19 @@ def main():
     parser.add_argument("directory")
     parser.add_argument("--fixed", action="store_true", help="apply the fixed-point formats")
     parser.add_argument("--genie", action="store_true", help="take timing and offsets from the truth")
-    parser.add_argument("--interp", choices=["linear", "cubic"], default="linear")
-    parser.add_argument("--skip", type=int, default=None, help="symbols to skip after lock before measuring")
+    parser.add_argument("--interp", choices=["auto", "linear", "cubic"], default="auto",
+                        help="time interpolation: chosen by the Doppler estimate, or forced")
+    parser.add_argument("--clock-detector", choices=["halves", "spec"], default="halves",
+                        help="timing drift from the continual-pilot phase of the two half bands (default), "
+                             "or from scattered pilots four symbols apart as the tracking note specifies")
+    parser.add_argument("--skip", type=int, default=None,
+                        help=f"symbols sent after lock to skip before measuring ({MEASURE_SKIP})")
     parser.add_argument("--count", type=int, default=None, help="symbols to measure")
     parser.add_argument("--json", metavar="OUT", help="write MER figures and events as JSON")
     parser.add_argument("--dump", metavar="OUT", help="write output cells as `sym carrier I Q csi flags`")
     args = parser.parse_args()
-    result = run_model(args.directory, args.fixed, args.genie, args.interp, args.skip, args.count)
+    result = run_model(args.directory, args.fixed, args.genie, args.interp, args.skip, args.count,
+                       clock_detector=args.clock_detector)
     if args.json:
         with open(args.json, "w") as handle:
             json.dump({k: v for k, v in result.items() if k != "outputs"}, handle, indent=1)
@@ -845,9 +1098,10 @@ def main():
 
 def write_dump(path, result):
     tables = tb.load_tables()
-    plan = tb.CarrierPlan(result["mode"], tables)
+    plans = {tb.MODES[mode][1]: tb.CarrierPlan(mode, tables) for mode in ("2k", "8k")}
     with open(path, "w") as handle:
         for o in result["outputs"]:
+            plan = plans[len(o["cells"])]
             data = np.nonzero(plan.data_mask(o["rx"]))[0]
             i = np.round(o["cells"][data].real * 4096).astype(int)
             q = np.round(o["cells"][data].imag * 4096).astype(int)
