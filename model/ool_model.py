@@ -279,6 +279,44 @@ class FixedHooks(FloatHooks):
         return cell, csi
 
 
+BUDGET_STAGES = {
+    "mixer and elementary sample": ("nco", "nco_frequency", "elementary"),
+    "FFT": ("fft",),
+    "cell": ("cell",),
+    "channel estimate": ("node", "rotate", "column", "filtered", "residual", "sigma2"),
+    "weights and combiner": ("weight", "terms", "slave_sums"),
+    "output cell": ("output",),
+}
+
+
+class StageHooks(FloatHooks):
+    """Floating-point receiver with the fixed-point formats of some stages only."""
+
+    def __init__(self, methods):
+        self.name = "float with fixed " + ", ".join(methods)
+        fixed = FixedHooks()
+        for method in methods:
+            setattr(self, method, getattr(fixed, method))
+
+
+def budget(directory, log=print):
+    """Error of each stage's fixed-point formats against the float receiver, relative to the cells."""
+    run = load_run(directory)
+    reference = Receiver(run, FloatHooks(), genie=True, log=quiet).run_symbols()
+    signal = np.mean([np.mean(np.abs(o["cells"]) ** 2) for o in reference])
+    shares = {}
+    for stage, methods in list(BUDGET_STAGES.items()) + [("all", sum(BUDGET_STAGES.values(), ()))]:
+        outputs = Receiver(run, StageHooks(methods), genie=True, log=quiet).run_symbols()
+        error = np.mean([np.mean(np.abs(a["cells"] - b["cells"]) ** 2) for a, b in zip(outputs, reference)])
+        shares[stage] = float(10 * np.log10(max(error, 1e-30) / signal))
+        log(f"model: budget {stage}: {shares[stage]:.1f} dB")
+    return shares
+
+
+def quiet(*args):
+    pass
+
+
 def clip_complex(values, limit):
     if np.iscomplexobj(values):
         return np.clip(values.real, -limit, limit - 1) + 1j * np.clip(values.imag, -limit, limit - 1)
@@ -455,6 +493,7 @@ class Receiver:
         adc = run["adc"][:, :self.branches].astype(np.float64)
         self.adc = np.clip(round_half_up(adc * adc_gain(adc)), -2048, 2047).T
         self.outputs = []
+        self.symbols = []
         self.lock_symbols = []
         self.segments = []
 
@@ -773,6 +812,9 @@ class Receiver:
 
             records.append({"rx": rx_index, "tx": tx, "cells": cells, "nodes": nodes, "valid": valid.copy(),
                             "offset": offset, "send": lock_symbol is not None, "state": list(states)})
+            self.symbols.append({"rx": rx_index, "tx": tx, "state": "LOCKED" if lock_symbol is not None else "TRACK",
+                                 "valid": valid.copy(), "offset": offset, "rate_ppm": rate_offset * 1e6,
+                                 "freq_hz": freq.copy()})
 
             # Combine symbol m = l - 7 once symbol l is in
             move = 0
@@ -907,6 +949,9 @@ class Receiver:
         residual_sum = np.sum(np.abs(residual) ** 2, axis=1)
         sigma2 = hooks.sigma2(residual_sum * 16.0 / (9.0 * noise_factor * len(sp_cols)))
         est.update_noise(hooks, sigma2, record["valid"])
+        pilot_power = np.mean(np.abs(h[:, 3 * sp_cols]) ** 2, axis=1)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            estimate = 10 * np.log10(pilot_power / est.sigma2)
 
         # Measure Doppler on the pilot columns of this symbol against four symbols back
         if self.interp == "auto":
@@ -921,7 +966,7 @@ class Receiver:
 
         return {"rx": rx, "tx": record["tx"], "cells": cell, "csi": csi, "branch_cells": branch_cells,
                 "admitted": record["valid"].copy(), "columns": column, "cubic": cubic,
-                "complete": lookahead, "offset": record["offset"]}
+                "complete": lookahead, "offset": record["offset"], "mer_estimate": estimate}
 
     def window_move(self, records, index, out, plan, guard, est, offset):
         """First path of one branch's impulse response, and the window move it asks for."""
@@ -1003,6 +1048,12 @@ def mer_db(received, reference):
     return float(10 * np.log10(signal / max(error, 1e-30)))
 
 
+def symbol_mer(run, output, plans):
+    plan = plans["2k" if len(output["cells"]) == tb.MODES["2k"][1] else "8k"]
+    data = plan.data_mask(run["symbol_index"][output["tx"]])
+    return mer_db(output["cells"][data], tx_cells(run, output["tx"])[data])
+
+
 def measure(run, outputs, plans, skip, count=None, branches=1):
     """MER per branch and combined over data cells of the symbols after skip."""
     chosen = [o for o in outputs[skip:] if o["tx"] >= 0]
@@ -1037,7 +1088,25 @@ def measure(run, outputs, plans, skip, count=None, branches=1):
             result["branch"].append(None)
     linear = [10 ** (m / 10) for m in result["branch"] if m is not None]
     result["ideal"] = float(10 * np.log10(sum(linear))) if linear else None
+    result["bound"] = perfect_csi_bound(run, chosen, plans)
     return result
+
+
+def perfect_csi_bound(run, chosen, plans):
+    """MER of MRC with the true channel and noise over the measured data cells, from gen.npz."""
+    if "channel" not in run or "snr_db" not in run["meta"]:
+        return None
+    snr = 10 ** (np.array(run["meta"]["snr_db"], dtype=float) / 10)
+    inverse, count = 0.0, 0
+    for o in chosen:
+        plan = plans["2k" if len(o["cells"]) == tb.MODES["2k"][1] else "8k"]
+        first = run["cell_offsets"][o["tx"]]
+        h = run["channel"][:len(snr), first:first + plan.k_active]
+        gain = (np.abs(h) ** 2 * snr[:, None] * o["admitted"][:len(snr), None]).sum(axis=0)
+        data = plan.data_mask(run["symbol_index"][o["tx"]])
+        inverse += np.sum(1.0 / np.maximum(gain[data], 1e-12))
+        count += int(data.sum())
+    return float(10 * np.log10(count / inverse)) if count else None
 
 
 def run_model(directory, fixed=False, genie=False, interp="auto", skip=None, count=None, log=print,
@@ -1051,6 +1120,17 @@ def run_model(directory, fixed=False, genie=False, interp="auto", skip=None, cou
     outputs = receiver.run_symbols()
     log(f"model: {len(outputs)} symbols combined, {time.time() - started:.1f} s")
 
+    # List every symbol with its state, valid mask and combined MER
+    sent = {o["rx"]: o for o in outputs}
+    for symbol in receiver.symbols:
+        mask = "".join(str(int(v)) for v in symbol["valid"])
+        text = f"model: symbol {symbol['rx']:3d} tx {symbol['tx']:3d} {symbol['state']:6s} valid {mask}"
+        output = sent.get(symbol["rx"])
+        if output is not None and output["tx"] >= 0:
+            mer = symbol_mer(run, output, receiver.plans)
+            text += f" combined {mer:6.2f} dB"
+        log(text)
+
     # Skip the first symbols sent after lock, as the top-level tests do
     result = measure(run, outputs, receiver.plans, MEASURE_SKIP if skip is None else skip, count,
                      receiver.branches)
@@ -1060,6 +1140,11 @@ def run_model(directory, fixed=False, genie=False, interp="auto", skip=None, cou
             f"(tx {result['first_tx']}): combined {result['combined']:.2f} dB, {text}")
         if len(result["branch"]) > 1 and result["ideal"] is not None:
             log(f"model: ideal MRC of the branch MERs {result['ideal']:.2f} dB")
+        if result["bound"] is not None:
+            log(f"model: MRC with the true channel and noise {result['bound']:.2f} dB")
+        last = outputs[-1]["mer_estimate"]
+        log("model: branch MER estimates of the last pass " +
+            " ".join(f"b{b} {m:.2f}" for b, m in enumerate(last) if np.isfinite(m)) + " dB")
     log(f"model: done, {time.time() - started:.1f} s")
     segments = receiver.segments
     return {"directory": directory, "fixed": fixed, "genie": genie, "interp": interp,
@@ -1083,8 +1168,13 @@ def main():
                         help=f"symbols sent after lock to skip before measuring ({MEASURE_SKIP})")
     parser.add_argument("--count", type=int, default=None, help="symbols to measure")
     parser.add_argument("--json", metavar="OUT", help="write MER figures and events as JSON")
+    parser.add_argument("--budget", action="store_true",
+                        help="measure each stage's fixed-point error against the float receiver (genie timing)")
     parser.add_argument("--dump", metavar="OUT", help="write output cells as `sym carrier I Q csi flags`")
     args = parser.parse_args()
+    if args.budget:
+        budget(args.directory)
+        return
     result = run_model(args.directory, args.fixed, args.genie, args.interp, args.skip, args.count,
                        clock_detector=args.clock_detector)
     if args.json:

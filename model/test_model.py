@@ -113,6 +113,76 @@ def test_mode_switch_and_echo(tmp_path):
     assert list(run["symbol_modes"]) == [8192] * 6 + [2048] * 4
 
 
+
+def quiet(*args):
+    pass
+
+
+def test_fixed_fft():
+    rng = np.random.default_rng(4)
+    for n_fft in (2048, 8192):
+        window = rng.normal(size=n_fft) + 1j * rng.normal(size=n_fft)
+        scaled, _ = ool_model.block_scale(window, 18)
+        data = ool_model.quantize(scaled, 0, 18)
+        reference = np.fft.fft(data)
+        error = ool_model.fixed_fft(data, n_fft) - reference
+        sqnr = 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(error) ** 2))
+        print(f"fft: {n_fft} points, SQNR {sqnr:.1f} dB")
+        assert sqnr > 45.0
+        tone = 65536 * np.exp(2j * np.pi * 37 * np.arange(n_fft) / n_fft)
+        assert np.argmax(np.abs(ool_model.fixed_fft(tone, n_fft))) == 37
+
+
+def test_fixed_against_float(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/8", "--branches", "2", "--channel", "static-two-path",
+                  "--snr", "25", "--symbols", "36", "--seed", "6", "-o", str(tmp_path)])
+    results = [ool_model.run_model(str(tmp_path), fixed=fixed, log=quiet) for fixed in (False, True)]
+    mer = [r["mer"]["combined"] for r in results]
+    print(f"fixed: float {mer[0]:.2f} dB, fixed {mer[1]:.2f} dB")
+    assert mer[0] > 24.0
+    assert mer[0] - mer[1] < 0.3
+
+
+def test_command_case_tracks(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/4", "--branches", "4", "--channel", "two-path",
+                  "--doppler", "80", "--snr", "12", "--cfo", "250e3", "--sfo", "150", "--seed", "3",
+                  "-o", str(tmp_path)])
+    result = ool_model.run_model(str(tmp_path), fixed=True, log=quiet)
+    genie = ool_model.run_model(str(tmp_path), fixed=True, genie=True, log=quiet)
+    events = [e["event"] for e in result["events"]]
+    print(f"tracking: events {events}")
+    assert "LOCK" in events and "LOSS" not in events
+    mine = {o["tx"]: o for o in result["outputs"] if o["tx"] >= 0}
+    truth = {o["tx"]: o for o in genie["outputs"] if o["tx"] >= 0}
+    common = sorted(set(mine) & set(truth))
+    assert len(common) >= 10
+    run = ool_model.load_run(str(tmp_path))
+    plans = {m: tb.CarrierPlan(m) for m in ("2k", "8k")}
+    loss = [ool_model.symbol_mer(run, truth[t], plans) - ool_model.symbol_mer(run, mine[t], plans) for t in common]
+    print(f"tracking: {len(common)} symbols, worst loss against genie timing {max(loss):.2f} dB")
+    assert max(loss) < 1.0
+
+
+def test_mode_switch_relocks(tmp_path):
+    ool_gen.main(["--mode", "8k", "--guard", "1/8", "--branches", "2", "--channel", "static-two-path",
+                  "--snr", "25", "--symbols", "60", "--switch-mode-at", "18", "--seed", "2", "-o", str(tmp_path)])
+    result = ool_model.run_model(str(tmp_path), log=quiet)
+    events = [e["event"].split(" ")[0] for e in result["events"]]
+    modes = [s["mode"] for s in result["segments"]]
+    print(f"switch: events {events}, segments {modes}")
+    assert modes[:2] == ["8k", "2k"] and events.count("LOCK") == 2 and "LOSS" in events
+    assert any(len(o["cells"]) == 1705 and o["tx"] >= 18 for o in result["outputs"])
+
+
+def test_combining_gain(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/8", "--branches", "8", "--channel", "awgn",
+                  "--snr", "20,14,8,2,20,14,8,2", "--symbols", "30", "--seed", "9", "-o", str(tmp_path)])
+    mer = ool_model.run_model(str(tmp_path), log=quiet)["mer"]
+    print(f"combining: combined {mer['combined']:.2f} dB, ideal {mer['ideal']:.2f} dB, "
+          f"true channel {mer['bound']:.2f} dB")
+    assert abs(mer["combined"] - mer["ideal"]) < 0.5
+
+
 def main():
     """Run every test in a temporary folder, without pytest."""
     failed = 0
