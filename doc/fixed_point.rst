@@ -25,7 +25,7 @@ Cell                s16 + s16                    Cell scale: DFT x 2^-6 (2K) or 
 Pilot node, H       s16 + s16                    Cell scale, reference value divided out
 FIR coefficient     s16, 1.0 = 16384             Three phases of 17, 16 and 16 taps
 Weight w            u16 mantissa, u5 exponent    w = M x 2^-E = 1 / sigma^2 in the cell scale
-Combiner sums       see doc/units/backend.rst    num and den carried to the reciprocal
+Combiner sums       36-bit, 1.0 = 2^16           num and den carried to the reciprocal
 Output cell         s16, 1.0 = 4096              Saturating
 CSI                 u16, 1.0 = 16                Saturating, at least 1 on a contributing cell
 =================== ============================ ===========================================
@@ -42,12 +42,17 @@ Stage                                    Share     Source of the error
 Mixer, mirror filter, Farrow, half-band  -48 dB    Kernel approximation, coefficient and product rounding
 Elementary sample quantization           -59 dB    s12 at the AGC target (RMS 360)
 FFT                                      -50 dB    Stage rounding and twiddle quantization
-Cell scale                               -59 dB    s16 at RMS near 250
+Cell scale                               -59 dB    s16 at RMS near 390
 Channel estimate                         -52 dB    Node, interpolation and FIR rounding
 Weights, combiner and reciprocal         -55 dB    Weight mantissa, Newton step
 Output cell                              -70 dB    Q3.12 rounding
 Total                                    -44.2 dB
 ======================================== ========= ========================================================
 
-The unit notes in doc/units/ state how each unit measured its share. The
-reference model (doc/model.rst) applies the same formats with ``--fixed``.
+The unit notes state how each unit measured its share. The reference model
+applies the same formats with ``--fixed``, and ``--budget`` measures each
+stage's error against the float receiver (see the reference model note).
+
+At the AGC target of 360 ADC LSB a complex elementary sample has an RMS near
+509, and a cell (data and pilots) an RMS near 394 in both modes, as the model
+measures them.

@@ -130,37 +130,110 @@ Event                                            Meaning
 Receiver
 --------
 
-Run ``python3 model/ool_model.py DIR`` with ``--fixed`` for the fixed-point
-formats, ``--genie`` to take timing, carrier offset and clock offset from the
-truth, ``--interp cubic`` for four-pilot interpolation, ``--json OUT`` for the
-MER figures and events, and ``--dump OUT`` for the output cells as
-``sym carrier I Q csi flags`` lines.
+Run ``python3 model/ool_model.py DIR`` for the floating-point receiver and add
+``--fixed`` for the fixed-point formats. It prints the acquisition result, the
+lock and branch events with their symbol index, one line per symbol (state,
+valid mask and, for symbols sent after lock, the combined MER), then the MER per
+branch and combined, the ideal MRC sum of the branch MERs, the MRC of the true
+channel and noise (from ``gen.npz``) and the branch MER estimates of the last
+pass.
 
-The receiver mixes every branch from the IF with its own NCO and resamples to the
-elementary rate with an ideal 64-tap low-pass interpolator driven by the
-clock-loop rate. Acquisition runs the guard-interval correlation for both modes
-and all four guard lengths summed over branches, the continual-pilot power search
-over +/-280 kHz and the scattered-pilot phase, as the architecture orders them.
-Tracking runs a carrier loop per branch on the continual-pilot phase, a common
-clock loop on the scattered-pilot phase slope and a window loop on the first path
-of the pilot profile. The branch supervisor scores every symbol on the
-continual-pilot product and the window energy with the register defaults.
+==================================== ==========================================
+Option                               Meaning
+==================================== ==========================================
+--fixed                              Apply the fixed-point formats
+--genie                              Take timing, carrier and clock offset from
+                                     the truth, with no loops
+--interp auto|linear|cubic           Time interpolation chosen by the Doppler
+                                     estimate (default), or forced
+--clock-detector halves|spec         Timing drift detector, see below
+--skip N, --count N                  Symbols sent after lock that are skipped
+                                     (2) and measured (all)
+--json OUT, --dump OUT               MER figures and events as JSON, output
+                                     cells as ``sym carrier I Q csi flags``
+--budget                             Error of each stage's fixed-point formats
+                                     against the float receiver
+==================================== ==========================================
 
-Channel estimation is batch, and equivalent to the seven-symbol delay: pilot
-nodes are rotated into the window basis of the symbol being estimated, then
-interpolated in time (linear, or cubic with fallback) and across frequency by
-the 49-tap FIR with clamped band edges. The FIR sets are built by
-``fir_prototype``. Each is real and runs on estimates rotated by half a guard, so
-its passband covers the delays between the window back-off and the guard. Noise
-per branch comes from the residual at the scattered pilots, corrected per set,
-and is smoothed over valid symbols. The combiner forms num and den with
-w = 1/sigma^2 over the admitted branches. MER is measured on data cells only,
-from the eighth symbol after lock.
+The receiver follows the architecture and the unit notes, with the register
+defaults of the interface specification. It mixes every branch from the IF
+with its own NCO, resamples to the elementary rate and transforms each window
+into the cell scale (the DFT times 2^-6 in 2K and 2^-7 in 8K). Acquisition runs
+the guard-interval correlation for both modes and all four guard lengths summed
+over branches, the continual-pilot search over +/-280 kHz and the
+scattered-pilot phase. Tracking runs the carrier loop of every branch on the
+continual-pilot product (KP 4, KI 8), the common sample-clock loop (KP 6 and
+KI 2 until the drift has stayed below 1/32 sample for four symbols, then KP 3
+and KI 7, clamped to 202 ppm) and the window loop on the first path of the
+impulse response. The supervisor scores each branch on the continual-pilot
+product (THR 96) and the window energy, and keeps the VALID, LOST and
+RECOVERING states with R = 2 and L = 4. LOCKED is entered once the clock has
+settled or after twelve tracked symbols, and only symbols captured while LOCKED
+are sent.
+
+Channel estimation runs as the combine pass of symbol m once symbol m + 7 is
+in. It follows the channel estimator note step by step:
+
+* pilot nodes P = Y / ((4/3)(1 - 2 w_k)), rotated into symbol m's window basis;
+* the node rules and weights of the time interpolation (a node is usable when
+  its branch was VALID in its symbol), four-pilot when the Doppler estimate
+  asks for it, with D = 256 (1 - abs(rho)^2 / E^2) and thresholds 64 and 48;
+* the half-guard shift and the built-in filter set of the guard ratio, taken
+  from ``scripts/gen_fir_default.py`` (Q1.14, so the float receiver uses the
+  same coefficients), with the columns clamped at the band edges;
+* the noise variance from the residual at the inner scattered pilots times
+  16 / (9 nf S), smoothed by 1/8 while the branch is VALID and forgotten when it
+  is not, and w = 1/sigma^2 from the passes before, or 2^-8 without an estimate;
+* num and den over the branches in use, the cell num/den and CSI den.
+
+The impulse response of one branch per pass, in turn over the VALID branches,
+gives the first path (PATH_FRACTION 32 of the previous peak of that branch),
+and the window keeps BACKOFF (16) samples ahead of the earliest first path of
+the admitted branches, moving at most G/8 per symbol. Every product across
+symbols turns the older cell by the window move, so a move leaves the estimate
+continuous.
+
+With more than four branches, branches 4 to 7 form the second chip. Their sums
+are added to the first chip's like the cascade entry, and ``--fixed`` passes
+them through the cascade block format (12-bit den mantissa, 16-bit num
+mantissas, one exponent).
+
+After a loss (L symbols without a valid branch while LOCKED) the receiver
+drains the captured symbols with the nodes it has, logs LOSS and DRAIN_DONE,
+and acquires again from the end of the last window, with the symbol index above
+the last one used. The model stands in for the background mode monitor with
+the same rule while tracking, so a switch from 8K to 2K is found through loss.
+
+Clock detector
+~~~~~~~~~~~~~~
+
+With ``--clock-detector spec`` the drift is taken as the tracking note states,
+from the angle of the sum of P(k + 12) conj(P(k)) of symbol l against symbol
+l - 4. In a faded two-path channel this angle follows the power-weighted mean
+delay of the two paths, and the pilot spacing of 12 carriers aliases the echo's
+ripple into the slope. On the requirements' command case (2K, four branches,
+two-path at 80 Hz, 12 dB, +150 ppm) it reads -0.6 to -1.0 samples per symbol
+where the truth is -0.38, drives the rate to the 202 ppm clamp, and every
+branch fails its continual-pilot score before symbol 22. The default detector
+(``halves``) compares the phase of the continual-pilot products of the upper and
+the lower half band, d = -angle(U conj(L)) N / (2 pi S) per symbol, where S is
+the distance between the mean carriers of the two halves. The continual pilots
+sit at irregular carriers, so the echo ripple averages out. On the command case
+it settles at -146 ppm without a loss, and every sent symbol is within 0.6 dB of
+the same symbol with genie timing. Static and AWGN channels give the same
+result with either detector. The older cell of a product across symbols is
+turned by exp(+j 2 pi f (dOFFSET - d) / N), where d is the mean of the last two
+drifts (positive when the signal arrives later).
 
 ``python3 model/ool_mer.py DUMP DIR`` measures the MER of dumped cells against
 ``cells.hex`` at the best symbol shift (a multiple of four). It exits 1 below
 ``--min-mer`` dB, or more than ``--max-delta`` dB below the model (taken from
 ``--model-json`` or from a genie run of the model).
+
+``python3 model/test_model.py`` is the model's own quick test (about two
+minutes). It checks the tables, the generator's determinism and options, the
+fixed-point FFT, fixed against float, tracking on the command case against
+genie timing, the mode switch and combining with unequal SNR.
 
 Top-level cases
 ---------------
@@ -178,20 +251,67 @@ when its command or any model source changes.
 Results
 -------
 
-=========================================================== ======== ========
-Case (genie timing, linear interpolation)                   Float    Fixed
-=========================================================== ======== ========
-2K, guard 1/4, 1 branch, static two-path, 25 dB, seed 5     21.0 dB  20.8 dB
-8K, guard 1/8, 4 branches, static two-path, 25 dB, seed 6   26.5 dB  26.2 dB
-=========================================================== ======== ========
+Model figures come from ``python3 dv/top/make_case.py TEST --fixed`` (float in
+``model_mer.txt``, fixed in ``model_fixed_mer.txt``) or from
+``python3 model/ool_model.py DIR [--fixed]`` on the folder named, seed 1, with
+tracking (no genie). Design figures come from ``make test TEST=name``.
+
+=============================================== ======== ======== ======== ==================
+Case                                            Float    Fixed    Design   Make target
+=============================================== ======== ======== ======== ==================
+mer_2k: 2K, guard 1/4, one branch, static       20.86 dB 20.85 dB 20.77 dB make test
+two-path, 25 dB                                                            TEST=mer_2k
+mer_8k: 8K, guard 1/8, one branch, static       21.43 dB 21.41 dB          make test
+two-path, 25 dB                                                            TEST=mer_8k
+mer_8k_4b: 8K, guard 1/8, four branches,        27.37 dB 27.35 dB 26.99 dB make test
+static two-path, 25 dB (target 1)                                          TEST=mer_8k_4b
+mrc_gain: 2K, guard 1/4, four branches, AWGN    19.30 dB 19.27 dB 19.06 dB make test
+15 dB (branch 0 alone: 13.24, 13.22 in the                                 TEST=mrc_gain
+design)
+=============================================== ======== ======== ======== ==================
+
+Combining, model only:
+
+============================================================ ======== ======== ======== ========
+Case                                                         Combined Fixed    Ideal    True
+                                                                                        channel
+============================================================ ======== ======== ======== ========
+Eight branches (cascade), 8K, guard 1/8, static two-path,    30.35 dB 30.33 dB 30.45 dB 31.80 dB
+25 dB, 56 symbols
+Eight branches, 2K, guard 1/4, AWGN 15 dB                    22.12 dB 22.12 dB 22.24 dB 24.03 dB
+Four branches at 20, 14, 8 and 2 dB, 2K, guard 1/4, AWGN     18.70 dB 18.70 dB 19.36 dB 21.24 dB
+Four branches at 20, 14, 8 and 2 dB, 2K, guard 1/8, AWGN     19.91 dB 19.91 dB 19.86 dB 21.24 dB
+The command case (2K, four branches, two-path at 80 Hz,      12.51 dB 12.51 dB          14.54 dB
+12 dB, +250 kHz, +150 ppm, seed 3)
+============================================================ ======== ======== ======== ========
+
+The cases are generated with ``--symbols 56`` (8K) or ``--symbols 44`` (2K)
+and ``--seed 1``, for example
+``ool_gen.py --mode 8k --guard 1/8 --branches 8 --channel static-two-path --snr 25``
+for the cascade case. Ideal is the MRC sum of the measured branch MERs, and True
+channel the MRC of the true channel and noise over the same cells. With guard 1/4 the filter set's
+residual at the pilots is set by its phase error rather than by noise, so the
+noise estimates of branches with different SNR come out alike, and the combiner
+weights them nearly equally. That costs 0.66 dB against ideal MRC at 20, 14, 8
+and 2 dB, and nothing with guard 1/8.
+
+``--budget`` on the mer_8k_4b case (genie timing) gives these errors on the
+output cells, relative to their power: mixer, NCO and elementary sample
+-65.8 dB, FFT -52.2 dB, cell -62.8 dB, channel estimate -57.1 dB, weights and
+combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.7 dB.
 
 Limits
 ------
 
-The model does not model the AGC, the DC removal, the impulse blanker, the
-cascade, TPS demodulation or the Doppler-driven choice of interpolation. In
-``--fixed`` a fixed gain per branch stands in for the settled AGC (RMS 360). The
-band-edge clamp of the FIR costs about 10 dB of MER on the outer eight columns of
-each edge, which limits the combined MER. Tracking is reliable on static channels,
-but in the faded two-path case at 12 dB the window and clock loops run away, so
-``--genie`` should be used there.
+The model has no AGC, DC removal, impulse blanker or TPS demodulator. A fixed
+gain per branch brings the ADC samples to the AGC target (RMS 360) and rounds
+them to 12 bits in both receivers, as the channel's part. The resampler is an
+ideal 64-tap interpolator in both receivers, so the Farrow and half-band
+kernels and their share of the budget are not modeled. The FFT of ``--fixed``
+is a radix-2^2 decimation-in-frequency model of the specified rounding (input
+halved, every butterfly halved with round-half-even, twiddle products rounded
+half up), and the rotations are exact rotations rounded to 16 bits, not CORDIC.
+The background mode monitor is replaced by the loss rule, so a mode switch is
+found only after L symbols without a valid branch. A readmitted branch's first
+symbol gets the default weight, as the channel estimator note states, which can
+outweigh the other branches for that symbol.
