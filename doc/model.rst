@@ -2,10 +2,11 @@ Reference model
 ===============
 
 The reference model is a generator of test signals and a receiver written in
-NumPy from the specification. The generator writes the ADC waveforms that the
-testbench replays and the transmitted cells that every MER figure is measured
-against. The receiver runs the same signal in floating point or in the formats
-of the fixed-point specification, and reports MER and lock events per symbol.
+NumPy and SciPy from the specification. The generator writes the ADC waveforms
+that the testbench replays and the transmitted cells that every MER figure is
+measured against. The receiver runs the same signal in floating point or in
+the formats of the fixed-point specification, and reports MER and lock events
+per symbol.
 
 Tables
 ------
@@ -252,48 +253,52 @@ Results
 -------
 
 Model figures come from ``python3 dv/top/make_case.py TEST --fixed`` (float in
-``model_mer.txt``, fixed in ``model_fixed_mer.txt``) or from
-``python3 model/ool_model.py DIR [--fixed]`` on the folder named, seed 1, with
-tracking (no genie). Design figures come from ``make test TEST=name``.
+``model_mer.txt``, fixed in ``model_fixed_mer.txt``), or from
+``python3 model/ool_model.py DIR [--fixed]`` on a generated folder, all with
+seed 1 and with tracking (no genie). Design figures come from the make target
+given. mer_2k and mer_8k are one branch with a static two-path channel at
+25 dB (2K guard 1/4, 8K guard 1/8), mer_8k_4b is target 1 (8K guard 1/8, four
+branches, the same channel) and mrc_gain is target 2 (2K guard 1/4, four
+branches, AWGN at 15 dB).
 
-=============================================== ======== ======== ======== ==================
-Case                                            Float    Fixed    Design   Make target
-=============================================== ======== ======== ======== ==================
-mer_2k: 2K, guard 1/4, one branch, static       20.86 dB 20.85 dB 20.77 dB make test
-two-path, 25 dB                                                            TEST=mer_2k
-mer_8k: 8K, guard 1/8, one branch, static       21.43 dB 21.41 dB          make test
-two-path, 25 dB                                                            TEST=mer_8k
-mer_8k_4b: 8K, guard 1/8, four branches,        27.37 dB 27.35 dB 26.99 dB make test
-static two-path, 25 dB (target 1)                                          TEST=mer_8k_4b
-mrc_gain: 2K, guard 1/4, four branches, AWGN    19.30 dB 19.27 dB 19.06 dB make test
-15 dB (branch 0 alone: 13.24, 13.22 in the                                 TEST=mrc_gain
-design)
-=============================================== ======== ======== ======== ==================
+========== ======== ======== ======== ==========================
+Test       Float    Fixed    Design   Make target
+========== ======== ======== ======== ==========================
+mer_2k     20.86 dB 20.86 dB 20.77 dB make test TEST=mer_2k
+mer_8k     21.43 dB 21.41 dB 21.30 dB make test TEST=mer_8k
+mer_8k_4b  27.37 dB 27.35 dB 26.99 dB make test TEST=mer_8k_4b
+mrc_gain   19.24 dB 19.24 dB 19.06 dB make test TEST=mrc_gain
+========== ======== ======== ======== ==========================
 
-Combining, model only:
+In mrc_gain branch 0 alone reads 13.16 dB in the model and 13.22 dB in the
+design. The combining cases below are the model's only.
 
-============================================================ ======== ======== ======== ========
-Case                                                         Combined Fixed    Ideal    True
-                                                                                        channel
-============================================================ ======== ======== ======== ========
-Eight branches (cascade), 8K, guard 1/8, static two-path,    30.35 dB 30.33 dB 30.45 dB 31.80 dB
-25 dB, 56 symbols
-Eight branches, 2K, guard 1/4, AWGN 15 dB                    22.12 dB 22.12 dB 22.24 dB 24.03 dB
-Four branches at 20, 14, 8 and 2 dB, 2K, guard 1/4, AWGN     18.70 dB 18.70 dB 19.36 dB 21.24 dB
-Four branches at 20, 14, 8 and 2 dB, 2K, guard 1/8, AWGN     19.91 dB 19.91 dB 19.86 dB 21.24 dB
-The command case (2K, four branches, two-path at 80 Hz,      12.51 dB 12.51 dB          14.54 dB
-12 dB, +250 kHz, +150 ppm, seed 3)
-============================================================ ======== ======== ======== ========
+============== ======== ======== ======== ========== ===========================================
+Case           Combined Fixed    Ideal    True       Conditions
+                                          channel
+============== ======== ======== ======== ========== ===========================================
+Cascade        30.35 dB 30.33 dB 30.45 dB 31.80 dB   Eight branches, 8K guard 1/8, static
+                                                     two-path, 25 dB
+Eight, AWGN    22.12 dB 22.12 dB 22.24 dB 24.03 dB   Eight branches, 2K guard 1/4, 15 dB
+Unequal 1/4    18.70 dB 18.70 dB 19.36 dB 21.24 dB   Four branches at 20, 14, 8 and 2 dB, 2K
+                                                     guard 1/4, AWGN
+Unequal 1/8    19.91 dB 19.91 dB 19.86 dB 21.24 dB   The same with guard 1/8
+Command case   12.51 dB 12.51 dB          14.54 dB   2K, four branches, two-path at 80 Hz,
+                                                     12 dB, +250 kHz, +150 ppm, seed 3
+============== ======== ======== ======== ========== ===========================================
 
-The cases are generated with ``--symbols 56`` (8K) or ``--symbols 44`` (2K)
-and ``--seed 1``, for example
+The combining cases are generated with ``--symbols 56`` (8K) or
+``--symbols 44`` (2K) and ``--seed 1``, for example
 ``ool_gen.py --mode 8k --guard 1/8 --branches 8 --channel static-two-path --snr 25``
-for the cascade case. Ideal is the MRC sum of the measured branch MERs, and True
-channel the MRC of the true channel and noise over the same cells. With guard 1/4 the filter set's
-residual at the pilots is set by its phase error rather than by noise, so the
-noise estimates of branches with different SNR come out alike, and the combiner
-weights them nearly equally. That costs 0.66 dB against ideal MRC at 20, 14, 8
-and 2 dB, and nothing with guard 1/8.
+for the cascade case, and the command case exactly as the generator section
+shows it. Ideal is the MRC sum of the measured branch MERs, and True channel
+the MRC of the true channel and noise over the same cells. With guard 1/4 the
+filter set's residual at the pilots is set by its phase error rather than by
+noise, so the noise estimates of branches with different SNR come out alike,
+and the combiner weights them nearly equally. That costs 0.66 dB against ideal
+MRC at 20, 14, 8 and 2 dB, and nothing with guard 1/8. In the faded command
+case the branch MERs (equalized one branch at a time) fall in the fades, so
+their MRC sum says little there.
 
 ``--budget`` on the mer_8k_4b case (genie timing) gives these errors on the
 output cells, relative to their power: mixer, NCO and elementary sample
