@@ -194,6 +194,18 @@ the admitted branches, moving at most G/8 per symbol. Every product across
 symbols turns the older cell by the window move, so a move leaves the estimate
 continuous.
 
+The capture's impulse detector runs on the 12-bit samples of each branch. A
+sample is flagged when it clips or when its power exceeds 36 times the mean
+power of the previous 256-sample window (flagged samples left out of that
+mean). Bursts start after 32 quiet samples, and three agreeing intervals
+(within 8 samples) learn a train, whose predicted windows are then flagged
+until three in a row stay empty. Flagged samples are zeroed. A window sample
+counts as blanked when a flagged ADC sample lies within 26 ADC samples of it
+(the reach of the eight Farrow taps and the 39 half-band taps), and a branch
+whose window holds more than 256 blanked samples is left out of that symbol
+only. Cells of a symbol with blanked samples on an admitted branch carry the
+impulse flag.
+
 With more than four branches, branches 4 to 7 form the second chip. Their sums
 are added to the first chip's like the cascade entry, and ``--fixed`` passes
 them through the cascade block format (12-bit den mantissa, 16-bit num
@@ -266,7 +278,7 @@ Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
 mer_2k     20.86 dB 20.86 dB 20.77 dB make test TEST=mer_2k
 mer_8k     21.43 dB 21.41 dB 21.30 dB make test TEST=mer_8k
-mer_8k_4b  27.37 dB 27.35 dB 26.99 dB make test TEST=mer_8k_4b
+mer_8k_4b  27.38 dB 27.36 dB 26.99 dB make test TEST=mer_8k_4b
 mrc_gain   19.24 dB 19.24 dB 19.06 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
 
@@ -277,13 +289,13 @@ design. The combining cases below are the model's only.
 Case           Combined Fixed    Ideal    True       Conditions
                                           channel
 ============== ======== ======== ======== ========== ===========================================
-Cascade        30.35 dB 30.33 dB 30.45 dB 31.80 dB   Eight branches, 8K guard 1/8, static
+Cascade        30.36 dB 30.33 dB 30.45 dB 31.80 dB   Eight branches, 8K guard 1/8, static
                                                      two-path, 25 dB
 Eight, AWGN    22.12 dB 22.12 dB 22.24 dB 24.03 dB   Eight branches, 2K guard 1/4, 15 dB
-Unequal 1/4    18.70 dB 18.70 dB 19.36 dB 21.24 dB   Four branches at 20, 14, 8 and 2 dB, 2K
+Unequal 1/4    18.70 dB 18.70 dB 19.37 dB 21.24 dB   Four branches at 20, 14, 8 and 2 dB, 2K
                                                      guard 1/4, AWGN
 Unequal 1/8    19.91 dB 19.91 dB 19.86 dB 21.24 dB   The same with guard 1/8
-Command case   12.51 dB 12.51 dB          14.54 dB   2K, four branches, two-path at 80 Hz,
+Command case   12.52 dB 12.52 dB          14.54 dB   2K, four branches, two-path at 80 Hz,
                                                      12 dB, +250 kHz, +150 ppm, seed 3
 ============== ======== ======== ======== ========== ===========================================
 
@@ -295,7 +307,7 @@ shows it. Ideal is the MRC sum of the measured branch MERs, and True channel
 the MRC of the true channel and noise over the same cells. With guard 1/4 the
 filter set's residual at the pilots is set by its phase error rather than by
 noise, so the noise estimates of branches with different SNR come out alike,
-and the combiner weights them nearly equally. That costs 0.66 dB against ideal
+and the combiner weights them nearly equally. That costs 0.67 dB against ideal
 MRC at 20, 14, 8 and 2 dB, and nothing with guard 1/8. In the faded command
 case the branch MERs (equalized one branch at a time) fall in the fades, so
 their MRC sum says little there.
@@ -308,15 +320,18 @@ combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.7 dB.
 Limits
 ------
 
-The model has no AGC, DC removal, impulse blanker or TPS demodulator. A fixed
-gain per branch brings the ADC samples to the AGC target (RMS 360) and rounds
-them to 12 bits in both receivers, as the channel's part. The resampler is an
+The model has no AGC, DC removal or TPS demodulator. A fixed gain per branch,
+measured with impulses left out, brings the ADC samples to the AGC target (RMS
+360) and rounds them to 12 bits in both receivers, as the channel's part. The resampler is an
 ideal 64-tap interpolator in both receivers, so the Farrow and half-band
 kernels and their share of the budget are not modeled. The FFT of ``--fixed``
 is a radix-2^2 decimation-in-frequency model of the specified rounding (input
 halved, every butterfly halved with round-half-even, twiddle products rounded
 half up), and the rotations are exact rotations rounded to 16 bits, not CORDIC.
 The background mode monitor is replaced by the loss rule, so a mode switch is
-found only after L symbols without a valid branch. A readmitted branch's first
+found only after L symbols without a valid branch. A train whose period
+jitters by more than 8 samples (0.4 us) is never learned, so only the detected
+samples of each burst are blanked, and the samples of a burst that stay below
+full scale and below the power threshold pass. A readmitted branch's first
 symbol gets the default weight, as the channel estimator note states, which can
 outweigh the other branches for that symbol.

@@ -20,6 +20,7 @@ RESAMPLE_BETA = 7.5
 ADC_RMS = 360.0
 GUARD_DENS = (32, 16, 8, 4)
 ACQ_SYMBOLS = 6
+BLANK_SPAN = 26
 CLOCK_FILL = 5
 CHIP_BRANCHES = 4
 
@@ -35,6 +36,14 @@ CLOCK_SETTLED_KP, CLOCK_SETTLED_KI = 3, 7
 CLOCK_PULL_KP, CLOCK_PULL_KI = 6, 2
 RATE_LIMIT = 202e-6
 DOPPLER_UP, DOPPLER_DOWN = 64, 48
+IMPULSE_MULT = 6
+IMPULSE_LEARN = 3
+BLANK_LIMIT = 256
+
+# Capture constants
+POWER_WINDOW = 256
+BURST_QUIET = 32
+BURST_TOLERANCE = 8
 
 # Channel estimator constants
 LOCK_TRACKED = 12
@@ -134,11 +143,82 @@ def block_scale(values, bits):
 
 
 def adc_gain(samples):
-    """One gain per branch that brings the live samples to the AGC target."""
+    """One gain per branch that brings the live samples to the AGC target, impulses left out."""
     samples = samples.astype(np.float64)
-    live = samples != 0
-    power = (samples ** 2 * live).sum(axis=0) / np.maximum(live.sum(axis=0), 1)
-    return ADC_RMS / np.maximum(np.sqrt(power), 1e-12)
+    gains = np.empty(samples.shape[1])
+    for branch in range(samples.shape[1]):
+        live = samples[:, branch][samples[:, branch] != 0]
+        if len(live) == 0:
+            gains[branch] = 1.0
+            continue
+        typical = np.median(np.abs(live)) / 0.6745
+        calm = live[np.abs(live) < IMPULSE_MULT * typical]
+        gains[branch] = ADC_RMS / max(np.sqrt(np.mean(calm ** 2)), 1e-12)
+    return gains
+
+
+def blank_flags(samples):
+    """Impulse flags of one branch's 12-bit samples, as the capture note describes them."""
+    count = len(samples)
+    power = samples.astype(np.float64) ** 2
+    clipped = (samples >= 2047) | (samples <= -2048)
+
+    # Detect against the mean power of the previous window, leaving flagged samples out of it
+    detected = clipped.copy()
+    blocks = count // POWER_WINDOW
+    for _ in range(2):
+        kept = np.where(detected, 0.0, power)[:blocks * POWER_WINDOW].reshape(blocks, POWER_WINDOW)
+        used = (~detected)[:blocks * POWER_WINDOW].reshape(blocks, POWER_WINDOW).sum(axis=1)
+        mean = kept.sum(axis=1) / np.maximum(used, 1)
+
+        # Keep the last mean over a window that is mostly flagged
+        fill = np.where(used >= POWER_WINDOW // 2, np.arange(blocks), 0)
+        mean = mean[np.maximum.accumulate(fill)]
+        threshold = np.full(count, np.inf)
+        threshold[POWER_WINDOW:(blocks + 1) * POWER_WINDOW] = np.repeat(IMPULSE_MULT ** 2 * mean,
+                                                                         POWER_WINDOW)[:count - POWER_WINDOW]
+        detected = clipped | (power > threshold)
+
+    # Find burst starts and learn a train from agreeing intervals
+    flags = detected.copy()
+    hits = np.nonzero(detected)[0]
+    if len(hits) == 0:
+        return flags
+    gaps = np.diff(hits)
+    starts = hits[np.concatenate([[True], gaps > BURST_QUIET])]
+    ends = hits[np.concatenate([gaps > BURST_QUIET, [True]])]
+    agree = 0
+    period = None
+    index = 1
+    while index < len(starts):
+        interval = starts[index] - starts[index - 1]
+        agree = agree + 1 if period is not None and abs(interval - period) <= BURST_TOLERANCE else 1
+        period = interval
+        if agree < IMPULSE_LEARN:
+            index += 1
+            continue
+
+        # Blank each predicted window until three in a row stay empty
+        start, length, missed = starts[index], ends[index] - starts[index] + 1, 0
+        while missed < 3:
+            lo = start + period - BURST_TOLERANCE
+            hi = start + period + length + BURST_TOLERANCE
+            if lo >= count:
+                return flags
+            flags[max(lo, 0):min(hi, count)] = True
+            inside = np.nonzero((starts >= lo) & (starts < hi))[0]
+            if len(inside):
+                missed = 0
+                start = starts[inside[0]]
+                index = inside[0]
+            else:
+                missed += 1
+                start += period
+        agree = 0
+        period = None
+        index += 1
+    return flags
+    return flags
 
 
 class FloatHooks:
@@ -489,9 +569,12 @@ class Receiver:
         self.plans = {m: tb.CarrierPlan(m, self.tables) for m in ("2k", "8k")}
         self.resampler = Resampler(self.fs_adc, self.fs_el)
 
-        # Stand in for the settled AGC with one gain per branch, then take 12 bits
+        # Stand in for the settled AGC with one gain per branch, take 12 bits and blank impulses
         adc = run["adc"][:, :self.branches].astype(np.float64)
         self.adc = np.clip(round_half_up(adc * adc_gain(adc)), -2048, 2047).T
+        self.blank = np.stack([blank_flags(branch) for branch in self.adc])
+        self.adc[self.blank] = 0
+        self.blank_sum = np.concatenate([np.zeros((self.branches, 1)), np.cumsum(self.blank, axis=1)], axis=1)
         self.outputs = []
         self.symbols = []
         self.lock_symbols = []
@@ -558,7 +641,9 @@ class Receiver:
         peaks = np.array(best["peaks"])
         phase_sum = sum(best["corr"][p] for p in peaks)
         frac_cfo = np.angle(phase_sum) / (2 * np.pi * n_fft) * self.fs_el
-        start = int(peaks[0])
+        # Take the start from every repeated peak, so one disturbed symbol does not move it
+        spacing = float(np.median(np.diff(peaks)))
+        start = int(round(np.median(peaks - spacing * np.arange(len(peaks)))))
         return {"mode": mode, "guard_den": guard_den, "start_el": start, "frac_cfo": frac_cfo,
                 "metric": best["value"], "stream_start": start_adc}
 
@@ -697,6 +782,13 @@ class Receiver:
             mixed = self.mix(lo, hi, freq, phase)
             window = self.hooks.elementary(self.resampler(mixed, window_pos - lo))
             energy = np.sum(np.abs(window) ** 2, axis=1)
+
+            # Count the window samples that a blanked ADC sample reaches through the filters
+            first = np.floor(window_pos).astype(np.int64)
+            top = self.blank_sum.shape[1] - 1
+            reach = (self.blank_sum[:, np.clip(first + BLANK_SPAN + 1, 0, top)]
+                     - self.blank_sum[:, np.clip(first - BLANK_SPAN, 0, top)]) > 0
+            blank_count = reach.sum(axis=1)
             spectrum = self.hooks.fft(window, n_fft)
             cells = self.hooks.cell(spectrum[:, plan.bins] * 2.0 ** (-cell_shift))
 
@@ -757,6 +849,9 @@ class Receiver:
                         if lock_symbol is not None:
                             self.event(rx_index, f"branch {b} readmitted")
 
+            # Leave a branch with too many blanked samples out of this symbol only
+            valid &= blank_count <= BLANK_LIMIT
+
             # Sample-clock loop
             chosen = valid if settled else np.ones(branches, bool)
             drift = None
@@ -811,6 +906,7 @@ class Receiver:
                 self.event(rx_index, "LOCK")
 
             records.append({"rx": rx_index, "tx": tx, "cells": cells, "nodes": nodes, "valid": valid.copy(),
+                            "impulse": blank_count > 0,
                             "offset": offset, "send": lock_symbol is not None, "state": list(states)})
             self.symbols.append({"rx": rx_index, "tx": tx, "state": "LOCKED" if lock_symbol is not None else "TRACK",
                                  "valid": valid.copy(), "offset": offset, "rate_ppm": rate_offset * 1e6,
@@ -966,6 +1062,7 @@ class Receiver:
 
         return {"rx": rx, "tx": record["tx"], "cells": cell, "csi": csi, "branch_cells": branch_cells,
                 "admitted": record["valid"].copy(), "columns": column, "cubic": cubic,
+                "impulse": bool(np.any(record["impulse"] & record["valid"])),
                 "complete": lookahead, "offset": record["offset"], "mer_estimate": estimate}
 
     def window_move(self, records, index, out, plan, guard, est, offset):
@@ -1196,7 +1293,7 @@ def write_dump(path, result):
             i = np.round(o["cells"][data].real * 4096).astype(int)
             q = np.round(o["cells"][data].imag * 4096).astype(int)
             csi = np.clip(np.round(o["csi"][data] * 16), 0, 65535).astype(int)
-            flags = 0 if o["admitted"].any() else 2
+            flags = (0 if o["admitted"].any() else 2) | (1 if o["impulse"] else 0)
             for k, a, c, s in zip(data, i, q, csi):
                 handle.write(f"{o['rx']} {k} {a} {c} {s} {flags}\n")
 

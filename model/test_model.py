@@ -183,6 +183,21 @@ def test_combining_gain(tmp_path):
     assert abs(mer["combined"] - mer["ideal"]) < 0.5
 
 
+
+def test_blanker(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/4", "--branches", "2", "--channel", "awgn", "--snr", "25",
+                  "--symbols", "12", "--impulse", "300:1:16:0:1", "--seed", "4", "-o", str(tmp_path)])
+    _, events = read_meta(tmp_path)
+    bursts = [(int(e[2]), int(e[4])) for e in events if e[0] == "impulse_burst"]
+    run = ool_model.load_run(str(tmp_path))
+    receiver = ool_model.Receiver(run, ool_model.FloatHooks(), log=quiet)
+    covered = [receiver.blank[1, lo:lo + width].all() for lo, width in bursts]
+    print(f"blanker: {len(bursts)} bursts, {sum(covered)} blanked whole on branch 1, "
+          f"{int(receiver.blank[0].sum())} samples flagged on branch 0")
+    assert len(bursts) >= 8 and all(covered[4:])
+    assert receiver.blank[0, 2048:].sum() == 0
+
+
 def main():
     """Run every test in a temporary folder, without pytest."""
     failed = 0
