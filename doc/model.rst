@@ -258,7 +258,9 @@ branch ``model_branch_mer.txt`` with one ``name dB`` line each: ``b0`` up to
 ``b7`` (per-branch MER of the branches that were admitted), ``ideal`` (the
 ideal MRC sum of those, 10 log10 of the sum of their linear MERs) and
 ``combined`` (the model's own combined MER). With ``--fixed`` it runs the
-fixed-point model too and writes ``model_fixed_mer.txt``. A case is made again
+fixed-point model too and writes ``model_fixed_mer.txt``. The model measures
+the symbols that the test measures, taking ``--skip`` and ``--count`` from the
+test's ``+mer_skip`` and ``+mer_symbols`` in ``tests.txt``. A case is made again
 when its command or any model source changes.
 
 Results
@@ -276,13 +278,13 @@ branches, AWGN at 15 dB).
 ========== ======== ======== ======== ==========================
 Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
-mer_2k     20.86 dB 20.86 dB 20.77 dB make test TEST=mer_2k
-mer_8k     21.43 dB 21.41 dB 21.30 dB make test TEST=mer_8k
-mer_8k_4b  27.38 dB 27.36 dB 26.99 dB make test TEST=mer_8k_4b
-mrc_gain   19.24 dB 19.24 dB 19.06 dB make test TEST=mrc_gain
+mer_2k     20.83 dB 20.82 dB 20.77 dB make test TEST=mer_2k
+mer_8k     21.44 dB 21.42 dB 21.30 dB make test TEST=mer_8k
+mer_8k_4b  27.34 dB 27.32 dB 26.99 dB make test TEST=mer_8k_4b
+mrc_gain   19.27 dB 19.26 dB 19.06 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
 
-In mrc_gain branch 0 alone reads 13.16 dB in the model and 13.22 dB in the
+In mrc_gain branch 0 alone reads 13.12 dB in the model and 13.22 dB in the
 design. The combining cases below are the model's only.
 
 ============== ======== ======== ======== ========== ===========================================

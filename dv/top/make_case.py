@@ -32,10 +32,25 @@ def source_digest():
     return digest.hexdigest()[:12]
 
 
+def measure_options(test):
+    """The model's --skip and --count from the test's +mer_skip and +mer_symbols, if listed."""
+    options = []
+    for listing in sorted((ROOT / "dv" / "top").rglob("tests.txt")):
+        for line in listing.read_text().splitlines():
+            fields = line.split()
+            if not fields or fields[0] != test:
+                continue
+            for field in fields[1:]:
+                for plus, option in (("+mer_skip=", "--skip"), ("+mer_symbols=", "--count")):
+                    if field.startswith(plus):
+                        options += [option, field[len(plus):]]
+    return options
+
+
 def run_model(folder, name, options):
     """Run the reference model on the case and return its MER figures."""
     print(f"case: running the {name} model", flush=True)
-    suffix = "_fixed" if options else ""
+    suffix = "_fixed" if "--fixed" in options else ""
     result = folder / f"model{suffix}.json"
     subprocess.run([sys.executable, str(ROOT / "model" / "ool_model.py"), str(folder), *options,
                     "--json", str(result)], check=True)
@@ -95,15 +110,18 @@ def main():
     mode = "8k" if "8k" in options else "2k"
     write_data_carriers(folder, mode)
 
+    measure = measure_options(args.test)
+    if measure:
+        print(f"case: the model measures as the test does ({' '.join(measure)})")
     if args.model:
-        mer = run_model(folder, "floating-point", [])
+        mer = run_model(folder, "floating-point", measure)
         if mer is None:
             return 1
         (folder / "model_mer.txt").write_text(f"{mer['combined']:.4f}\n")
         if len(mer["branch"]) > 1:
             write_branch_mer(folder / "model_branch_mer.txt", mer)
     if args.fixed:
-        mer = run_model(folder, "fixed-point", ["--fixed"])
+        mer = run_model(folder, "fixed-point", ["--fixed", *measure])
         if mer is None:
             return 1
         (folder / "model_fixed_mer.txt").write_text(f"{mer['combined']:.4f}\n")
