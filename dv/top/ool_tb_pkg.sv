@@ -52,6 +52,17 @@ package ool_tb_pkg;
   localparam logic [31:0] StatusCfgErr = 32'h8;
   localparam logic [31:0] StatusCommitPending = 32'h10;
   localparam logic [31:0] StatusStepsReady = 32'h200;
+  localparam int StatusModeBit = 5;
+  localparam int StatusInterpBit = 8;
+
+  // FORCE fields
+  localparam logic [31:0] ForceInterpEn = 32'h20;
+  localparam logic [31:0] ForceInterp = 32'h40;
+
+  // Output flags in TDATA[63:61]
+  localparam int FlagImpulse = 1;
+  localparam int FlagErasure = 2;
+  localparam int FlagCascade = 4;
 
   localparam int StateIdle = 0;
   localparam int StateAcquire = 1;
@@ -91,6 +102,8 @@ package ool_tb_pkg;
   localparam int CountCascIndex = 6;
   localparam int CountCascIncomplete = 7;
   localparam int CountOutDropped = 8;
+  localparam int CountSecdedCorrected = 9;
+  localparam int CountSecdedUncorrectable = 10;
   localparam int CountSampleBreak = 12;
   localparam int CountOutOverflow = 14;
   localparam int CountCascDuplicate = 15;
@@ -109,6 +122,37 @@ package ool_tb_pkg;
     error_count++;
     if (first_error == "") first_error = message;
     if (error_count <= error_limit) $error("%0t: %s", $time, message);
+  endfunction
+
+  // Delay-line RAM hooks: each bound hook registers its hierarchical name, and a test arms
+  // one of them to flip bits of the next word written at an address
+  string ram_names[$];
+  string ram_arm_pattern = "";
+  int ram_arm_address;
+  logic [63:0] ram_arm_mask;
+  longint ram_flip_time[$];
+  int ram_flip_id[$];
+  int ram_flip_address[$];
+  logic [63:0] ram_flip_mask[$];
+
+  function automatic bit text_has(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
+  function automatic int register_ram(string name);
+    ram_names.push_back(name);
+    return ram_names.size() - 1;
+  endfunction
+
+  function automatic int guard_code(int guard_den);
+    case (guard_den)
+      32: return 0;
+      16: return 1;
+      8: return 2;
+      default: return 3;
+    endcase
   endfunction
 
   function automatic string event_name(int code);
@@ -211,6 +255,11 @@ package ool_tb_pkg;
     real fs_adc = 20.3685e6;
     real fs_el = 64.0e6 / 7.0;
     real if_hz = 4.57e6;
+    real cfo_hz;
+    real sfo_ppm;
+    real snr_db[$];
+    string channel = "awgn";
+    real doppler_hz;
     real start_adc[$];
     int alive_mask[$];
     int tps_bit[$];
@@ -223,13 +272,34 @@ package ool_tb_pkg;
     int dropout_branch[$];
     int dropout_first[$];
     int dropout_count[$];
+    string events[$];
     real model_mer;
     bit have_model;
     shortint tx_i[];
     shortint tx_q[];
-    int data_list[4][$];
 
-    function automatic bit read_ints(string path, ref int values[$]);
+    // Symbol modes: every symbol is 8K before switch_at and 2K from it, when it is set
+    int switch_at = -1;
+    bit mixed;
+    int tx_offset[];
+    bit tx_8k[];
+
+    // Data carriers per pilot phase of the case's first mode, and of each mode
+    int data_list[4][$];
+    int data_list_2k[4][$];
+    int data_list_8k[4][$];
+
+    // Impulse train
+    int impulse_first = -1;
+    real impulse_period_us;
+    real impulse_width_us;
+    int impulse_count;
+
+    // Extra figures from the case's own truth script, as name value lines
+    string figure_names[$];
+    real figure_values[$];
+
+    virtual function bit read_ints(string path, ref int values[$]);
       int fd;
       int value;
       values.delete();
@@ -244,8 +314,7 @@ package ool_tb_pkg;
     endfunction
 
     // Read the committed tables
-    function automatic void load_tables(string table_folder);
-      int lfsr[$];
+    virtual function void load_tables(string table_folder);
       int fd;
       this.table_folder = table_folder;
       void'(read_ints({table_folder, "/cp_2k.txt"}, cp_2k));
@@ -259,30 +328,46 @@ package ool_tb_pkg;
                cp_8k.size(), tps_2k.size(), tps_8k.size(), poly, seed);
     endfunction
 
-    // Classify the carriers of the case's mode for each pilot phase
-    function automatic void build_data_lists();
+    // Classify the carriers of one mode for each pilot phase
+    virtual function void build_mode_lists(bit is_8k);
       bit pilot[];
       int cp[$];
       int tps[$];
-      if (mode == "8k") begin
-        cp = cp_8k;
-        tps = tps_8k;
-      end else begin
-        cp = cp_2k;
-        tps = tps_2k;
-      end
-      pilot = new[k_active];
-      foreach (cp[i]) pilot[cp[i]] = 1;
-      foreach (tps[i]) pilot[tps[i]] = 1;
+      int k_mode = is_8k ? 6817 : 1705;
+      cp = is_8k ? cp_8k : cp_2k;
+      tps = is_8k ? tps_8k : tps_2k;
+      pilot = new[k_mode];
+      foreach (cp[i]) if (cp[i] < k_mode) pilot[cp[i]] = 1;
+      foreach (tps[i]) if (tps[i] < k_mode) pilot[tps[i]] = 1;
       for (int phase = 0; phase < 4; phase++) begin
-        data_list[phase].delete();
-        for (int k = 0; k < k_active; k++)
-          if (!pilot[k] && (k % SpSpacing) != SpStep * phase) data_list[phase].push_back(k);
+        if (is_8k) data_list_8k[phase].delete();
+        else data_list_2k[phase].delete();
+        for (int k = 0; k < k_mode; k++)
+          if (!pilot[k] && (k % SpSpacing) != SpStep * phase) begin
+            if (is_8k) data_list_8k[phase].push_back(k);
+            else data_list_2k[phase].push_back(k);
+          end
       end
     endfunction
 
+    virtual function void build_data_lists();
+      build_mode_lists(0);
+      build_mode_lists(1);
+      for (int phase = 0; phase < 4; phase++)
+        data_list[phase] = (mode == "8k") ? data_list_8k[phase] : data_list_2k[phase];
+    endfunction
+
+    // Data carrier j of a mode's list, and the list's size
+    virtual function int data_carrier(bit is_8k, int phase, int j);
+      return is_8k ? data_list_8k[phase][j] : data_list_2k[phase][j];
+    endfunction
+
+    virtual function int data_count(bit is_8k, int phase);
+      return is_8k ? data_list_8k[phase].size() : data_list_2k[phase].size();
+    endfunction
+
     // Compare with the carrier list that the model wrote, if any
-    function automatic void check_model_lists();
+    virtual function void check_model_lists();
       int fd;
       int phase;
       int carrier;
@@ -303,15 +388,51 @@ package ool_tb_pkg;
                              count[p], p, data_list[p].size()));
     endfunction
 
-    function automatic void read_meta();
+    // Split a comma-separated list of reals
+    virtual function void read_real_list(string text, ref real values[$]);
+      int start = 0;
+      values.delete();
+      for (int i = 0; i <= text.len(); i++)
+        if (i == text.len() || text[i] == ",") begin
+          if (i > start) values.push_back(text.substr(start, i - 1).atoreal());
+          start = i + 1;
+        end
+    endfunction
+
+    virtual function void read_event(string line);
+      string kind;
+      string word;
+      int b;
+      int f;
+      int c;
+      real period;
+      real width;
+      real level;
+      int first;
+      int count;
+      events.push_back(line);
+      if ($sscanf(line, "event %s", kind) != 1) return;
+      if (kind == "dropout" && $sscanf(line, "event dropout %d %d %d", b, f, c) == 3) begin
+        dropout_branch.push_back(b);
+        dropout_first.push_back(f);
+        dropout_count.push_back(c);
+      end else if (kind == "impulse" &&
+                   $sscanf(line, "event impulse period_us %f width_us %f level %f first_adc %d count %d",
+                           period, width, level, first, count) == 5) begin
+        impulse_period_us = period;
+        impulse_width_us = width;
+        impulse_first = first;
+        impulse_count = count;
+      end else if (kind == "switch_mode" && $sscanf(line, "event switch_mode %d", f) == 1) begin
+        switch_at = f;
+      end
+    endfunction
+
+    virtual function void read_meta();
       int fd;
       string key;
       string line;
       string value;
-      string kind;
-      int b;
-      int f;
-      int c;
       fd = $fopen({folder, "/meta.txt"}, "r");
       if (fd == 0) begin
         tb_error($sformatf("cannot open %s/meta.txt", folder));
@@ -330,22 +451,22 @@ package ool_tb_pkg;
           "fs_adc": fs_adc = value.atoreal();
           "fs_el": fs_el = value.atoreal();
           "if_hz": if_hz = value.atoreal();
-          "event": begin
-            if ($sscanf(line, "event %s %d %d %d", kind, b, f, c) == 4 && kind == "dropout") begin
-              dropout_branch.push_back(b);
-              dropout_first.push_back(f);
-              dropout_count.push_back(c);
-            end
-          end
+          "cfo_hz": cfo_hz = value.atoreal();
+          "sfo_ppm": sfo_ppm = value.atoreal();
+          "snr_db": read_real_list(value, snr_db);
+          "channel": channel = value;
+          "doppler_hz": doppler_hz = value.atoreal();
+          "event": read_event(line);
           default: ;
         endcase
       end
       $fclose(fd);
       n_fft = (mode == "8k") ? 8192 : 2048;
       k_active = (mode == "8k") ? 6817 : 1705;
+      mixed = (switch_at >= 0);
     endfunction
 
-    function automatic void read_truth();
+    virtual function void read_truth();
       int fd;
       int index;
       real start;
@@ -364,12 +485,29 @@ package ool_tb_pkg;
       $fclose(fd);
     endfunction
 
-    function automatic void read_cells();
+    // Mode of transmitted symbol t
+    virtual function bit symbol_8k(int t);
+      if (switch_at >= 0) return t < switch_at;
+      return mode == "8k";
+    endfunction
+
+    virtual function int symbol_k(int t);
+      return symbol_8k(t) ? 6817 : 1705;
+    endfunction
+
+    virtual function void read_cells();
       int fd;
-      int count;
+      int count = 0;
       logic [15:0] i_value;
       logic [15:0] q_value;
-      count = n_symbols * k_active;
+      tx_offset = new[n_symbols + 1];
+      tx_8k = new[n_symbols];
+      for (int t = 0; t < n_symbols; t++) begin
+        tx_offset[t] = count;
+        tx_8k[t] = symbol_8k(t);
+        count += symbol_k(t);
+      end
+      tx_offset[n_symbols] = count;
       tx_i = new[count];
       tx_q = new[count];
       fd = $fopen({folder, "/cells.hex"}, "r");
@@ -388,7 +526,7 @@ package ool_tb_pkg;
       $fclose(fd);
     endfunction
 
-    function automatic void read_model();
+    virtual function void read_model();
       int fd;
       fd = $fopen({folder, "/model_mer.txt"}, "r");
       if (fd == 0) return;
@@ -396,7 +534,38 @@ package ool_tb_pkg;
       $fclose(fd);
     endfunction
 
-    function automatic bit load(string root, string name);
+    // Figures that the case's truth script wrote, one "name value" a line
+    virtual function void read_figures();
+      int fd;
+      string line;
+      string key;
+      real value;
+      figure_names.delete();
+      figure_values.delete();
+      fd = $fopen({folder, "/figures.txt"}, "r");
+      if (fd == 0) return;
+      while ($fgets(line, fd))
+        if ($sscanf(line, "%s %f", key, value) == 2) begin
+          figure_names.push_back(key);
+          figure_values.push_back(value);
+        end
+      $fclose(fd);
+      $display("case: %0d figures from figures.txt", figure_names.size());
+    endfunction
+
+    virtual function bit has_figure(string key);
+      foreach (figure_names[i]) if (figure_names[i] == key) return 1;
+      return 0;
+    endfunction
+
+    // A figure the test needs; a missing one fails the test
+    virtual function real figure(string key);
+      foreach (figure_names[i]) if (figure_names[i] == key) return figure_values[i];
+      tb_error($sformatf("case figure %s is missing from %s/figures.txt", key, folder));
+      return 0.0;
+    endfunction
+
+    virtual function bit load(string root, string name);
       this.name = name;
       folder = {root, "/build/cases/", name};
       load_tables({root, "/dv/tests/cases/tables"});
@@ -404,26 +573,49 @@ package ool_tb_pkg;
       read_truth();
       read_cells();
       read_model();
+      read_figures();
       build_data_lists();
       check_model_lists();
       loaded = (error_count == 0);
-      $display("case: %s, %s guard 1/%0d, %0d branches, %0d symbols, %0d ADC samples",
-               folder, mode, guard_den, branches, n_symbols, n_adc);
+      $display("case: %s, %s guard 1/%0d, %0d branches, %0d symbols, %0d ADC samples", folder,
+               mixed ? $sformatf("8K then 2K from symbol %0d,", switch_at) : mode, guard_den,
+               branches, n_symbols, n_adc);
       $display("case: %0d data cells per symbol%s", data_list[0].size(),
                have_model ? $sformatf(", model MER %.2f dB", model_mer) : "");
       return loaded;
     endfunction
 
-    function automatic int guard_len();
+    virtual function int guard_len();
       return n_fft / guard_den;
     endfunction
 
-    function automatic real symbol_adc();
-      return (n_fft + guard_len()) * fs_adc / fs_el;
+    // Symbol period of a mode in ADC samples and in clk cycles
+    virtual function real symbol_adc_of(bit is_8k);
+      int n = is_8k ? 8192 : 2048;
+      return (n + n / guard_den) * fs_adc / fs_el;
     endfunction
 
-    function automatic longint symbol_clk();
+    virtual function real symbol_adc();
+      return symbol_adc_of(mode == "8k");
+    endfunction
+
+    virtual function longint symbol_clk();
       return longint'((n_fft + guard_len()) * ClkHz / fs_el);
+    endfunction
+
+    virtual function longint symbol_clk_of(bit is_8k);
+      int n = is_8k ? 8192 : 2048;
+      return longint'((n + n / guard_den) * ClkHz / fs_el);
+    endfunction
+
+    // Carrier spacing in Hz and elementary samples per ADC sample of the receiver
+    virtual function real carrier_spacing();
+      return fs_el / n_fft;
+    endfunction
+
+    // Start of impulse burst i in ADC samples
+    virtual function real impulse_start(int i);
+      return impulse_first + i * impulse_period_us * 1.0e-6 * fs_adc;
     endfunction
   endclass
 
@@ -434,13 +626,13 @@ package ool_tb_pkg;
     bit allow_gap;
     bit in_symbol;
     int symbol_index;
-    int position;
-    int missing;
     int received;
     longint valid_beats;
     int erasures;
+    int impulses;
     bit have_last;
     int last_index;
+    bit last_8k;
     longint first_beat_cycle = -1;
     longint last_beat_cycle;
     longint beats;
@@ -451,24 +643,46 @@ package ool_tb_pkg;
     int segments;
     int print_every = 1;
 
+    // Place of the symbol's beats in the data list of each mode (0 2K, 1 8K)
+    bit candidate[2];
+    int position[2];
+    int missing[2];
+    int chosen;
+    longint first_8k_cycle = -1;
+    longint last_8k_cycle = -1;
+    longint first_2k_cycle = -1;
+    longint last_2k_cycle = -1;
+
     // Completed symbols
     int done_index[$];
     int done_first[$];
     int done_count[$];
     int done_missing[$];
     int done_overflow[$];
+    int done_erased[$];
+    int done_impulse[$];
+    bit done_8k[$];
     longint done_cycle[$];
+    longint done_start_cycle[$];
     bit done_new_segment[$];
+    longint start_cycle;
 
     // Stored cells of completed and current symbols
     int cell_carrier[$];
     shortint cell_i[$];
     shortint cell_q[$];
+    int cell_csi[$];
+    byte cell_flags[$];
     int current_first;
 
     // Segment alignment results: output index minus transmitted index
     int segment_shift[$];
     int segment_first_symbol[$];
+
+    // Per-symbol MER of the last measure() call
+    int mer_done[$];
+    int mer_tx[$];
+    real mer_value[$];
 
     function new(ool_case tc, string dump_path);
       this.tc = tc;
@@ -477,7 +691,7 @@ package ool_tb_pkg;
     endfunction
 
     // Drop a symbol that a core reset cut short
-    function automatic void core_reset();
+    virtual function void core_reset();
       if (in_symbol) begin
         $display("scoreboard: symbol %0d cut by the core reset after %0d cells", symbol_index,
                  received);
@@ -485,18 +699,22 @@ package ool_tb_pkg;
         cell_carrier = cell_carrier[0:current_first-1];
         cell_i = cell_i[0:current_first-1];
         cell_q = cell_q[0:current_first-1];
+        cell_csi = cell_csi[0:current_first-1];
+        cell_flags = cell_flags[0:current_first-1];
+        done_new_segment.pop_back();
       end
       in_symbol = 0;
       have_last = 0;
     endfunction
 
-    function automatic void start_symbol(int index, longint cycle);
+    virtual function void start_symbol(int index, longint cycle);
       int step;
       bit new_segment = !have_last;
       if (in_symbol) begin
         tb_error($sformatf("symbol %0d ends without TLAST after %0d cells (next index %0d)",
                            symbol_index, received, index));
         partial_symbols++;
+        done_new_segment.pop_back();
       end
       if (have_last) begin
         step = (index - last_index) & 16'hFFFF;
@@ -510,27 +728,58 @@ package ool_tb_pkg;
           new_segment = 1;
         end
       end
-      if (new_segment) segments++;
       in_symbol = 1;
       symbol_index = index;
-      position = 0;
-      missing = 0;
       received = 0;
       erasures = 0;
+      impulses = 0;
+      start_cycle = cycle;
       current_first = cell_carrier.size();
+      candidate[0] = tc.mixed || tc.mode != "8k";
+      candidate[1] = tc.mixed || tc.mode == "8k";
+      chosen = candidate[1] && !candidate[0];
+      position = '{0, 0};
+      missing = '{0, 0};
       done_new_segment.push_back(new_segment);
     endfunction
 
-    function automatic void beat(longint cycle, logic [63:0] data, logic last, logic [17:0] user);
+    // Advance every live mode through its data list to this carrier
+    virtual function bit place(int phase, int carrier);
+      int found[2] = '{-1, -1};
+      bit any = 0;
+      for (int c = 0; c < 2; c++) begin
+        if (!candidate[c]) continue;
+        for (int j = position[c]; j < tc.data_count(c, phase); j++)
+          if (tc.data_carrier(c, phase, j) == carrier) begin
+            found[c] = j;
+            break;
+          end
+        any |= (found[c] >= 0);
+      end
+      if (!any) return 0;
+      for (int c = 0; c < 2; c++) begin
+        if (!candidate[c]) continue;
+        if (found[c] < 0) candidate[c] = 0;
+        else begin
+          missing[c] += found[c] - position[c];
+          position[c] = found[c];
+        end
+      end
+      chosen = candidate[0] ? 0 : 1;
+      return 1;
+    endfunction
+
+    virtual function void beat(longint cycle, logic [63:0] data, logic last, logic [17:0] user);
       int carrier = int'(data[60:48]);
       int index = int'(user[15:0]);
       int phase;
       int csi = int'(data[47:32]);
-      int found;
       int flags;
+      int size;
       bit sos = user[16];
       bit overflow = user[17];
       bit erasure = data[62];
+      bit placed;
       beats++;
       last_beat_cycle = cycle;
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
@@ -542,23 +791,22 @@ package ool_tb_pkg;
       phase = index % 4;
 
       // Place the carrier in the symbol's data list
-      found = -1;
-      for (int j = position; j < tc.data_list[phase].size(); j++)
-        if (tc.data_list[phase][j] == carrier) begin
-          found = j;
-          break;
-        end
-      if (found < 0) begin
+      placed = place(phase, carrier);
+      if (!placed) begin
+        size = tc.data_count(chosen, phase);
         tb_error($sformatf("symbol %0d: carrier %0d is not the next data carrier (expected %0d)",
-                           index, carrier, position < tc.data_list[phase].size() ?
-                           tc.data_list[phase][position] : -1));
-      end else begin
-        missing += found - position;
-        position = found;
+                           index, carrier, position[chosen] < size ?
+                           tc.data_carrier(chosen, phase, position[chosen]) : -1));
       end
 
+      // With both modes still possible at TLAST, the mode whose list ends here is the one
+      if (last && candidate[0] && candidate[1] &&
+          position[1] == tc.data_count(1, phase) - 1)
+        chosen = 1;
+      size = tc.data_count(chosen, phase);
+
       // Flags
-      if (sos != (position == 0 && found >= 0))
+      if (sos != (position[chosen] == 0 && placed))
         tb_error($sformatf("symbol %0d carrier %0d: SOS %0b", index, carrier, sos));
       if (overflow && !last)
         tb_error($sformatf("symbol %0d carrier %0d: OVERFLOW without TLAST", index, carrier));
@@ -566,50 +814,74 @@ package ool_tb_pkg;
         tb_error($sformatf("symbol %0d carrier %0d: ERASURE %0b with CSI %0d", index, carrier,
                            erasure, csi));
       if (data[63]) tb_error($sformatf("symbol %0d carrier %0d: CASCADE set", index, carrier));
-      if (last != (position == tc.data_list[phase].size() - 1))
+      if (last != (position[chosen] == size - 1))
         tb_error($sformatf("symbol %0d carrier %0d: TLAST %0b", index, carrier, last));
       if (erasure) erasures++;
       else valid_beats++;
+      if (data[61]) impulses++;
 
       // Store and dump
+      flags = int'(data[63:61]);
       cell_carrier.push_back(carrier);
       cell_i.push_back(shortint'(data[15:0]));
       cell_q.push_back(shortint'(data[31:16]));
-      flags = int'(data[63:61]);
+      cell_csi.push_back(csi);
+      cell_flags.push_back(byte'(flags));
       if (dump_fd != 0)
         $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d", index, carrier, $signed(data[15:0]),
                   $signed(data[31:16]), csi, flags);
       received++;
-      position++;
+      if (placed) begin
+        position[0]++;
+        position[1]++;
+      end
       if (last) end_symbol(cycle, overflow);
     endfunction
 
-    function automatic void end_symbol(longint cycle, bit overflow);
-      if (missing > 0 && !overflow)
-        tb_error($sformatf("symbol %0d: %0d cells missing without OVERFLOW", symbol_index,
-                           missing));
-      if (overflow && missing == 0)
+    virtual function void end_symbol(longint cycle, bit overflow);
+      int lost = missing[chosen];
+      bit is_8k = chosen;
+      if (lost > 0 && !overflow)
+        tb_error($sformatf("symbol %0d: %0d cells missing without OVERFLOW", symbol_index, lost));
+      if (overflow && lost == 0)
         tb_error($sformatf("symbol %0d: OVERFLOW set but every cell arrived", symbol_index));
+
+      // A change of mode starts a new segment, because the transmitted symbols differ
+      if (have_last && is_8k != last_8k) done_new_segment[$] = 1;
+      if (done_new_segment[$]) segments++;
       done_index.push_back(symbol_index);
       done_first.push_back(current_first);
       done_count.push_back(received);
-      done_missing.push_back(missing);
+      done_missing.push_back(lost);
       done_overflow.push_back(overflow);
+      done_erased.push_back(erasures);
+      done_impulse.push_back(impulses);
+      done_8k.push_back(is_8k);
       done_cycle.push_back(cycle);
+      done_start_cycle.push_back(start_cycle);
+      if (is_8k) begin
+        if (first_8k_cycle < 0) first_8k_cycle = start_cycle;
+        last_8k_cycle = cycle;
+      end else begin
+        if (first_2k_cycle < 0) first_2k_cycle = start_cycle;
+        last_2k_cycle = cycle;
+      end
       symbols_done++;
-      cells_missing += missing;
+      cells_missing += lost;
       if (overflow) overflow_symbols++;
       if (print_every > 0 && (symbols_done % print_every) == 0)
-        $display("scoreboard: symbol %0d done at cycle %0d: %0d cells, %0d missing, %0d erased%s",
-                 symbol_index, cycle, received, missing, erasures, overflow ? ", OVERFLOW" : "");
+        $display("scoreboard: symbol %0d done at cycle %0d: %0d cells%s, %0d missing, %0d erased, %0d impulse%s",
+                 symbol_index, cycle, received, tc.mixed ? (is_8k ? " (8K)" : " (2K)") : "",
+                 lost, erasures, impulses, overflow ? ", OVERFLOW" : "");
       have_last = 1;
       last_index = symbol_index;
+      last_8k = is_8k;
       in_symbol = 0;
     endfunction
 
     // Error and reference energy of one output symbol against transmitted symbol t
-    function automatic void symbol_error(int done, int t, output real error, output real power);
-      int base = t * tc.k_active;
+    virtual function void symbol_error(int done, int t, output real error, output real power);
+      int base = tc.tx_offset[t];
       real di;
       real dq;
       real ri;
@@ -627,7 +899,7 @@ package ool_tb_pkg;
     endfunction
 
     // Choose the transmitted symbol of the first measured output symbol of a segment
-    function automatic int align(int done);
+    virtual function int align(int done);
       int s = done_index[done];
       int best_shift = 0;
       real best = -1.0;
@@ -635,6 +907,7 @@ package ool_tb_pkg;
       real power;
       for (int t = 0; t < tc.n_symbols; t++) begin
         if (((t + tc.first_symbol - s) & 3) != 0) continue;
+        if (tc.tx_8k[t] != done_8k[done]) continue;
         symbol_error(done, t, error, power);
         if (best < 0.0 || error < best) begin
           best = error;
@@ -644,8 +917,10 @@ package ool_tb_pkg;
       return best_shift;
     endfunction
 
-    // MER over the completed symbols, each segment aligned on its own
-    function automatic real measure(int skip, int count, bit verbose, output int measured);
+    // MER over the completed symbols, each segment aligned on its own. Symbols with every
+    // cell erased are left out unless keep_erased is set.
+    virtual function real measure(int skip, int count, bit verbose, output int measured,
+                                  input bit keep_erased = 0, input int only_mode = -1);
       real error_sum = 0.0;
       real power_sum = 0.0;
       real error;
@@ -653,15 +928,25 @@ package ool_tb_pkg;
       int in_segment = 0;
       int shift = 0;
       int t;
+      bit aligned = 0;
       measured = 0;
       segment_shift.delete();
       segment_first_symbol.delete();
+      mer_done.delete();
+      mer_tx.delete();
+      mer_value.delete();
       for (int d = 0; d < done_index.size(); d++) begin
-        if (done_new_segment[d]) in_segment = 0;
+        if (done_new_segment[d]) begin
+          in_segment = 0;
+          aligned = 0;
+        end
         in_segment++;
         if (in_segment <= skip || done_count[d] == 0) continue;
+        if (!keep_erased && done_erased[d] == done_count[d]) continue;
+        if (only_mode >= 0 && done_8k[d] != only_mode) continue;
         if (count > 0 && measured >= count) break;
-        if (in_segment == skip + 1) begin
+        if (!aligned) begin
+          aligned = 1;
           shift = align(d);
           segment_shift.push_back(shift);
           segment_first_symbol.push_back(done_index[d]);
@@ -674,10 +959,18 @@ package ool_tb_pkg;
                              done_index[d], t));
           continue;
         end
+        if (tc.tx_8k[t] != done_8k[d]) begin
+          tb_error($sformatf("output symbol %0d (%s) maps to transmitted symbol %0d of the other mode",
+                             done_index[d], done_8k[d] ? "8K" : "2K", t));
+          continue;
+        end
         symbol_error(d, t, error, power);
+        mer_done.push_back(d);
+        mer_tx.push_back(t);
+        mer_value.push_back(10.0 * $log10(power / (error > 0.0 ? error : 1e-30)));
         if (verbose)
-          $display("scoreboard: MER symbol %0d (tx %0d): %6.2f dB", done_index[d], t,
-                   10.0 * $log10(power / (error > 0.0 ? error : 1e-30)));
+          $display("scoreboard: MER symbol %0d (tx %0d): %6.2f dB%s", done_index[d], t,
+                   mer_value[$], done_impulse[d] ? " impulse" : "");
         error_sum += error;
         power_sum += power;
         measured++;
@@ -687,14 +980,20 @@ package ool_tb_pkg;
     endfunction
 
     // Transmitted symbol of an output index, from the segment it falls in
-    function automatic int to_tx(int index);
+    virtual function int to_tx(int index);
       int shift = segment_shift.size() ? segment_shift[0] : 0;
       foreach (segment_first_symbol[i])
         if (((index - segment_first_symbol[i]) & 16'hFFFF) < 16'h8000) shift = segment_shift[i];
       return index - shift;
     endfunction
 
-    function automatic void close();
+    // Completed symbol of an output index, or -1
+    virtual function int find_done(int index);
+      foreach (done_index[d]) if (done_index[d] == index) return d;
+      return -1;
+    endfunction
+
+    virtual function void close();
       if (dump_fd != 0) $fclose(dump_fd);
       dump_fd = 0;
     endfunction
@@ -711,7 +1010,7 @@ package ool_tb_pkg;
       this.vif = vif;
     endfunction
 
-    task automatic idle();
+    virtual task idle();
       vif.psel <= 0;
       vif.penable <= 0;
       vif.pwrite <= 0;
@@ -721,7 +1020,7 @@ package ool_tb_pkg;
       vif.pprot <= '0;
     endtask
 
-    task automatic access(input bit write, input int addr, input logic [31:0] wdata,
+    virtual task access(input bit write, input int addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
                           output int waits);
       // Setup phase
@@ -757,7 +1056,7 @@ package ool_tb_pkg;
                            write ? "write" : "read", addr, waits));
     endtask
 
-    task automatic write(input int addr, input logic [31:0] data, input bit expect_error = 0,
+    virtual task write(input int addr, input logic [31:0] data, input bit expect_error = 0,
                          input logic [3:0] strb = 4'hF);
       logic [31:0] rdata;
       bit slverr;
@@ -768,7 +1067,7 @@ package ool_tb_pkg;
                            expect_error));
     endtask
 
-    task automatic read(input int addr, output logic [31:0] data, input bit expect_error = 0);
+    virtual task read(input int addr, output logic [31:0] data, input bit expect_error = 0);
       bit slverr;
       int waits;
       access(0, addr, 32'h0, 4'h0, data, slverr, waits);
@@ -778,7 +1077,7 @@ package ool_tb_pkg;
       if ($isunknown(data)) tb_error($sformatf("APB read %03h: unknown data %h", addr, data));
     endtask
 
-    task automatic check(input int addr, input logic [31:0] expected,
+    virtual task check(input int addr, input logic [31:0] expected,
                          input logic [31:0] mask = 32'hFFFF_FFFF, input string what = "");
       logic [31:0] data;
       read(addr, data);
@@ -802,7 +1101,7 @@ package ool_tb_pkg;
       this.sb = sb;
     endfunction
 
-    task automatic run();
+    virtual task run();
       bit ready;
       vif.tready <= 0;
       forever begin

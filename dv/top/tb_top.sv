@@ -54,6 +54,7 @@ module tb_top;
   int history_event[$];
   int history_symbol[$];
   int history_branch[$];
+  longint history_cycle[$];
 
   // Clocks with unrelated phases
   function automatic real phase_of(int salt, real half);
@@ -289,7 +290,7 @@ module tb_top;
         return;
       end
       if (adc_model.exhausted && cycle - sb.last_beat_cycle > stall_limit) begin
-        tb_error("the case signal ended previous the test did");
+        tb_error("the case signal ended before the test did");
         return;
       end
     end
@@ -310,7 +311,10 @@ module tb_top;
 
   task automatic wait_first_cell(longint limit, output bit ok);
     longint next_report = cycle + tc.symbol_clk();
-    while (sb.valid_beats == 0 && cycle < limit) begin
+    longint ended = -1;
+    while (sb.valid_beats == 0 && cycle < limit && (ended < 0 || cycle < ended + 2 * tc.symbol_clk()))
+    begin
+      if (adc_model.exhausted && ended < 0) ended = cycle;
       @(posedge clk);
       if (cycle >= next_report) begin
         next_report += tc.symbol_clk();
@@ -329,8 +333,9 @@ module tb_top;
       history_symbol.push_back(entry[15:0]);
       history_event.push_back(entry[19:16]);
       history_branch.push_back(entry[21:20]);
-      $display("history: symbol %0d %s branch %0d", entry[15:0], event_name(entry[19:16]),
-               entry[21:20]);
+      history_cycle.push_back(cycle);
+      $display("history: symbol %0d %s branch %0d (read at cycle %0d)", entry[15:0],
+               event_name(entry[19:16]), entry[21:20], cycle);
     end
   endtask
 
@@ -394,566 +399,65 @@ module tb_top;
     else if (mer < min_mer) tb_error($sformatf("MER %.2f dB below %.2f dB", mer, min_mer));
   endtask
 
-  // Table patterns for the read-back test
-  function automatic logic [31:0] table_value(int table_number, int index);
-    return (index * (37 + 4 * table_number) + 5 + table_number) & 32'h1FFF;
+  // Wait until the ADC model has replayed this many samples
+  task automatic wait_adc(real sample);
+    while (adc_model.sample_count < sample && !adc_model.exhausted) @(posedge clk);
+  endtask
+
+  // Transmitted symbol position (in symbols, fractional) of an ADC sample count
+  function automatic real adc_to_symbol(real sample);
+    int t = 0;
+    while (t + 1 < tc.start_adc.size() && tc.start_adc[t+1] <= sample) t++;
+    if (t + 1 < tc.start_adc.size())
+      return t + (sample - tc.start_adc[t]) / (tc.start_adc[t+1] - tc.start_adc[t]);
+    return t + (sample - tc.start_adc[t]) / tc.symbol_adc_of(tc.tx_8k[t]);
   endfunction
 
-  function automatic logic [31:0] fir_value(int index);
-    logic [15:0] value = 16'(((index / 49) * 4099 + (index % 49) * 911));
-    return {{16{value[15]}}, value};
-  endfunction
-
-  // Register access test
-  task automatic test_apb_regs();
-    ool_reg_desc regs[$];
-    int read_only[$];
-    int unmapped[$];
-    logic [31:0] value;
-    logic [31:0] previous;
-    logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0, 32'hA5A5_5A5A, 32'h5A5A_A5A5};
-    longint accesses;
-    bit ok;
+  // STATUS fields
+  task automatic read_status(output int state, output bit is_8k, output int guard,
+                             output bit cubic);
     logic [31:0] status;
-
-    register_map(NumBranches, regs);
-    read_only_addresses(NumBranches, read_only);
-
-    // Reset values
-    $display("apb_regs: reset values");
-    foreach (regs[i]) host.check(regs[i].addr, regs[i].reset_value, 32'hFFFF_FFFF, regs[i].name);
-    host.check(RegStatus, 32'h0, 32'h1F, "STATUS state and flags");
-    for (int i = 0; i < 16; i++) host.check(RegCountBase + 4 * i, 32'h0, 32'hFFFF_FFFF, "COUNT");
-
-    // Read and write every plain RW register
-    $display("apb_regs: read and write");
-    foreach (regs[i]) begin
-      if (!regs[i].writable) continue;
-      foreach (patterns[p]) begin
-        host.write(regs[i].addr, patterns[p] & regs[i].mask);
-        host.check(regs[i].addr, patterns[p] & regs[i].mask, 32'hFFFF_FFFF, regs[i].name);
-
-        // Leave CTRL's command bits alone, because a stray GO would start the receiver
-        if (regs[i].addr == RegCtrl) continue;
-        host.write(regs[i].addr, patterns[p]);
-        host.check(regs[i].addr, patterns[p] & regs[i].mask, 32'hFFFF_FFFF, regs[i].name);
-      end
-      host.write(regs[i].addr, regs[i].reset_value);
-    end
-    host.check(RegStatus, 32'h0, StatusCfgErr, "CFG_ERR after SP_CFG restored");
-
-    // Counters clear on any write
-    for (int i = 0; i < 16; i++) begin
-      host.write(RegCountBase + 4 * i, 32'h1234_5678);
-      host.check(RegCountBase + 4 * i, 32'h0, 32'hFFFF_FFFF, "COUNT after write");
-    end
-
-    // Unmapped addresses
-    $display("apb_regs: unmapped and read-only");
-    unmapped = '{'h05C, 'h074, 'h078, 'h07C, 'h110, 'h200, 'h3FC, 'hAC4, 'hAFC, 'hDC4,
-                 'hE00, 'h1000, 'h8000, 'hFFFC};
-    foreach (unmapped[i]) begin
-      host.read(unmapped[i], value, 1);
-      if (value != 0) tb_error($sformatf("unmapped read %04h returned %08h", unmapped[i], value));
-      host.write(unmapped[i], 32'hFFFF_FFFF, 1);
-    end
-    foreach (regs[i]) host.check(regs[i].addr, regs[i].reset_value, 32'hFFFF_FFFF, regs[i].name);
-
-    // Read-only registers refuse writes
-    foreach (read_only[i]) begin
-      host.read(read_only[i], previous);
-      host.write(read_only[i], ~previous, 1);
-      host.check(read_only[i], previous, 32'hFFFF_FFFF, "read-only after write");
-    end
-    host.write(RegIrqStatus, 32'h1FF);
-    host.check(RegIrqStatus, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after W1C of nothing");
-
-    // Byte strobes on a register and a table
-    $display("apb_regs: PSTRB");
-    host.write(RegAgc, 32'h0);
-    host.write(RegAgc, 32'hFFFF_FFFF, 0, 4'b0101);
-    host.check(RegAgc, 32'h00FF_00FF & 32'h0FFF_FFFF, 32'hFFFF_FFFF, "AGC strobe 0101");
-    host.write(RegAgc, 32'h0, 0, 4'b0100);
-    host.check(RegAgc, 32'h0000_00FF, 32'hFFFF_FFFF, "AGC strobe 0100");
-    host.write(RegAgc, 32'h1234_5678, 0, 4'b0000);
-    host.check(RegAgc, 32'h0000_00FF, 32'hFFFF_FFFF, "AGC strobe 0000");
-    host.write(RegAgc, 32'h0401_0168);
-    host.write(RegCp2k + 20, 32'h0000_1ABC);
-    host.write(RegCp2k + 20, 32'h0000_0000, 0, 4'b0010);
-    host.check(RegCp2k + 20, 32'h0000_00BC, 32'hFFFF_FFFF, "CP_2K[5] strobe 0010");
-    host.write(RegFir + 8, 32'h0000_7FFF);
-    host.write(RegFir + 8, 32'h0000_9200, 0, 4'b0010);
-    host.check(RegFir + 8, 32'hFFFF_92FF, '1, "FIR[0][2] strobe 0010, sign-extended");
-
-    // Shadowed tables read back, COMMIT in IDLE acts at once
-    $display("apb_regs: tables");
-    for (int i = 0; i < 64; i++) host.write(RegCp2k + 4 * i, table_value(0, i));
-    for (int i = 0; i < 192; i++) host.write(RegCp8k + 4 * i, table_value(1, i));
-    for (int i = 0; i < 32; i++) host.write(RegTps2k + 4 * i, table_value(2, i));
-    for (int i = 0; i < 96; i++) host.write(RegTps8k + 4 * i, table_value(3, i));
-    for (int i = 0; i < 196; i++) host.write(RegFir + 256 * (i / 49) + 4 * (i % 49), fir_value(i));
-    host.write(RegTableCount, 32'h2A1C_9C30);
-    host.write(RegCtrl, CtrlCommit);
-    host.check(RegStatus, 32'h0, StatusCommitPending, "COMMIT_PENDING in IDLE");
-    host.write(RegCp2k, table_value(0, 0), 0);
-    for (int i = 0; i < 64; i++) host.check(RegCp2k + 4 * i, table_value(0, i), '1, "CP_2K");
-    for (int i = 0; i < 192; i++) host.check(RegCp8k + 4 * i, table_value(1, i), '1, "CP_8K");
-    for (int i = 0; i < 32; i++) host.check(RegTps2k + 4 * i, table_value(2, i), '1, "TPS_2K");
-    for (int i = 0; i < 96; i++) host.check(RegTps8k + 4 * i, table_value(3, i), '1, "TPS_8K");
-    for (int i = 0; i < 196; i++)
-      host.check(RegFir + 256 * (i / 49) + 4 * (i % 49), fir_value(i), '1, "FIR");
-    host.check(RegTableCount, 32'h2A1C_9C30, 32'hFFFF_FFFF, "TABLE_COUNT");
-    host.check(RegCtrl, 32'h0, 32'hFFFF_FFFF, "CTRL after COMMIT");
-
-    // GO is ignored with a bad SP_CFG
-    $display("apb_regs: GO with a bad SP_CFG");
-    host.write(RegSpCfg, 32'h0000_0310);
-    host.check(RegStatus, StatusCfgErr, StatusCfgErr, "CFG_ERR with spacing 16");
-    host.write(RegCtrl, CtrlGo);
-    wait_cycles(200);
-    host.check(RegStatus, StatusCfgErr | StateIdle, StatusCfgErr | 32'h7, "STATE after refused GO");
-    host.write(RegSpCfg, 32'h0000_040C);
-    host.check(RegStatus, StatusCfgErr, StatusCfgErr, "CFG_ERR with offset 4");
-    host.write(RegSpCfg, 32'h0000_030C);
-    host.check(RegStatus, 32'h0, StatusCfgErr, "CFG_ERR with spacing 12, offset 3");
-    host.write(RegTableCount, 32'h0021_0000);
-    host.check(RegStatus, StatusCfgErr, StatusCfgErr, "CFG_ERR with 33 TPS 2K carriers");
-    host.write(RegCtrl, CtrlGo);
-    wait_cycles(200);
-    host.check(RegStatus, StatusCfgErr | StateIdle, StatusCfgErr | 32'h7, "STATE after refused GO");
-    host.write(RegTableCount, 32'h0);
-    host.check(RegStatus, 32'h0, StatusCfgErr, "CFG_ERR with zero counts");
-
-    // GO with a valid configuration, then a sample break raises LOSS
-    $display("apb_regs: GO, sample break");
-    bring_up({NumBranches{1'b1}});
-    wait_cycles(2000);
     host.read(RegStatus, status);
-    if (status[2:0] == StateIdle) tb_error("STATE still IDLE after GO");
-    if (!status[9]) tb_error("STEPS_READY clear 2000 cycles after GO");
-    host.check(RegCp2k, tc.cp_2k[0], 32'hFFFF_FFFF, "CP_2K[0] after GO");
-    host.check(RegFir + 8, fir_value(2), '1, "FIR after GO");
-    host.read(RegStatus, status);
-    $display("apb_regs: ADC reset in state %0d", status[2:0]);
-    if (status[2:0] == StateIdle) tb_error("receiver back in IDLE without ABORT");
-    @(posedge adc_clk);
-    #(3.0) adc_rst_n = 0;
-    repeat (3) @(posedge adc_clk);
-    adc_rst_n <= 1;
-    // In ACQUIRE a break restarts acquisition, and global loss is for TRACK and LOCKED
-    wait_cycles(10000);
-    read_history();
-    if (count_events(EventSampleBreak) == 0) tb_error("history has no SAMPLE_BREAK after the ADC reset");
-    if (count_events(EventLoss) != 0) tb_error("LOSS logged for a break in ACQUIRE");
-    host.read(RegStatus, status);
-    if (status[2:0] == StateIdle) tb_error("receiver in IDLE after a break in ACQUIRE");
-    host.read(RegCountBase + 4 * CountSampleBreak, value);
-    if (value[15:0] == 0) tb_error("sample break counter still 0");
-    host.write(RegCountBase + 4 * CountSampleBreak, 0);
+    state = int'(status[2:0]);
+    is_8k = status[StatusModeBit];
+    guard = int'(status[7:6]);
+    cubic = status[StatusInterpBit];
+  endtask
 
-    // ABORT returns to IDLE
-    host.write(RegCtrl, CtrlGo | CtrlAbort);
+  // Abort, let the output drain, and replay the case from its first sample into a new dump
+  task automatic replay_case(string dump);
+    longint quiet = tc.symbol_clk() / 4;
+    host.write(RegCtrl, CtrlAbort);
     wait_cycles(20);
-    host.check(RegStatus, StateIdle, 32'h7, "STATE after GO with ABORT");
-
-    // PREADY stays low while the core is in reset
-    $display("apb_regs: access during core reset");
-    host.write(RegAgc, 32'h0000_0123);
-    @(posedge clk);
-    #(0.5) rst_n = 0;
-    host.check_wait = 0;
-    accesses = host.accesses;
-    fork
-      host.check(RegId, IdValue, 32'hFFFF_FFFF, "ID read across the core reset");
-      begin
-        wait_cycles(40);
-        if (host.accesses != accesses) tb_error("APB access completed during the core reset");
-        @(posedge clk) rst_n <= 1;
-      end
-    join
-    host.check_wait = 1;
-    foreach (regs[i]) host.check(regs[i].addr, regs[i].reset_value, 32'hFFFF_FFFF, regs[i].name);
+    host.check(RegStatus, StateIdle, 32'h7, "STATE after ABORT");
+    while (cycle - sb.last_beat_cycle < quiet) wait_cycles(64);
+    $display("replay: output quiet at cycle %0d, restarting the case", cycle);
+    sb.close();
+    sb = new(tc, dump);
+    sink.sb = sb;
+    history_event.delete();
+    history_symbol.delete();
+    history_branch.delete();
+    history_cycle.delete();
+    irq_seen = 0;
+    adc_model.restart({tc.folder, "/adc.hex"});
   endtask
 
-  // Cold acquisition
-  task automatic test_acquire_cold();
-    bit ok;
-    int limit_symbols = 30;
-    real symbols;
-    longint first_adc;
-    void'($value$plusargs("acq_limit=%d", limit_symbols));
-    bring_up(1);
-    wait_first_cell(cycle + (limit_symbols + 8) * tc.symbol_clk(), ok);
-    first_adc = adc_model.sample_count;
-    symbols = (first_adc - tc.start_adc[0]) / tc.symbol_adc();
-    if (!ok) begin
-      tb_error($sformatf("no output cells within %0d symbols of the signal", limit_symbols + 8));
-      read_history();
-      return;
-    end
-    $display("acquire: first valid cells out %.1f symbols after the signal starts (limit %0d)",
-             symbols, limit_symbols);
-    if (symbols > limit_symbols)
-      tb_error($sformatf("first cells after %.1f symbols, limit %0d", symbols, limit_symbols));
-    wait_symbols(4, ok);
-    read_history();
-    expect_events('{EventLock}, "acquisition");
-    if (count_events(EventLoss) != 0) tb_error("LOSS during acquisition");
-    check_mer(1, 0, 10.0, 1);
-  endtask
-
-  // MER against the floating-point model
-  task automatic test_mer();
-    bit ok;
-    int skip = 2;
-    int count = 10;
-    int measured;
-    real max_delta = 0.3;
-    real mer;
-    void'($value$plusargs("mer_skip=%d", skip));
-    void'($value$plusargs("mer_symbols=%d", count));
-    bring_up((1 << tc.branches) - 1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(skip + count, ok);
-    if (!ok) return;
-    mer = sb.measure(skip, count, 1, measured);
-    if (sb.segment_first_symbol.size() != 0) check_tps(sb.segment_first_symbol[0]);
-    read_history();
-    expect_events('{EventLock}, "mer");
-    if (count_events(EventLoss) != 0) tb_error("LOSS during the MER run");
-    if (!tc.have_model) begin
-      tb_error("no model MER in the case folder");
-      return;
-    end
-    $display("mer: design %.2f dB over %0d symbols, model %.2f dB, difference %.2f dB (limit %.2f)",
-             mer, measured, tc.model_mer, tc.model_mer - mer, max_delta);
-    if (tc.branches == 1)
-      $display("mer: the 0.3 dB target is stated for four branches, one branch is informational");
-    if (tc.model_mer - mer > max_delta)
-      tb_error($sformatf("MER %.2f dB is %.2f dB below the model", mer, tc.model_mer - mer));
-  endtask
-
-  // Single-branch MER, ABORT, then the same case again with every branch
-  task automatic test_mrc_gain();
-    bit ok;
-    int skip = 2;
-    int count = 10;
-    int measured[2];
-    real mer[2];
-    real gain;
-    real expected = 10.0 * $log10(real'(tc.branches));
-    real max_delta = 0.5;
-    int masks[2];
-    string names[2] = '{"single", "combined"};
-    longint quiet;
-    void'($value$plusargs("mer_skip=%d", skip));
-    void'($value$plusargs("mer_symbols=%d", count));
-    masks[0] = 1;
-    masks[1] = (1 << tc.branches) - 1;
-    for (int run = 0; run < 2; run++) begin
-      $display("mrc_gain: %s run, BRANCH_EN %b", names[run], masks[run][NumBranches-1:0]);
-      bring_up(masks[run]);
-      wait_lock(40, ok);
-      if (!ok) return;
-      wait_symbols(skip + count, ok);
-      if (!ok) return;
-      mer[run] = sb.measure(skip, count, 1, measured[run]);
-      $display("mrc_gain: %s MER %.2f dB over %0d symbols", names[run], mer[run], measured[run]);
-      if (measured[run] == 0) tb_error($sformatf("no %s symbol to measure MER on", names[run]));
-      read_history();
-      expect_events('{EventLock}, names[run]);
-      if (count_events(EventLoss) != 0) tb_error($sformatf("LOSS during the %s run", names[run]));
-      if (run == 1) break;
-
-      // Abort, drain the output FIFO, and replay the case from its start
-      host.write(RegCtrl, CtrlAbort);
-      wait_cycles(20);
-      host.check(RegStatus, StateIdle, 32'h7, "STATE after ABORT");
-      quiet = tc.symbol_clk() / 4;
-      while (cycle - sb.last_beat_cycle < quiet) wait_cycles(64);
-      $display("mrc_gain: output quiet at cycle %0d, restarting the case", cycle);
-      sb.close();
-      sb = new(tc, "out_cells_combined.txt");
-      sink.sb = sb;
-      history_event.delete();
-      history_symbol.delete();
-      history_branch.delete();
-      adc_model.restart({tc.folder, "/adc.hex"});
-    end
-    gain = mer[1] - mer[0];
-    $display("mrc_gain: single %.2f dB, combined %.2f dB, gain %.2f dB", mer[0], mer[1], gain);
-    $display("mrc_gain: expected gain %.2f dB, difference %.2f dB (limit %.2f)", expected,
-             gain - expected, max_delta);
-    if (gain - expected > max_delta || expected - gain > max_delta)
-      tb_error($sformatf("combining gain %.2f dB is %.2f dB from %.2f dB", gain, gain - expected,
-                         expected));
-  endtask
-
-  // Core reset in mid-traffic
-  task automatic test_reset_core();
-    bit ok;
-    longint beats;
-    ool_reg_desc regs[$];
-    register_map(NumBranches, regs);
-    bring_up(1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(2, ok);
-    if (!ok) return;
-    wait_mid_symbol();
-    $display("reset_core: rst_n low at cycle %0d", cycle);
-    rst_n = 0;
-    sb.core_reset();
-    wait_cycles(12);
-    @(posedge clk) rst_n <= 1;
-
-    // Access in the first cycle after the reset
-    host.check_wait = 0;
-    first_cycle_traffic();
-    host.check(RegId, IdValue, 32'hFFFF_FFFF, "ID after core reset");
-    host.check_wait = 1;
-    foreach (regs[i]) host.check(regs[i].addr, regs[i].reset_value, 32'hFFFF_FFFF, regs[i].name);
-    host.check(RegStatus, StateIdle, 32'h1F, "STATUS after core reset");
-    for (int i = 0; i < 16; i++) host.check(RegCountBase + 4 * i, 32'h0, 32'hFFFF, "COUNT");
-    beats = sb.beats;
-    wait_cycles(tc.symbol_clk());
-    if (sb.beats != beats) tb_error("output beats after the core reset while IDLE");
-
-    // Bring up again
-    sb.print_every = 1;
-    bring_up(1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(2, ok);
-  endtask
-
-  // ADC reset in mid-traffic
-  task automatic test_reset_adc();
-    bit ok;
-    logic [31:0] status;
-    int previous;
-    bring_up(1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(2, ok);
-    if (!ok) return;
-    wait_mid_symbol();
-    previous = sb.symbols_done;
-    sb.allow_gap = 1;
-    $display("reset_adc: adc_rst_n low at cycle %0d", cycle);
-    @(posedge adc_clk);
-    #(5.0) adc_rst_n = 0;
-    repeat (3) @(posedge adc_clk);
-    if (tuner_gain[7:0] !== 8'd96) tb_error($sformatf("tuner_gain %0d in ADC reset, expected 96",
-                                                      tuner_gain[7:0]));
-    adc_rst_n <= 1;
-    first_cycle_traffic();
-
-    // Global loss, drain and relock
-    ok = 0;
-    for (longint n = 0; n < 4 * tc.symbol_clk() && !ok; n += 64) begin
-      wait_cycles(64);
-      if (irq === 1'b1) begin
-        service_irq(status);
-        ok = status[IrqLoss];
-      end
-    end
-    if (!ok) begin
-      tb_error("no LOSS interrupt after the ADC reset");
-      return;
-    end
-    $display("reset_adc: LOSS at cycle %0d, %0d symbols sent since the reset", cycle,
-             sb.symbols_done - previous);
-    wait_lock(45, ok);
-    if (!ok) return;
-    previous = sb.segments;
-    while (sb.segments == previous) begin
+  // Run until the output has passed a transmitted symbol, reading the history as it goes
+  task automatic run_to_symbol(int tx_symbol, output bit ok);
+    ok = 1;
+    while (ok && adc_model.sample_count < tc.start_adc[tx_symbol] + 9 * tc.symbol_adc() &&
+           !adc_model.exhausted) begin
       wait_symbols(1, ok);
-      if (!ok) return;
-    end
-
-    // Measure after the relocked loops have had the same time as at the first lock
-    wait_symbols(10, ok);
-    read_history();
-    expect_events('{EventLock, EventLoss, EventDrainDone, EventLock}, "reset_adc");
-    if (count_events(EventSampleBreak) == 0) $display("reset_adc: no SAMPLE_BREAK event logged");
-    if (sb.segments != 2)
-      tb_error($sformatf("%0d output segments, expected 2 (previous and after relock)",
-                         sb.segments));
-    check_counter(CountLock, 2, "lock");
-    check_counter(CountLoss, 1, "loss");
-    check_counter(CountSampleBreak, -1, "sample break");
-    check_mer(4, 0, 10.0, 0);
-  endtask
-
-  // Cascade receive reset in mid-traffic, then a COMMIT while LOCKED
-  task automatic test_reset_casc();
-    bit ok;
-    logic [31:0] status;
-    int quiet_counters[6] = '{CountCascCrc, CountCascLate, CountCascIndex, CountCascIncomplete,
-                              CountCascDuplicate, CountLoss};
-    bring_up(1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(2, ok);
-    if (!ok) return;
-    wait_mid_symbol();
-    $display("reset_casc: casc_rx_rst_n low at cycle %0d", cycle);
-    @(posedge casc_rx_clk);
-    #(2.0) casc_rx_rst_n = 0;
-    repeat (3) @(posedge casc_rx_clk);
-    casc_rx_rst_n <= 1;
-    first_cycle_traffic();
-    wait_symbols(3, ok);
-    if (!ok) return;
-
-    // COMMIT waits for a symbol boundary while LOCKED
-    $display("reset_casc: COMMIT while LOCKED");
-    host.write(RegCtrl, CtrlCommit);
-    host.read(RegStatus, status);
-    if (!status[4]) tb_error("COMMIT_PENDING clear right after COMMIT in LOCKED");
-    else begin
-      host.write(RegCp2k, tc.cp_2k[0], 1);
-      host.write(RegTableCount, tc.cp_2k.size() | (tc.cp_8k.size() << 8) |
-                 (tc.tps_2k.size() << 16) | (tc.tps_8k.size() << 24), 1);
-    end
-    for (int n = 0; n < 40 && status[4]; n++) begin
-      wait_cycles(tc.symbol_clk() / 16);
-      host.read(RegStatus, status);
-    end
-    if (status[4]) tb_error("COMMIT_PENDING still set after more than two symbols");
-    host.write(RegCp2k, tc.cp_2k[0], 0);
-    wait_symbols(3, ok);
-
-    service_irq(status);
-    read_history();
-    if (count_events(EventLoss) != 0) tb_error("LOSS after the cascade reset");
-    if (irq_seen & ~((1 << IrqLock) | (1 << IrqImpulse)))
-      tb_error($sformatf("unexpected interrupts %03h", irq_seen));
-    foreach (quiet_counters[i]) check_counter(quiet_counters[i], 0, "cascade or loss");
-    check_mer(1, 0, 10.0, 0);
-  endtask
-
-  // Bring-up from a random start state
-  task automatic test_random_init();
-    bit ok;
-    bring_up(1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(3, ok);
-    read_history();
-    expect_events('{EventLock}, "random_init");
-    check_mer(1, 0, 10.0, 0);
-  endtask
-
-  // Starved sink, then a sink above the stated minimum rate
-  task automatic test_out_overflow();
-    bit ok;
-    real starve_symbols = 2.0;
-    int recover_permille = 62;
-    longint recover_cycle;
-    int late_losses = 0;
-    logic [31:0] status;
-    void'($value$plusargs("recover_permille=%d", recover_permille));
-    bring_up(1);
-    wait_lock(40, ok);
-    if (!ok) return;
-    wait_symbols(1, ok);
-    if (!ok) return;
-    // Starve until the first symbol loses cells, because a sink starved for longer than one
-    // symbol would need more than the one reserved FIFO entry, which is not specified
-    $display("out_overflow: sink starved at cycle %0d", cycle);
-    sink.starve = 1;
-    status = 0;
-    for (longint n = 0; n < longint'(starve_symbols * tc.symbol_clk()) && !status[IrqOutOverflow];
-         n += 64) begin
-      wait_cycles(64);
-      if (irq === 1'b1) host.read(RegIrqStatus, status);
-    end
-    if (!status[IrqOutOverflow])
-      tb_error($sformatf("no OUT_OVERFLOW interrupt after %.1f starved symbols", starve_symbols));
-    sink.ready_permille = recover_permille;
-    sink.starve = 0;
-    recover_cycle = cycle;
-    $display("out_overflow: sink back at %0d per mille at cycle %0d", recover_permille, cycle);
-    wait_symbols(5, ok);
-    if (!ok) return;
-
-    // Losses only around the starvation
-    if (sb.overflow_symbols == 0) tb_error("no symbol lost cells while the sink starved");
-    foreach (sb.done_index[d])
-      if (sb.done_cycle[d] > recover_cycle + 2 * tc.symbol_clk() && sb.done_missing[d] > 0)
-        late_losses++;
-    if (late_losses) tb_error($sformatf("%0d symbols lost cells after the sink recovered",
-                                        late_losses));
-    $display("out_overflow: %0d symbols with OVERFLOW, %0d cells lost", sb.overflow_symbols,
-             sb.cells_missing);
-    check_counter(CountOutDropped, sb.cells_missing, "cells dropped");
-    check_counter(CountOutOverflow, sb.overflow_symbols, "symbols with overflow");
-    if (irq !== 1'b1) tb_error("irq low with OUT_OVERFLOW pending");
-    service_irq(status);
-    if (!irq_seen[IrqOutOverflow]) tb_error("OUT_OVERFLOW interrupt not set");
-    read_history();
-    if (count_events(EventLoss) != 0) tb_error("LOSS during the overflow test");
-  endtask
-
-  // Branch dropout with four branches
-  task automatic test_dropout();
-    bit ok;
-    int branch;
-    int first;
-    int back;
-    int measured;
-    int excluded_tx = -1;
-    int readmitted_tx = -1;
-    real mer;
-    longint end_adc;
-    if (tc.dropout_branch.size() == 0) begin
-      tb_error("the case has no dropout");
-      return;
-    end
-    branch = tc.dropout_branch[0];
-    first = tc.dropout_first[0];
-    back = first + tc.dropout_count[0];
-    bring_up({NumBranches{1'b1}});
-    wait_lock(40, ok);
-    if (!ok) return;
-    if (lock_adc > tc.start_adc[first])
-      tb_error($sformatf("locked at ADC sample %0d, after the dropout starts at %.0f", lock_adc,
-                         tc.start_adc[first]));
-
-    // Run until the readmission limit has been output
-    end_adc = longint'(tc.start_adc[first] + (back - first + 8 + 10) * tc.symbol_adc());
-    read_history();
-    while (adc_model.sample_count < end_adc && !adc_model.exhausted) begin
-      wait_symbols(1, ok);
-      if (!ok) break;
       read_history();
     end
-    mer = sb.measure(1, 0, 1, measured);
-    $display("dropout: MER %.2f dB over %0d symbols", mer, measured);
-    foreach (history_event[i]) begin
-      if (history_branch[i] != branch) continue;
-      if (history_event[i] == EventExcluded && excluded_tx < 0)
-        excluded_tx = sb.to_tx(history_symbol[i]);
-      if (history_event[i] == EventReadmitted && excluded_tx >= 0)
-        readmitted_tx = sb.to_tx(history_symbol[i]);
-    end
-    $display("dropout: branch %0d dead in transmitted symbols %0d to %0d", branch, first, back - 1);
-    $display("dropout: excluded from transmitted symbol %0d, readmitted from %0d", excluded_tx,
-             readmitted_tx);
-    if (excluded_tx < 0) tb_error("no EXCLUDED event for the dead branch");
-    else if (excluded_tx < first || excluded_tx > first + 1)
-      tb_error($sformatf("branch excluded from symbol %0d, expected %0d or %0d", excluded_tx,
-                         first, first + 1));
-    if (readmitted_tx < 0) tb_error("no READMITTED event for the returning branch");
-    else if (readmitted_tx < back || readmitted_tx > back + 8)
-      tb_error($sformatf("branch readmitted from symbol %0d, expected %0d to %0d", readmitted_tx,
-                         back, back + 8));
-    expect_events('{EventLock, EventExcluded, EventRecovering, EventReadmitted}, "dropout");
-    if (count_events(EventLoss) != 0) tb_error("LOSS during the dropout");
   endtask
+
+  `include "tests_base.svh"
+  `include "tests_acq.svh"
+  `include "tests_mer.svh"
+  `include "tests_corner.svh"
+  `include "tests_firmware.svh"
 
   // Test selection
   initial begin
@@ -985,6 +489,8 @@ module tb_top;
     if (test_name != "apb_regs") adc_model.start({tc.folder, "/adc.hex"}, tc.fs_adc);
 
     reset_all();
+    if ($test$plusargs("list_rams"))
+      foreach (ram_names[i]) $display("ram %0d: %s", i, ram_names[i]);
     case (test_name)
       "apb_regs": test_apb_regs();
       "acquire_cold": test_acquire_cold();
@@ -996,6 +502,17 @@ module tb_top;
       "random_init": test_random_init();
       "out_overflow": test_out_overflow();
       "dropout": test_dropout();
+      "acquire_8k", "acquire_8k_neg": test_acquire_8k();
+      "mode_switch": test_mode_switch();
+      "branch_dies": test_branch_dies();
+      "echo_guard_edge": test_echo_guard_edge();
+      "impulse": test_impulse();
+      "impulse_straddle": test_impulse_straddle();
+      "doppler_static": test_doppler_static();
+      "doppler_fading": test_doppler_fading();
+      "mrc_unequal": test_mrc_unequal();
+      "firmware": test_firmware();
+      "secded": test_secded();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();
