@@ -260,6 +260,8 @@ package ool_tb_pkg;
     real snr_db[$];
     string channel = "awgn";
     real doppler_hz;
+    real path_delay;
+    real path_gain_db;
     real start_adc[$];
     int alive_mask[$];
     int tps_bit[$];
@@ -456,6 +458,8 @@ package ool_tb_pkg;
           "snr_db": read_real_list(value, snr_db);
           "channel": channel = value;
           "doppler_hz": doppler_hz = value.atoreal();
+          "path_delay": path_delay = value.atoreal();
+          "path_gain_db": path_gain_db = value.atoreal();
           "event": read_event(line);
           default: ;
         endcase

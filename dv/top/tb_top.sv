@@ -55,6 +55,7 @@ module tb_top;
   int history_symbol[$];
   int history_branch[$];
   longint history_cycle[$];
+  longint history_adc[$];
 
   // Clocks with unrelated phases
   function automatic real phase_of(int salt, real half);
@@ -334,6 +335,7 @@ module tb_top;
       history_event.push_back(entry[19:16]);
       history_branch.push_back(entry[21:20]);
       history_cycle.push_back(cycle);
+      history_adc.push_back(adc_model.sample_count);
       $display("history: symbol %0d %s branch %0d (read at cycle %0d)", entry[15:0],
                event_name(entry[19:16]), entry[21:20], cycle);
     end
@@ -439,6 +441,7 @@ module tb_top;
     history_symbol.delete();
     history_branch.delete();
     history_cycle.delete();
+    history_adc.delete();
     irq_seen = 0;
     adc_model.restart({tc.folder, "/adc.hex"});
   endtask

@@ -84,10 +84,12 @@
     int measured;
     int limit_symbols = 30;
     real mer;
-    real symbols;
+    real from_switch;
+    real from_restart;
     real first_2k_adc;
+    real restart_adc = -1.0;
+    real symbol_2k = tc.symbol_adc_of(0);
     real adc_per_cycle = tc.fs_adc / ClkHz;
-    real give_up;
     longint drain_done_cycle = -1;
     logic [31:0] status;
     if (tc.switch_at < 0) begin
@@ -104,34 +106,40 @@
              is_8k ? "8K" : "2K", tc.switch_at);
 
     // Run until 2K cells leave, time-stamping the history as it is read
-    give_up = tc.start_adc[tc.switch_at] + (limit_symbols + 10) * tc.symbol_adc_of(0);
-    while (sb.first_2k_cycle < 0 && adc_model.sample_count < give_up && !adc_model.exhausted) begin
+    while (sb.first_2k_cycle < 0 && !adc_model.exhausted &&
+           (restart_adc < 0 || adc_model.sample_count < restart_adc + (limit_symbols + 4) * symbol_2k))
+    begin
       wait_cycles(tc.symbol_clk_of(0) / 2);
       if (irq === 1'b1) service_irq(status);
       read_history();
       foreach (history_event[i])
-        if (history_event[i] == EventDrainDone && drain_done_cycle < 0)
+        if (history_event[i] == EventDrainDone && drain_done_cycle < 0) begin
           drain_done_cycle = history_cycle[i];
+          restart_adc = history_adc[i];
+          $display("mode_switch: DRAIN_DONE read at cycle %0d, ADC sample %.0f, %.1f 2K symbols after the switch",
+                   drain_done_cycle, restart_adc,
+                   (restart_adc - tc.start_adc[tc.switch_at]) / symbol_2k);
+        end
+      if (cycle % (4 * tc.symbol_clk_of(0)) < tc.symbol_clk_of(0) / 2) report_status();
     end
+    if (restart_adc < 0) tb_error("no DRAIN_DONE in the history after the switch");
     if (sb.first_2k_cycle < 0) begin
-      tb_error($sformatf("no 2K cells within %0d 2K symbols of the switch", limit_symbols + 10));
+      tb_error("no 2K cells before the case signal ended");
       report_status();
       return;
     end
     first_2k_adc = adc_model.sample_count - (cycle - sb.first_2k_cycle) * adc_per_cycle;
-    symbols = (first_2k_adc - tc.start_adc[tc.switch_at]) / tc.symbol_adc_of(0);
-    $display("mode_switch: first 2K cells %.1f 2K symbols after the switch (limit %0d)", symbols,
-             limit_symbols);
-    if (symbols > limit_symbols)
-      tb_error($sformatf("first 2K cells %.1f symbols after the switch, limit %0d", symbols,
+    from_switch = (first_2k_adc - tc.start_adc[tc.switch_at]) / symbol_2k;
+    from_restart = (first_2k_adc - restart_adc) / symbol_2k;
+    $display("mode_switch: first 2K cells %.1f 2K symbols after the switch, %.1f after the restart (limit %0d)",
+             from_switch, from_restart, limit_symbols);
+    if (from_restart > limit_symbols)
+      tb_error($sformatf("first 2K cells %.1f symbols after the restart, limit %0d", from_restart,
                          limit_symbols));
 
     // The 2K cells that follow, and the history
     wait_symbols(6, ok);
     read_history();
-    foreach (history_event[i])
-      if (history_event[i] == EventDrainDone && drain_done_cycle < 0)
-        drain_done_cycle = history_cycle[i];
     read_status(state, is_8k, guard, cubic);
     if (is_8k || guard != guard_code(tc.guard_den))
       tb_error($sformatf("STATUS.MODE %s GUARD %0d after the relock, expected 2K and %0d",

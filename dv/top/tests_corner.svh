@@ -152,12 +152,12 @@
     real mer;
     real final_mer;
     real tail[$];
-    real delay = 0.9 * tc.guard_len();
+    real delay = tc.path_delay;
     void'($value$plusargs("settle_db=%f", settle_db));
     recover_limit = $rtoi($ceil(8.0 * delay / tc.guard_len())) + 8;
     void'($value$plusargs("recover_limit=%d", recover_limit));
     $display("echo_guard_edge: echo %.1f dB above the first path near %.0f samples, guard %0d",
-             3.0, delay, tc.guard_len());
+             tc.path_gain_db, delay, tc.guard_len());
     bring_up(1);
     wait_lock(40, ok);
     if (!ok) return;
