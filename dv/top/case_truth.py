@@ -97,7 +97,7 @@ def main():
     parser.add_argument("test")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--model", action="store_true", help="also run the floating-point model")
-    parser.add_argument("--figures", default="", help="comma-separated sets: " + ", ".join(FIGURE_SETS))
+    parser.add_argument("--figures", default="", help="sets separated by colons: " + ", ".join(FIGURE_SETS))
     args = parser.parse_args()
 
     # Generate the case itself
@@ -114,7 +114,7 @@ def main():
     # Work out the figures
     data, meta = load(folder)
     figures = {}
-    for name in [n for n in args.figures.split(",") if n]:
+    for name in [n for n in args.figures.replace(":", ",").split(",") if n]:
         print(f"truth: {name}", flush=True)
         if name == "snr":
             branch_snr(data, meta, figures)

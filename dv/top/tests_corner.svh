@@ -278,6 +278,17 @@
     if (!ok) return;
     lock_sample = adc_model.sample_count;
     read_history();
+
+    // Trace the impulse counter across each later burst
+    for (int b = 0; b < tc.impulse_count; b++) begin
+      burst_start = tc.impulse_start(b);
+      if (burst_start < adc_model.sample_count || burst_start + 4000 > tc.n_adc) continue;
+      wait_adc(burst_start + 2000);
+      host.read(RegBranchBase + 12, clips);
+      host.read(RegIrqStatus, status);
+      $display("impulse: burst %0d at ADC sample %.0f: clips %0d, impulses %0d, IRQ_STATUS %03h",
+               b, burst_start, clips[15:0], clips[31:16], status[8:0]);
+    end
     run_to_symbol(tc.n_symbols - 10, ok);
     service_irq(status);
     read_history();
