@@ -14,7 +14,7 @@ sys.path.insert(0, str(ROOT / "model"))
 import ool_model  # noqa: E402
 import ool_tables as tb  # noqa: E402
 
-FIGURE_SETS = ("snr", "doppler", "interp", "fixed")
+FIGURE_SETS = ("snr", "doppler", "interp", "fixed", "mrc")
 
 
 def load(folder):
@@ -28,14 +28,23 @@ def mean_cell_power(data):
     return float(np.mean(np.abs(data["cells"]) ** 2))
 
 
+def branch_snrs(meta):
+    """SNR in dB of every branch, from one value or one per branch."""
+    branches = int(meta["branches"])
+    snr = meta["snr_db"]
+    if isinstance(snr, (int, float)):
+        snr = [snr]
+    elif isinstance(snr, str):
+        snr = snr.replace(",", " ").split()
+    snr = [float(v) for v in snr]
+    return snr * branches if len(snr) == 1 else snr
+
+
 def branch_snr(data, meta, figures):
     """Per-branch SNR of a data cell, mean |H|^2 / sigma^2, and the ideal MRC sum."""
     power = mean_cell_power(data)
     branches = int(meta["branches"])
-    snr = meta["snr_db"]
-    snr = [float(v) for v in str(snr).split(",")] if not isinstance(snr, (int, float)) else [snr]
-    if len(snr) == 1:
-        snr = snr * branches
+    snr = branch_snrs(meta)
     channel = data["channel"]
     figures["mean_cell_power"] = power
     total = 0.0
@@ -54,9 +63,7 @@ def doppler(data, meta, figures):
     k_active = plan.k_active
     branches = int(meta["branches"])
     channel = data["channel"].reshape(branches, -1, k_active)
-    snr = [float(v) for v in str(meta["snr_db"]).split(",")]
-    if len(snr) == 1:
-        snr = snr * branches
+    snr = branch_snrs(meta)
     noise = np.array([mean_cell_power(data) / 10 ** (s / 10) * 9 / 16 for s in snr])
     columns = np.arange(0, k_active, 3)
     count = np.ones(len(columns))
@@ -123,6 +130,10 @@ def main():
         elif name == "interp":
             model_figures(folder, figures, False, True, "linear", "model_linear")
             model_figures(folder, figures, False, True, "cubic", "model_cubic")
+        elif name == "mrc":
+            for line in (folder / "model_branch_mer.txt").read_text().splitlines():
+                key, value = line.split()
+                figures[{"ideal": "model_ideal_mrc", "combined": "model_combined"}.get(key, f"model_{key}")] = float(value)
         elif name == "fixed":
             model_figures(folder, figures, True, True, "linear", "model_fixed_genie")
             model_figures(folder, figures, True, False, "linear", "model_fixed")

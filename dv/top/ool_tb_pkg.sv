@@ -291,11 +291,19 @@ package ool_tb_pkg;
     int data_list_2k[4][$];
     int data_list_8k[4][$];
 
-    // Impulse train
+    // Impulse train and its bursts, each with its first ADC sample, width and branch mask
     int impulse_first = -1;
     real impulse_period_us;
     real impulse_width_us;
     int impulse_count;
+    int burst_adc[$];
+    int burst_width[$];
+    int burst_mask[$];
+
+    // Branches that die in mid-symbol: branch, symbol and fraction, symbol lengths (-1 to the end)
+    int die_branch[$];
+    real die_at[$];
+    int die_count[$];
 
     // Extra figures from the case's own truth script, as name value lines
     string figure_names[$];
@@ -390,26 +398,18 @@ package ool_tb_pkg;
                              count[p], p, data_list[p].size()));
     endfunction
 
-    // Split a comma-separated list of reals
-    virtual function void read_real_list(string text, ref real values[$]);
-      int start = 0;
-      values.delete();
-      for (int i = 0; i <= text.len(); i++)
-        if (i == text.len() || text[i] == ",") begin
-          if (i > start) values.push_back(text.substr(start, i - 1).atoreal());
-          start = i + 1;
-        end
-    endfunction
-
     virtual function void read_event(string line);
       string kind;
       string word;
       int b;
       int f;
       int c;
+      int mask;
       real period;
       real width;
       real level;
+      real jitter;
+      real at;
       int first;
       int count;
       events.push_back(line);
@@ -418,16 +418,38 @@ package ool_tb_pkg;
         dropout_branch.push_back(b);
         dropout_first.push_back(f);
         dropout_count.push_back(c);
+      end else if (kind == "die" && $sscanf(line, "event die %d %f %s", b, at, word) == 3) begin
+        die_branch.push_back(b);
+        die_at.push_back(at);
+        die_count.push_back(word == "end" ? -1 : word.atoi());
       end else if (kind == "impulse" &&
-                   $sscanf(line, "event impulse period_us %f width_us %f level %f first_adc %d count %d",
-                           period, width, level, first, count) == 5) begin
+                   $sscanf(line, "event impulse period_us %f width_us %f level %f jitter_us %f mask %h count %d",
+                           period, width, level, jitter, mask, count) == 6) begin
         impulse_period_us = period;
         impulse_width_us = width;
-        impulse_first = first;
         impulse_count = count;
+      end else if (kind == "impulse_burst" &&
+                   $sscanf(line, "event impulse_burst adc %d width %d mask %h", first, c, mask) == 3) begin
+        if (impulse_first < 0) impulse_first = first;
+        burst_adc.push_back(first);
+        burst_width.push_back(c);
+        burst_mask.push_back(mask);
       end else if (kind == "switch_mode" && $sscanf(line, "event switch_mode %d", f) == 1) begin
         switch_at = f;
       end
+    endfunction
+
+    // Values after the key of a meta line, such as one SNR per branch
+    virtual function void read_values(string line, ref real values[$]);
+      int start = -1;
+      values.delete();
+      for (int i = 0; i <= line.len(); i++) begin
+        if (i == line.len() || line[i] == " " || line[i] == "\n" || line[i] == ",") begin
+          if (start >= 0) values.push_back(line.substr(start, i - 1).atoreal());
+          start = -1;
+        end else if (start < 0) start = i;
+      end
+      values.pop_front();
     endfunction
 
     virtual function void read_meta();
@@ -455,7 +477,7 @@ package ool_tb_pkg;
           "if_hz": if_hz = value.atoreal();
           "cfo_hz": cfo_hz = value.atoreal();
           "sfo_ppm": sfo_ppm = value.atoreal();
-          "snr_db": read_real_list(value, snr_db);
+          "snr_db": read_values(line, snr_db);
           "channel": channel = value;
           "doppler_hz": doppler_hz = value.atoreal();
           "path_delay": path_delay = value.atoreal();
@@ -617,9 +639,13 @@ package ool_tb_pkg;
       return fs_el / n_fft;
     endfunction
 
-    // Start of impulse burst i in ADC samples
+    // Start and width of impulse burst i in ADC samples
     virtual function real impulse_start(int i);
-      return impulse_first + i * impulse_period_us * 1.0e-6 * fs_adc;
+      return burst_adc[i];
+    endfunction
+
+    virtual function real impulse_width(int i);
+      return burst_width[i];
     endfunction
   endclass
 

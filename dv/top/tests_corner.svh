@@ -103,19 +103,16 @@
     int measured;
     int d;
     real mer;
-    foreach (tc.alive_mask[t])
-      if (died < 0 && t > 0 && tc.alive_mask[t] != tc.alive_mask[t-1]) begin
-        died = t - 1;
-        for (int b = 0; b < tc.branches; b++)
-          if (tc.alive_mask[t-1][b] && !tc.alive_mask[t][b]) branch = b;
-      end
-    if (tc.has_figure("die_symbol")) died = int'(tc.figure("die_symbol"));
-    if (tc.has_figure("die_branch")) branch = int'(tc.figure("die_branch"));
+    if (tc.die_branch.size() != 0) begin
+      branch = tc.die_branch[0];
+      died = $rtoi($floor(tc.die_at[0]));
+    end
     if (died < 0 || branch < 0) begin
       tb_error("the case has no branch that dies");
       return;
     end
-    $display("branch_dies: branch %0d dies inside transmitted symbol %0d", branch, died);
+    $display("branch_dies: branch %0d dies at symbol %.2f, inside transmitted symbol %0d", branch,
+             tc.die_at[0], died);
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
@@ -196,11 +193,12 @@
     int n = tc.tx_8k[t] ? 8192 : 2048;
     real window_start = tc.start_adc[t] + (n / tc.guard_den - 16) * ratio;
     real window_end = window_start + n * ratio;
-    real width = impulse_width_adc();
+    real width;
     real burst_start;
     int result = 0;
-    for (int i = 0; i < tc.impulse_count; i++) begin
+    for (int i = 0; i < tc.burst_adc.size(); i++) begin
       burst_start = tc.impulse_start(i);
+      width = tc.impulse_width(i);
       if (burst_start + width > window_start + 60 && burst_start < window_end - 60) return 2;
       if (burst_start + width + 80 > window_start - 60 && burst_start - 80 < window_end + 60)
         result = 1;
@@ -209,8 +207,7 @@
   endfunction
 
   function automatic real impulse_width_adc();
-    real width = tc.impulse_width_us * 1.0e-6 * tc.fs_adc;
-    return width < 1.0 ? 1.0 : real'($rtoi(width + 0.5));
+    return tc.burst_width.size() ? tc.impulse_width(0) : 0.0;
   endfunction
 
   // IMPULSE flags of one output symbol against the bursts that reach its window
@@ -252,12 +249,12 @@
     longint lock_sample;
     logic [31:0] status;
     logic [31:0] clips;
-    if (tc.impulse_count == 0) begin
+    if (tc.burst_adc.size() == 0) begin
       tb_error("the case has no impulse train");
       return;
     end
     $display("impulse: %0d bursts of %.1f us every %.0f us from ADC sample %0d",
-             tc.impulse_count, tc.impulse_width_us, tc.impulse_period_us, tc.impulse_first);
+             tc.burst_adc.size(), tc.impulse_width_us, tc.impulse_period_us, tc.impulse_first);
     bring_up(1);
 
     // Record every change of the tuner gain code
@@ -280,7 +277,7 @@
     read_history();
 
     // Trace the impulse counter across each later burst
-    for (int b = 0; b < tc.impulse_count; b++) begin
+    for (int b = 0; b < tc.burst_adc.size(); b++) begin
       burst_start = tc.impulse_start(b);
       if (burst_start < adc_model.sample_count || burst_start + 4000 > tc.n_adc) continue;
       wait_adc(burst_start + 2000);
@@ -337,7 +334,7 @@
       if (i > 0 && (code_value[i] - code_value[i-1] > 1 || code_value[i-1] - code_value[i] > 1))
         tb_error($sformatf("gain code steps from %0d to %0d at ADC sample %0d while locked",
                            code_value[i-1], code_value[i], code_sample[i]));
-      for (int b = 0; b < tc.impulse_count; b++) begin
+      for (int b = 0; b < tc.burst_adc.size(); b++) begin
         burst_start = tc.impulse_start(b);
         if (code_sample[i] >= burst_start && code_sample[i] < burst_start + 1000)
           tb_error($sformatf("gain code moves to %0d at ADC sample %0d, %.0f samples after burst %0d",
@@ -355,7 +352,7 @@
     int found;
     real mer;
     real burst_start;
-    if (tc.impulse_count == 0) begin
+    if (tc.burst_adc.size() == 0) begin
       tb_error("the case has no impulse");
       return;
     end
