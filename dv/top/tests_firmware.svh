@@ -23,7 +23,7 @@
     real truth = tc.figure($sformatf("branch_snr_db_%0d", branch));
     host.read(RegBranchBase + 16 * branch, value);
     estimate = 10.0 * $log10((value[15:0] > 0 ? value[15:0] : 1) / 16.0);
-    $display("firmware: branch %0d MER register %0d = %.2f dB, truth %.2f dB, difference %.2f dB (limit %.1f)",
+    $display("branch: branch %0d MER register %0d = %.2f dB, truth %.2f dB, difference %.2f dB (limit %.1f)",
              branch, value[15:0], estimate, truth, estimate - truth, tolerance_db);
     if (estimate - truth > tolerance_db || truth - estimate > tolerance_db)
       tb_error($sformatf("branch %0d MER estimate %.2f dB, truth %.2f dB", branch, estimate,
