@@ -91,8 +91,10 @@
   // Doppler estimate and interpolation choice over some symbols after lock. The interface
   // specification gives no register for the estimate itself; DOPPLER[31:16] is read as the
   // last pass's D, the field proposed for it.
-  task automatic observe_doppler(int symbols, output int cubic_count, output int samples,
-                                 output real estimate_mean);
+  int doppler_index[$];
+  int doppler_read[$];
+
+  task automatic observe_doppler(int symbols, output int cubic_count, output int samples);
     bit ok;
     int state;
     bit is_8k;
@@ -101,7 +103,8 @@
     logic [31:0] value;
     cubic_count = 0;
     samples = 0;
-    estimate_mean = 0.0;
+    doppler_index.delete();
+    doppler_read.delete();
     for (int n = 0; n < symbols; n++) begin
       wait_symbols(1, ok);
       if (!ok) return;
@@ -109,23 +112,36 @@
       host.read(RegDoppler, value);
       cubic_count += cubic;
       samples++;
-      estimate_mean += value[31:16];
-      $display("doppler: symbol %0d, INTERP %s, D %0d", sb.last_index, cubic ? "four-pilot" : "linear",
-               value[31:16]);
+      doppler_index.push_back(sb.last_index);
+      doppler_read.push_back(int'(value[31:16]));
+      $display("doppler: symbol %0d, INTERP %s, D %0d", sb.last_index,
+               cubic ? "four-pilot" : "linear", value[31:16]);
     end
-    if (samples) estimate_mean /= samples;
   endtask
 
-  task automatic check_doppler_estimate(real estimate);
-    real truth = tc.figure("doppler_median");
-    real low = tc.figure("doppler_min");
-    real high = tc.figure("doppler_max");
-    real tolerance = 16.0 + 0.25 * truth;
-    $display("doppler: mean D %.1f, truth median %.1f (range %.1f to %.1f), limit +/- %.1f",
-             estimate, truth, low, high, tolerance);
-    if (estimate > high + tolerance || estimate < low - tolerance)
-      tb_error($sformatf("Doppler estimate %.1f outside the truth's range %.1f to %.1f by more than %.1f",
-                         estimate, low, high, tolerance));
+  // Each reading against the truth of the symbol whose pass it follows, once the scoreboard
+  // has aligned the output to the transmitted symbols
+  task automatic check_doppler_estimate();
+    int tx;
+    int compared = 0;
+    int wrong = 0;
+    real truth;
+    real tolerance;
+    foreach (doppler_index[i]) begin
+      tx = sb.to_tx(doppler_index[i]);
+      if (!tc.has_figure($sformatf("doppler_%0d", tx))) continue;
+      truth = tc.figure($sformatf("doppler_%0d", tx));
+      tolerance = 16.0 + 0.25 * truth;
+      compared++;
+      if (doppler_read[i] > truth + tolerance || doppler_read[i] < truth - tolerance) wrong++;
+      $display("doppler: symbol %0d (tx %0d) D %0d, truth %.1f, limit +/- %.1f%s", doppler_index[i],
+               tx, doppler_read[i], truth, tolerance,
+               (doppler_read[i] > truth + tolerance || doppler_read[i] < truth - tolerance) ?
+               ", outside" : "");
+    end
+    if (compared == 0) tb_error("no Doppler reading to compare with the truth");
+    if (wrong != 0)
+      tb_error($sformatf("%0d of %0d Doppler readings outside their limits", wrong, compared));
   endtask
 
   // A static channel keeps linear interpolation
@@ -133,17 +149,18 @@
     bit ok;
     int cubic_count;
     int samples;
-    real estimate;
+    int measured;
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
     wait_symbols(2, ok);
     if (!ok) return;
-    observe_doppler(8, cubic_count, samples, estimate);
+    observe_doppler(8, cubic_count, samples);
     $display("doppler_static: four-pilot on %0d of %0d symbols", cubic_count, samples);
     if (cubic_count != 0) tb_error("four-pilot interpolation chosen on a static channel");
     if (samples == 0) tb_error("no symbol observed");
-    check_doppler_estimate(estimate);
+    void'(sb.measure(0, 0, 0, measured));
+    check_doppler_estimate();
   endtask
 
   // An 80 Hz fading channel turns to four-pilot interpolation, which beats linear
@@ -154,7 +171,6 @@
     int skip = 2;
     int count = 8;
     int measured[2];
-    real estimate;
     real mer[2];
     real gain;
     real model_gain;
@@ -168,13 +184,13 @@
     if (!ok) return;
     wait_symbols(skip, ok);
     if (!ok) return;
-    observe_doppler(count, cubic_count, samples, estimate);
+    observe_doppler(count, cubic_count, samples);
     $display("doppler_fading: four-pilot on %0d of %0d symbols", cubic_count, samples);
     if (samples == 0 || cubic_count != samples)
       tb_error($sformatf("four-pilot interpolation on %0d of %0d symbols of an 80 Hz channel",
                          cubic_count, samples));
-    check_doppler_estimate(estimate);
     mer[0] = sb.measure(skip, count, 1, measured[0]);
+    check_doppler_estimate();
     $display("doppler_fading: own choice MER %.2f dB over %0d symbols", mer[0], measured[0]);
 
     // Run 2: the same case with linear interpolation forced
@@ -185,7 +201,7 @@
     if (!ok) return;
     wait_symbols(skip, ok);
     if (!ok) return;
-    observe_doppler(count, cubic_count, samples, estimate);
+    observe_doppler(count, cubic_count, samples);
     if (cubic_count != 0) tb_error("four-pilot interpolation while linear is forced");
     mer[1] = sb.measure(skip, count, 1, measured[1]);
     $display("doppler_fading: forced linear MER %.2f dB over %0d symbols", mer[1], measured[1]);
