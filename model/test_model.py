@@ -1,13 +1,18 @@
 """Model self-test."""
 
 import filecmp
+import inspect
 import os
+import pathlib
 import sys
+import tempfile
+import traceback
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ool_gen  # noqa: E402
+import ool_hexio  # noqa: E402
 import ool_model  # noqa: E402
 import ool_tables as tb  # noqa: E402
 
@@ -47,3 +52,172 @@ def test_float_mer(tmp_path):
     result = ool_model.run_model(str(tmp_path), genie=True)
     print(f"float MER {result['mer']['combined']:.2f} dB")
     assert result["mer"]["combined"] > 25.0
+
+
+def read_meta(directory):
+    meta = {}
+    events = []
+    with open(directory / "meta.txt") as handle:
+        for line in handle:
+            key, _, value = line.strip().partition(" ")
+            if key == "event":
+                events.append(value.split())
+            else:
+                meta[key] = value
+    return meta, events
+
+
+def test_generator_options(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/4", "--branches", "8", "--channel", "two-path",
+                  "--doppler", "80", "--snr", "20,14,8,2,20,14,8,2", "--symbols", "12",
+                  "--impulse", "300:1:8:20:0+2", "--die", "5:6.5:2", "--die", "7:9.25",
+                  "--dropout", "6:2:3", "--seed", "5", "-o", str(tmp_path)])
+    meta, events = read_meta(tmp_path)
+    print(f"options: meta {meta['branches']} branches, {len(events)} events")
+    assert meta["adc_branches"] == "4" and meta["adc_slave_branches"] == "4"
+    assert meta["snr_db"].split() == ["20", "14", "8", "2", "20", "14", "8", "2"]
+    run = ool_model.load_run(str(tmp_path))
+    hex_run = ool_hexio.read_adc_hex(str(tmp_path / "adc_slave.hex"))
+    assert np.array_equal(hex_run, run["adc"][:, 4:8])
+
+    # Check the dead spans and the alive masks
+    for kind, branch, first, count in (("die", 5, 6.5, 2), ("die", 7, 9.25, None), ("dropout", 6, 2, 3)):
+        row = next(e for e in events if e[0] == kind and int(e[1]) == branch)
+        lo, hi = int(row[5]), int(row[6])
+        print(f"options: {kind} branch {branch} zero from {lo} to {hi}")
+        assert np.all(run["adc"][lo:hi, branch] == 0)
+        assert np.any(run["adc"][lo - 64:lo, branch] != 0)
+        dead = [s for s in range(12) if not run["alive"][s, branch]]
+        start = int(first)
+        stop = 12 if count is None else int(np.ceil(first + count))
+        assert dead == list(range(start, stop)), dead
+
+    # Check that every burst sits on branches 0 and 2 only
+    bursts = [e for e in events if e[0] == "impulse_burst"]
+    assert len(bursts) >= 8
+    for burst in bursts:
+        lo, width = int(burst[2]), int(burst[4])
+        peak = np.abs(run["adc"][lo:lo + width].astype(float)).max(axis=0)
+        assert peak[0] > 16000 and peak[2] > 16000 and peak[1] < 16000
+
+
+def test_mode_switch_and_echo(tmp_path):
+    ool_gen.main(["--mode", "8k", "--guard", "1/8", "--branches", "2", "--channel", "two-path",
+                  "--doppler", "80", "--snr", "25", "--symbols", "10", "--switch-mode-at", "6",
+                  "--echo-move", "0.5:1.5", "--dropout", "1:2:2", "--seed", "8", "-o", str(tmp_path)])
+    meta, events = read_meta(tmp_path)
+    kinds = [e[0] for e in events]
+    print(f"switch: events {kinds}")
+    assert "switch_mode" in kinds and "echo_cross" in kinds and "dropout" in kinds
+    run = ool_model.load_run(str(tmp_path))
+    assert list(run["symbol_modes"]) == [8192] * 6 + [2048] * 4
+
+
+
+def quiet(*args):
+    pass
+
+
+def test_fixed_fft():
+    rng = np.random.default_rng(4)
+    for n_fft in (2048, 8192):
+        window = rng.normal(size=n_fft) + 1j * rng.normal(size=n_fft)
+        scaled, _ = ool_model.block_scale(window, 18)
+        data = ool_model.quantize(scaled, 0, 18)
+        reference = np.fft.fft(data)
+        error = ool_model.fixed_fft(data, n_fft) - reference
+        sqnr = 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(error) ** 2))
+        print(f"fft: {n_fft} points, SQNR {sqnr:.1f} dB")
+        assert sqnr > 45.0
+        tone = 65536 * np.exp(2j * np.pi * 37 * np.arange(n_fft) / n_fft)
+        assert np.argmax(np.abs(ool_model.fixed_fft(tone, n_fft))) == 37
+
+
+def test_fixed_against_float(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/8", "--branches", "2", "--channel", "static-two-path",
+                  "--snr", "25", "--symbols", "36", "--seed", "6", "-o", str(tmp_path)])
+    results = [ool_model.run_model(str(tmp_path), fixed=fixed, log=quiet) for fixed in (False, True)]
+    mer = [r["mer"]["combined"] for r in results]
+    print(f"fixed: float {mer[0]:.2f} dB, fixed {mer[1]:.2f} dB")
+    assert mer[0] > 24.0
+    assert mer[0] - mer[1] < 0.3
+
+
+def test_command_case_tracks(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/4", "--branches", "4", "--channel", "two-path",
+                  "--doppler", "80", "--snr", "12", "--cfo", "250e3", "--sfo", "150", "--seed", "3",
+                  "-o", str(tmp_path)])
+    result = ool_model.run_model(str(tmp_path), fixed=True, log=quiet)
+    genie = ool_model.run_model(str(tmp_path), fixed=True, genie=True, log=quiet)
+    events = [e["event"] for e in result["events"]]
+    print(f"tracking: events {events}")
+    assert "LOCK" in events and "LOSS" not in events
+    mine = {o["tx"]: o for o in result["outputs"] if o["tx"] >= 0}
+    truth = {o["tx"]: o for o in genie["outputs"] if o["tx"] >= 0}
+    common = sorted(set(mine) & set(truth))
+    assert len(common) >= 10
+    run = ool_model.load_run(str(tmp_path))
+    plans = {m: tb.CarrierPlan(m) for m in ("2k", "8k")}
+    loss = [ool_model.symbol_mer(run, truth[t], plans) - ool_model.symbol_mer(run, mine[t], plans) for t in common]
+    print(f"tracking: {len(common)} symbols, worst loss against genie timing {max(loss):.2f} dB")
+    assert max(loss) < 1.0
+
+
+def test_mode_switch_relocks(tmp_path):
+    ool_gen.main(["--mode", "8k", "--guard", "1/8", "--branches", "2", "--channel", "static-two-path",
+                  "--snr", "25", "--symbols", "60", "--switch-mode-at", "18", "--seed", "2", "-o", str(tmp_path)])
+    result = ool_model.run_model(str(tmp_path), log=quiet)
+    events = [e["event"].split(" ")[0] for e in result["events"]]
+    modes = [s["mode"] for s in result["segments"]]
+    print(f"switch: events {events}, segments {modes}")
+    assert modes[:2] == ["8k", "2k"] and events.count("LOCK") == 2 and "LOSS" in events
+    assert any(len(o["cells"]) == 1705 and o["tx"] >= 18 for o in result["outputs"])
+
+
+def test_combining_gain(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/8", "--branches", "8", "--channel", "awgn",
+                  "--snr", "20,14,8,2,20,14,8,2", "--symbols", "30", "--seed", "9", "-o", str(tmp_path)])
+    mer = ool_model.run_model(str(tmp_path), log=quiet)["mer"]
+    print(f"combining: combined {mer['combined']:.2f} dB, ideal {mer['ideal']:.2f} dB, "
+          f"true channel {mer['bound']:.2f} dB")
+    assert abs(mer["combined"] - mer["ideal"]) < 0.5
+
+
+
+def test_blanker(tmp_path):
+    ool_gen.main(["--mode", "2k", "--guard", "1/4", "--branches", "2", "--channel", "awgn", "--snr", "25",
+                  "--symbols", "12", "--impulse", "300:1:16:0:1", "--seed", "4", "-o", str(tmp_path)])
+    _, events = read_meta(tmp_path)
+    bursts = [(int(e[2]), int(e[4])) for e in events if e[0] == "impulse_burst"]
+    run = ool_model.load_run(str(tmp_path))
+    receiver = ool_model.Receiver(run, ool_model.FloatHooks(), log=quiet)
+    covered = [receiver.blank[1, lo:lo + width].all() for lo, width in bursts]
+    print(f"blanker: {len(bursts)} bursts, {sum(covered)} blanked whole on branch 1, "
+          f"{int(receiver.blank[0].sum())} samples flagged on branch 0")
+    assert len(bursts) >= 8 and all(covered[4:])
+    assert receiver.blank[0, 2048:].sum() == 0
+
+
+def main():
+    """Run every test in a temporary folder, without pytest."""
+    failed = 0
+    tests = [(name, func) for name, func in globals().items() if name.startswith("test_")]
+    for name, func in tests:
+        print(f"== {name}", flush=True)
+        with tempfile.TemporaryDirectory() as folder:
+            try:
+                if "tmp_path" in inspect.signature(func).parameters:
+                    func(pathlib.Path(folder))
+                else:
+                    func()
+                print(f"== {name} PASS")
+            except Exception:
+                traceback.print_exc()
+                print(f"== {name} FAIL")
+                failed += 1
+    print(f"test_model: {len(tests) - failed} of {len(tests)} passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
