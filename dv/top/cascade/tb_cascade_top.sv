@@ -1035,6 +1035,99 @@ module tb_cascade_top;
       tb_error($sformatf("%0d output segments, expected 3", sb.segments));
   endtask
 
+  // The slave's sums carry the master through the loss of all its own branches
+  task automatic test_cascade_carry();
+    bit ok;
+    int by_tx[int];
+    longint zero_first;
+    longint zero_last;
+    int dead = 0;
+    int excluded[4];
+    int readmitted[4];
+    real error_sum = 0.0;
+    real power_sum = 0.0;
+    real slave_error = 0.0;
+    real slave_power = 0.0;
+    real mer;
+    real slave_mer;
+    int measured;
+
+    bring_up_pair(4'hF, 4'hF);
+    wait_lock(40, 1, ok);
+    if (!ok) return;
+    wait_cascade(3, 12, ok);
+    if (!ok) return;
+    clear_cascade_counters();
+
+    // Zero every master branch for eight symbol periods
+    zero_first = master_adc_replay.sample_count;
+    master_zero = 1;
+    $display("cascade_carry: master branches zeroed at cycle %0d, ADC sample %0d", cycle,
+             zero_first);
+    for (int n = 0; n < 8; n++) begin
+      wait_cycles(tc.symbol_clk());
+      read_history();
+    end
+    zero_last = master_adc_replay.sample_count;
+    master_zero = 0;
+    $display("cascade_carry: master branches back at cycle %0d, ADC sample %0d", cycle, zero_last);
+    for (int n = 0; n < 16; n++) begin
+      wait_symbols(1, ok);
+      if (!ok) return;
+      read_history();
+    end
+
+    // Symbols that the master saw only as zeros
+    void'(sb.measure(1, 0, 0, measured));
+    map_slave(by_tx, 0);
+    foreach (sb.done_index[d]) begin
+      int t = sb.to_tx(sb.done_index[d]);
+      real error;
+      real power;
+      if (sb.done_count[d] - sb.done_cascade[d] != 0)
+        tb_error($sformatf("symbol %0d: CASCADE missing on %0d of %0d cells", sb.done_index[d],
+                           sb.done_count[d] - sb.done_cascade[d], sb.done_count[d]));
+      if (t < 0 || t + 1 >= tc.n_symbols) continue;
+      if (tc.start_adc[t] < zero_first || tc.start_adc[t+1] > zero_last) continue;
+      dead++;
+      sb.symbol_error(d, t, error, power);
+      error_sum += error;
+      power_sum += power;
+      if (by_tx.exists(t)) begin
+        void'(slave_tx(by_tx[t], slave_mer));
+        slave_power += power;
+        slave_error += power / (10.0 ** (slave_mer / 10.0));
+      end else tb_error($sformatf("transmitted symbol %0d was not sent by the slave", t));
+      $display("cascade_carry: master symbol %0d (tx %0d) from the slave alone: %.2f dB, slave sums %.2f dB",
+               sb.done_index[d], t, 10.0 * $log10(power / (error > 0.0 ? error : 1e-30)),
+               slave_mer);
+    end
+    if (dead < 5) tb_error($sformatf("only %0d symbols fell inside the dead window", dead));
+    else begin
+      mer = 10.0 * $log10(power_sum / error_sum);
+      slave_mer = 10.0 * $log10(slave_power / slave_error);
+      $display("cascade_carry: %0d dead symbols, master output %.2f dB, slave sums %.2f dB",
+               dead, mer, slave_mer);
+      if (slave_mer - mer > 0.3)
+        tb_error($sformatf("output from the slave alone %.2f dB, slave sums %.2f dB", mer,
+                           slave_mer));
+    end
+
+    // Every branch left and came back, with no global loss
+    foreach (history_event[i]) begin
+      if (history_event[i] == EventExcluded) excluded[history_branch[i]]++;
+      if (history_event[i] == EventReadmitted) readmitted[history_branch[i]]++;
+    end
+    for (int b = 0; b < NumBranches; b++)
+      if (excluded[b] != 1 || readmitted[b] != 1)
+        tb_error($sformatf("branch %0d excluded %0d times and readmitted %0d times", b,
+                           excluded[b], readmitted[b]));
+    if (count_events(EventLoss) != 0) tb_error("LOSS while the slave carried the master");
+    if (irq_seen[IrqLoss]) tb_error("LOSS interrupt while the slave carried the master");
+    check_counter(host, RegCountBase + 4 * CountLoss, 0, "loss");
+    check_counter(host, RegCountBase + 4 * CountCascLate, 0, "cascade late");
+  endtask
+
   // Test selection
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1071,6 +1164,7 @@ module tb_cascade_top;
       "cascade_faults": test_cascade_faults();
       "cascade_rx_reset": test_cascade_rx_reset();
       "cascade_absent": test_cascade_absent();
+      "cascade_carry": test_cascade_carry();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     if (slave_beats != 0) tb_error($sformatf("slave sent %0d cells", slave_beats));
