@@ -222,6 +222,7 @@ module ool_top #(
   wire                      rx_mode;
   wire [               1:0] rx_guard;
   wire [META_DEPTH*META_W-1:0] meta_table;
+  wire [META_DEPTH*MAX_BRANCHES-1:0] node_table;
   wire                      trk_load;
   wire                      trk_enable;
   wire                      win_adj_valid;
@@ -308,6 +309,7 @@ module ool_top #(
   wire                      casc_irq_drop;
   wire                      casc_tx_overflow;
   wire                      casc_tx_phase;
+  wire [              23:0] casc_period;
 
   // Combiner outputs
   wire                      cell_valid;
@@ -565,6 +567,7 @@ module ool_top #(
       .mode            (rx_mode),
       .guard           (rx_guard),
       .load            (trk_load),
+      .restart         (acq_start),
       .enable          (trk_enable),
       .det_cfo         (acq_det_cfo),
       .int_valid       (acq_int_valid),
@@ -669,6 +672,7 @@ module ool_top #(
       .m_pass_symbol    (sup_pass_symbol),
       .m_pass_drain     (sup_pass_drain),
       .pass_done        (pass_done),
+      .casc_accepted    (casc_accepted),
       .map_mode         (map_mode),
       .map_ready        (map_ready),
       .gstate           (gstate),
@@ -676,6 +680,7 @@ module ool_top #(
       .rx_mode          (rx_mode),
       .rx_guard         (rx_guard),
       .meta_table       (meta_table),
+      .node_table       (node_table),
       .hist_pop         (hist_pop),
       .hist_data        (hist_data),
       .hist_level       (hist_level),
@@ -699,6 +704,7 @@ module ool_top #(
       .doppler_thr      (cfg_doppler_thr),
       .fir_table        (cfg_fir_table),
       .meta_table       (meta_table),
+      .node_table       (node_table),
       .timing_drift     (timing_drift),
       .s_bin_valid      (bin_valid),
       .s_bin_first      (bin_first),
@@ -808,6 +814,7 @@ module ool_top #(
       .slave          (cfg_slave),
       .casc_en        (cfg_casc_en),
       .mode           (rx_mode),
+      .period         (casc_period),
       .query_symbol   (casc_query_symbol),
       .window         (casc_window),
       .have           (casc_have),
@@ -923,7 +930,15 @@ module ool_top #(
       .phase  (casc_tx_phase)
   );
 
-  // The supervisor paces drain passes, so the transmitter's own pacing stays off
+  // Symbol period for cascade pacing and candidate age
+  ool_casc_period u_casc_period (
+      .clk          (clk),
+      .rst          (rst),
+      .routed_valid (routed_valid),
+      .routed_symbol(routed_symbol),
+      .period       (casc_period)
+  );
+
   ool_casc_tx #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_casc_tx (
@@ -932,7 +947,7 @@ module ool_top #(
       .slave        (cfg_slave),
       .casc_en      (cfg_casc_en),
       .mode         (rx_mode),
-      .period       (24'd0),
+      .period       (casc_period),
       .phase        (casc_tx_phase),
       .s_sum_valid  (sum_valid),
       .s_sum_num_i  (sum_num_i),
@@ -975,7 +990,6 @@ module ool_top #(
 
   assign count_events = sup_count
       | casc_count
-      | ({15'd0, casc_tx_overflow} << CNT_OUT_DROPPED)
       | ({15'd0, out_dropped} << CNT_OUT_DROPPED)
       | ({15'd0, out_overflow} << CNT_OUT_OVERFLOW)
       | ({15'd0, dl_corrected} << CNT_SECDED_CORRECTED)
@@ -1004,6 +1018,7 @@ module ool_top #(
       .irq                (irq),
       .irq_sources        (irq_sources),
       .count_events       (count_events),
+      .casc_tx_overflow   (casc_tx_overflow),
       .go                 (cfg_go),
       .abort              (cfg_abort),
       .slave              (cfg_slave),
