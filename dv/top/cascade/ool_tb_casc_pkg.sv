@@ -33,18 +33,15 @@ package ool_tb_casc_pkg;
 
     // Read the master's case and find the slave's antenna file
     function automatic bit load_cascade(string root, string name, string slave_file);
-      int fd;
       void'(load(root, name));
       if (slave_file != "") begin
         slave_adc = {folder, "/", slave_file};
         if (!file_exists(slave_adc))
           tb_error($sformatf("case has no slave antennas: %s", slave_adc));
       end
-      fd = $fopen({folder, "/model_mer_cascade.txt"}, "r");
-      if (fd != 0) begin
-        have_model_eight = ($fscanf(fd, "%f", model_mer_eight) == 1);
-        $fclose(fd);
-      end
+      // The model combines every branch of the case, both chips' when it has eight
+      have_model_eight = have_model && branches == 8;
+      model_mer_eight = model_mer;
       if (have_model_eight)
         $display("case: model MER over both chips %.2f dB", model_mer_eight);
       return error_count == 0;

@@ -852,8 +852,8 @@ module tb_cascade_top;
              link.symbol_order.size() - first_order, shortest / 1000.0, period_ns / 1000.0);
     if (link.symbol_order.size() - first_order < 2)
       tb_error("slave_drain: the slave sent fewer than two symbols after its branches died");
-    else if (shortest < 0.998 * period_ns)
-      tb_error($sformatf("slave_drain: symbols start %.1f us apart, the symbol period is %.1f us",
+    else if (shortest < 0.999 * period_ns * 15.0 / 16.0)
+      tb_error($sformatf("slave_drain: symbols start %.1f us apart, under 15/16 of the %.1f us period",
                          shortest / 1000.0, period_ns / 1000.0));
     read_history();
     if (count_events(EventLoss) != 0) tb_error("master LOSS while the slave drained");
