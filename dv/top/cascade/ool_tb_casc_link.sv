@@ -140,6 +140,7 @@ module ool_tb_casc_link #(
   function automatic void forward(int position, logic [15:0] data, longint captured);
     if (flip_segment && position == fault_word[segment_index]) begin
       data ^= fault_mask[segment_index];
+      fault_applied[segment_index] = 1;
       $display("link: word %0d of slave symbol %0d segment %0d flipped to %04h", position,
                segment_index, segment_number, data);
     end
@@ -167,7 +168,7 @@ module ool_tb_casc_link #(
       FaultEarly: recompute_crc = 1;
       default: ;
     endcase
-    if (kind != FaultNone && (drop_segment || flip_segment || resend_segment || recompute_crc ||
+    if (kind != FaultNone && (drop_segment || resend_segment || recompute_crc ||
                               extra_delay != 0 || kind == FaultResendSymbol))
       fault_applied[segment_index] = 1;
     action = kind;
