@@ -49,6 +49,10 @@ read_rtl {*}$options {*}[read_file_list rtl/ool_top.f]
 
 # Keep register polarity so the equivalence check can pair registers
 set_design_rules -same_polarity
+
+# Group the cells by module for the per-unit counts; logic is still
+# optimised across the module borders, and the netlist is written flat
+set_keep_hierarchy -all -across
 link_design $top
 read_sdc syn/ool_top.sdc
 
@@ -57,13 +61,49 @@ synthesize -effort medium -stages $output_dir/stages
 puts "== cells"
 report_cell_usage
 report_design_area
+
+# Cells of each instance in the top, with everything below it
+proc top_instances {path} {
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  set names {}
+  foreach {match name} [regexp -all -inline -line {^\s*(?:\)|ool_\w+)\s+(u_\w+)\s*\(} $text] {
+    lappend names $name
+  }
+  return $names
+}
+
+proc report_unit_cells {top} {
+  set total [llength [get_cells -hierarchical *]]
+  set counted 0
+  foreach unit [top_instances rtl/$top.v] {
+    set count [llength [get_cells -quiet -hierarchical $unit/*]]
+    if {$count == 0} {
+      # An instance inside a generate loop carries the loop's name in front
+      set count [llength [get_cells -quiet -hierarchical *.$unit/*]]
+    }
+    incr counted $count
+    puts [format "%-20s %8d" $unit $count]
+  }
+  puts [format "%-20s %8d" top [expr {$total - $counted}]]
+  puts [format "%-20s %8d" total $total]
+}
+
+# A failed count must not cost the timing reports below
+puts "== cells per unit"
+if {[catch {report_unit_cells $top} message]} {
+  puts "cells per unit: not counted: $message"
+}
 puts "== timing"
 report_wns -max
 report_tns -max
 report_wns -min
 report_checks -path_delay max -group_path_count 5
 report_checks -path_delay min -group_path_count 2
+puts "== endpoints with less than 100 ps of slack"
+report_checks -path_delay max -group_path_count 2000 -slack_max 100 -format end
 report_check_types -max_slew -max_capacitance -violators
 
-write_netlist $output_dir/$top.v
+write_netlist -flat $output_dir/$top.v
 puts "netlist: $output_dir/$top.v"
