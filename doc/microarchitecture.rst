@@ -40,6 +40,40 @@ Host               ool_host*.v, ool_cmap*.v     APB registers, tables, carrier m
 TPS                ool_tps.v                    DBPSK decisions and TPS FIFO
 ================== ============================ =========================================
 
+Cells per unit
+--------------
+
+The table gives the cells of each unit in the full build (NUM_BRANCHES = 4,
+FFT_LOG2_MAX = 13) as ``make synth`` counts them at the slow corner. A RAM
+macro counts as one cell. Synthesis optimizes across unit borders and then
+groups the cells by module, so a unit's count holds whatever logic moved into
+it from its neighbours.
+
+======================== ========== ==========================================
+Unit                     Cells      Instance
+======================== ========== ==========================================
+Capture (four channels)  9,750      u_capture in each g_capture
+ADC bridge               5,133      u_adc_bridge
+Resampler                47,492     u_resampler
+Symbol buffer            6,445      u_symbol_buffer
+FFT                      46,158     u_fft
+Acquisition              39,433     u_acquisition
+Tracking                 27,399     u_tracking
+Supervisor               13,312     u_supervisor
+Channel estimator        108,409    u_chan_est
+Delay line               4,128      u_delay_line
+Cascade receiver         6,978      u_casc_rx
+Cascade gate             159        u_casc_gate
+Cascade transmitter      4,253      u_casc_tx, u_casc_clk_div
+Combiner                 20,807     u_combiner
+Output                   833        u_output
+TPS                      7,660      u_tps
+Host                     63,347     u_host
+Reset synchronizers      9          u_rst_core, u_rst_adc, u_rst_casc
+Top level                2,977      glue logic in ool_top
+Total                    414,682
+======================== ========== ==========================================
+
 Symbol flow
 -----------
 

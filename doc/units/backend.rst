@@ -52,12 +52,25 @@ not erased. For each admitted beat it adds w conj(H) Y to num and w |H|^2 to
 den, where w = M 2^-E. A carrier's B beats arrive one per cycle at most, so
 the accumulator takes a new term every cycle.
 
-The pipeline stages are: align with the read data, six 16 x 16 products,
-conj(H) Y and |H|^2, the weight mantissa in two 17 x 16 halves, joining the
-halves, the 2^-E shift with saturation, the cascade entry added to the
-carrier's first term, and accumulation. A cell then takes eight more cycles:
-leading-one detection, normalization, a four-stage reciprocal, the multiply
-by the reciprocal and rounding.
+The combiner is split into four modules. ool_combiner aligns the beat with its
+read data, admits it, adds the cascade entry and accumulates.
+ool_combiner_terms forms the weighted terms, ool_combiner_block converts
+between the sum format and the cascade block format, and ool_combiner_cell
+divides num by den.
+
+Every multiply is taken in parts whose second operand is one byte wide, and
+the parts are joined by an add in the next stage. Each multiplier also gets
+its own copy of its operands, because a shared operand register drives too
+many cell inputs to meet the clock. A term takes eight stages after admission:
+operand copies, the byte products of H and Y, their join, conj(H) Y and
+|H|^2, the byte products of these with the weight mantissa, the join of the
+mantissa bytes, the join of the two halves, and the 2^-E shift with
+saturation. The cascade entry is expanded over the same eight stages and added
+to the carrier's first term, and the accumulator then takes one new term
+every cycle. A cell then takes twelve more cycles: leading-one detection,
+normalization, a six-stage reciprocal, a copy of the reciprocal bytes, the
+byte products of the numerators, their join with the rounding constant, and
+saturation.
 
 Sum formats
 ~~~~~~~~~~~
@@ -103,8 +116,9 @@ cycle, and samples casc_rd_ok and casc_rd_data DL_READ_LATENCY cycles after
 the carrier's first beat. An accepted entry is expanded to the sum format and
 added. It counts as a contribution when its den mantissa is not zero. In
 slave mode the cascade input is ignored, no cells leave, and m_sum_valid
-pulses once per carrier, 13 cycles after the carrier's last beat. In master
-mode the cell leaves 19 cycles after it.
+pulses once per carrier, 17 cycles after the carrier's last beat. The block
+format has its own leading-one, exponent, shift and saturation stages. In
+master mode the cell leaves 25 cycles after the carrier's last beat.
 
 Cell and flags
 ~~~~~~~~~~~~~~
