@@ -137,6 +137,11 @@ ERASURE Nothing contributed, so I, Q and CSI are zero
 CASCADE The cascade entry was added (casc_rd_ok in master mode)
 ======= =====================================================================
 
+The cascade receiver raises casc_rd_ok only for the symbol that the cascade
+gate accepted, so CASCADE is set on every cell of a symbol combined with an
+accepted cascade symbol and on no other cell, also where the entry is empty
+and the cell is erased.
+
 m_cell_first marks the first cell after reset or after a cell with
 m_cell_last, which the combiner copies from s_pass_last.
 
@@ -188,10 +193,12 @@ Test             What it shows
 delay_line       20,000 cycles of random writes and reads over all 32 RAMs against a
                  model, 20 single and 20 double bit errors flipped in the RAM models,
                  a reset in mid-traffic and a read in the first cycle after reset
-combiner         448 cells of seven symbols (random H, Y, weights, use bits and
-                 valid masks, erasures, an all-invalid symbol, extreme values and
-                 cascade entries) against the numpy model in gen_combiner.py:
-                 flags and CSI exact, I and Q within 1 LSB, MER of the cells
+combiner         576 cells of nine symbols (random H, Y, weights, use bits and
+                 valid masks, erasures, an all-invalid symbol, extreme values,
+                 cascade entries, a symbol from the cascade alone with some empty
+                 entries, and one with the cascade on every carrier) against the
+                 numpy model in gen_combiner.py: flags and CSI exact, I and Q
+                 within 1 LSB, MER of the cells
 combiner_slave   The same vectors in slave mode, block sums exact
 combiner_recip   Every normalized mantissa through the reciprocal, within 2 LSB
 output           A sink ready one cycle in 23 with the pass held by pause loses

@@ -56,8 +56,10 @@ def main():
     branches = args.branches
     out = Path(args.out)
 
-    # Symbols: realistic, partial mask, all invalid, extreme values, realistic with impulses
-    kinds = ["normal", "mask", "none", "extreme", "normal", "extreme", "normal"]
+    # Symbols: realistic, partial mask, all invalid, extreme values, realistic with impulses,
+    # then the cascade alone on every carrier and the cascade beside every branch
+    kinds = ["normal", "mask", "none", "extreme", "normal", "extreme", "normal",
+             "cascade_only", "cascade_all"]
     first_symbol = 65533
     meta = [0] * 16
     beats = []
@@ -67,7 +69,7 @@ def main():
         valid_mask = (1 << branches) - 1
         if kind == "mask":
             valid_mask = int(rng.integers(1, 1 << branches))
-        if kind == "none":
+        if kind in ("none", "cascade_only"):
             valid_mask = 0
         impulse_mask = int(rng.integers(0, 1 << branches))
         meta[symbol % 16] = (symbol | valid_mask << META_VALID_LSB | impulse_mask << META_IMPULSE_LSB)
@@ -81,12 +83,17 @@ def main():
             impulse = False
             ideal_num = 0j
             ideal_den = 0.0
-            casc_ok = (not args.slave) and kind != "none" and rng.random() < 0.4
+            if kind in ("cascade_only", "cascade_all"):
+                casc_ok = not args.slave
+            else:
+                casc_ok = (not args.slave) and kind != "none" and rng.random() < 0.4
             casc_words = (0, 0, 0)
             if casc_ok:
                 casc_i = int(rng.normal(0, 800))
                 casc_q = int(rng.normal(0, 800))
                 casc_den = int(rng.integers(0, 1 << 16))
+                if kind == "cascade_only" and position % 8 == 0:
+                    casc_den = 0  # an accepted entry that contributes nothing
                 casc_words = to_block(casc_i, casc_q, casc_den)
             casc_data = ((casc_words[0] & 0xFFFF) << 32 | (casc_words[1] & 0xFFFF) << 16
                          | casc_words[2])
