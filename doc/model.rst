@@ -279,7 +279,7 @@ branches, AWGN at 15 dB).
 Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
 mer_2k     20.83 dB 20.82 dB 20.77 dB make test TEST=mer_2k
-mer_8k     21.44 dB 21.42 dB 21.30 dB make test TEST=mer_8k
+mer_8k     21.44 dB 21.41 dB 21.30 dB make test TEST=mer_8k
 mer_8k_4b  27.34 dB 27.32 dB 26.99 dB make test TEST=mer_8k_4b
 mrc_gain   19.27 dB 19.26 dB 19.06 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
@@ -329,7 +329,9 @@ ideal 64-tap interpolator in both receivers, so the Farrow and half-band
 kernels and their share of the budget are not modeled. The FFT of ``--fixed``
 is a radix-2^2 decimation-in-frequency model of the specified rounding (input
 halved, every butterfly halved with round-half-even, twiddle products rounded
-half up), and the rotations are exact rotations rounded to 16 bits, not CORDIC.
+half up). Rotations in ``--fixed`` run 14 CORDIC steps with two guard bits and
+the gain correction of 19898/2^15 on the exact angle, whose own format the
+channel estimator note does not state.
 The background mode monitor is replaced by the loss rule, so a mode switch is
 found only after L symbols without a valid branch. A train whose period
 jitters by more than 8 samples (0.4 us) is never learned, so only the detected

@@ -244,8 +244,8 @@ class FloatHooks:
     def node(self, cells, ref):
         return cells * 0.75 * ref
 
-    def rotate(self, values):
-        return values
+    def rotate(self, values, angle):
+        return values * np.exp(1j * angle)
 
     def column(self, values):
         return values
@@ -303,8 +303,8 @@ class FixedHooks(FloatHooks):
         # P = (1 - 2 w) floor((3 Y + 2) / 4) per component
         return (np.floor((3 * cells.real + 2) / 4) + 1j * np.floor((3 * cells.imag + 2) / 4)) * ref
 
-    def rotate(self, values):
-        return quantize(values, 0, 16)
+    def rotate(self, values, angle):
+        return cordic_rotate(values, angle)
 
     def column(self, values):
         return quantize(values, 0, 16)
@@ -395,6 +395,32 @@ def budget(directory, log=print):
 
 def quiet(*args):
     pass
+
+
+CORDIC_STEPS = 14
+CORDIC_GUARD = 2
+CORDIC_GAIN = 19898 / 2 ** 15
+CORDIC_ANGLES = np.arctan(2.0 ** -np.arange(CORDIC_STEPS))
+
+
+def cordic_rotate(values, angle):
+    """Rotate 16-bit values by angle: 14 CORDIC steps with two guard bits, gain corrected, rounded."""
+    values, angle = np.broadcast_arrays(values, angle)
+    scale = 2 ** CORDIC_GUARD
+    x = values.real * scale
+    y = values.imag * scale
+    z = np.angle(np.exp(1j * angle))
+
+    # Fold the angle into +/-pi/2 with a half turn
+    back = np.abs(z) > np.pi / 2
+    x = np.where(back, -x, x)
+    y = np.where(back, -y, y)
+    z = np.where(back, z - np.sign(z) * np.pi, z)
+    for step in range(CORDIC_STEPS):
+        sign = np.where(z >= 0, 1.0, -1.0)
+        x, y = x - sign * np.floor(y / 2 ** step), y + sign * np.floor(x / 2 ** step)
+        z = z - sign * CORDIC_ANGLES[step]
+    return quantize((x + 1j * y) * CORDIC_GAIN / scale, 0, 16)
 
 
 def clip_complex(values, limit):
@@ -966,8 +992,8 @@ class Receiver:
             for j in np.unique(safe[inside]):
                 sel = inside & (safe == j)
                 node = records[j]
-                turn = np.exp(2j * np.pi * col_freq[sel] * (record["offset"] - node["offset"]) / n_fft)
-                value[:, sel] = hooks.rotate(node["nodes"][:, sel] * turn[None, :])
+                turn = 2 * np.pi * col_freq[sel] * (record["offset"] - node["offset"]) / n_fft
+                value[:, sel] = hooks.rotate(node["nodes"][:, sel], turn[None, :])
                 usable[:, sel] = node["valid"][:, None]
             return value, usable
 
@@ -1000,12 +1026,12 @@ class Receiver:
         column = hooks.column(weights[0] * vm + weights[1] * v0 + weights[2] * v1 + weights[3] * v2)
 
         # Centre the delay range by half a guard, filter across frequency and undo the shift
-        centre = np.exp(2j * np.pi * col_freq * guard / (2 * n_fft))
-        shifted = hooks.rotate(column * centre[None, :])
+        centre = 2 * np.pi * col_freq * guard / (2 * n_fft)
+        shifted = hooks.rotate(column, centre[None, :])
         filtered = frequency_filter(shifted, taps)
         carriers = np.arange(k_active)
-        uncentre = np.exp(-2j * np.pi * (carriers - kc) * guard / (2 * n_fft))
-        h = hooks.rotate(hooks.filtered(filtered) * uncentre[None, :])
+        uncentre = -2 * np.pi * (carriers - kc) * guard / (2 * n_fft)
+        h = hooks.rotate(hooks.filtered(filtered), uncentre[None, :])
 
         # Use a carrier when its columns are usable and the branch is valid in this symbol
         p = carriers % 3
