@@ -316,8 +316,11 @@ their MRC sum says little there.
 
 ``--budget`` on the mer_8k_4b case (genie timing) gives these errors on the
 output cells, relative to their power: mixer, NCO and elementary sample
--65.8 dB, FFT -52.2 dB, cell -62.8 dB, channel estimate -57.1 dB, weights and
-combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.7 dB.
+-65.8 dB, FFT -52.2 dB, cell -62.8 dB, channel estimate -55.1 dB, weights and
+combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.2 dB.
+Each is below its share in the fixed-point specification, whose front-end
+share also covers the Farrow and half-band kernels that the model does not
+apply.
 
 Limits
 ------
