@@ -233,8 +233,25 @@ the lower half band, d = -angle(U conj(L)) N / (2 pi S) per symbol, where S is
 the distance between the mean carriers of the two halves. The continual pilots
 sit at irregular carriers, so the echo ripple averages out. On the command case
 it settles at -146 ppm without a loss, and every sent symbol is within 0.6 dB of
-the same symbol with genie timing. Static and AWGN channels give the same
-result with either detector. The older cell of a product across symbols is
+the same symbol with genie timing.
+
+The specified detector is also noisy in 8K. On the mer_8k_4b case its drift
+reads +/-0.03 to 0.1 samples per symbol, so the settle test (four drifts in a
+row below 1/32 sample) fails for about ten symbols, and the pull-in shifts let
+the rate jitter by about 3 ppm. The band-edge carriers then turn by 0.05 rad
+from symbol to symbol, and the symbols after lock read 24.9 to 26.7 dB before
+the loop settles at 27.1 to 27.5 dB. The design shows the same shape.
+
+========== ================ ================
+Test       ``halves``       ``spec``
+========== ================ ================
+mer_2k     20.83 dB         20.58 dB
+mer_8k     21.44 dB         21.30 dB
+mer_8k_4b  27.34 dB         26.46 dB
+mrc_gain   19.27 dB         19.27 dB
+========== ================ ================
+
+Float figures over the symbols that each test measures. The older cell of a product across symbols is
 turned by exp(+j 2 pi f (dOFFSET - d) / N), where d is the mean of the last two
 drifts (positive when the signal arrives later).
 
