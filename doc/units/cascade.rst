@@ -386,6 +386,13 @@ count of entries, level, head held until taken, a bank never read and written
 in one cycle). The buffer checker also asserts that a symbol offered by the
 gate stays available until its release and that only candidates expire.
 
+make formal checks the transmit buffer (formal/ool_casc_tx_buffer.sby) at
+eight entries of one bit, bounded to 16 cycles: entries leave in order and
+exactly once, the level equals the entries held, the head is offered within
+three cycles and holds until taken. A read that ignores a write to its own
+bank fails at cycle 9. An unbounded proof and a depth of 24 did not finish
+within the 480 s limit.
+
 Not built
 ---------
 
