@@ -381,7 +381,8 @@ directed into or written to a complete or locked slot, a complete slot stays
 so until used or retired, copy and read never meet), ool_casc_gate_checker (a
 drain pass is never held, the wait never exceeds the deadline, valid/ready
 rules), ool_casc_tx_checker (words change only after the phase strobe,
-segment length matches its header) and ool_casc_tx_buffer_checker (order and
+segment length matches its header, first sync words no closer than the
+pacing limit) and ool_casc_tx_buffer_checker (order and
 count of entries, level, head held until taken, a bank never read and written
 in one cycle). The buffer checker also asserts that a symbol offered by the
 gate stays available until its release and that only candidates expire.

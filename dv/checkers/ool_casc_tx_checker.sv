@@ -9,7 +9,9 @@ module ool_casc_tx_checker (
     input logic        sum,
     input logic        sum_write,
     input logic        overflow,
-    input logic [13:0] fifo_level
+    input logic [13:0] fifo_level,
+    input logic        first_sync,
+    input logic [23:0] pace_limit
 );
 
   // Words change only after the strobe, half-way between forwarded edges
@@ -48,6 +50,27 @@ module ool_casc_tx_checker (
     end
   end
 
+  // Symbols start on the link no closer than the pacing limit
+  longint since_sync;
+  bit sync_seen;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sync_seen  <= 1'b0;
+      since_sync <= 0;
+    end else if (first_sync) begin
+      sync_seen  <= 1'b1;
+      since_sync <= 1;
+    end else begin
+      since_sync <= since_sync + 1;
+    end
+  end
+
+  a_paced :
+  assert property (@(posedge clk) disable iff (rst)
+      first_sync && sync_seen |-> since_sync >= longint'(pace_limit))
+  else $error("symbol started %0d cycles after the previous one, limit %0d", $sampled(since_sync),
+              $sampled(pace_limit));
+
   a_sync_first :
   assert property (@(posedge clk) disable iff (rst)
       phase && casc_tx_valid && words == 0 |-> casc_tx_data == 16'h47A5)
@@ -69,5 +92,7 @@ bind ool_casc_tx ool_casc_tx_checker u_checker (
     .sum          (sum),
     .sum_write    (sum_write),
     .overflow     (overflow),
-    .fifo_level   (14'(fifo_level))
+    .fifo_level   (14'(fifo_level)),
+    .first_sync   (first_sync),
+    .pace_limit   (pace_limit_reg)
 );
