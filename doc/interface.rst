@@ -69,8 +69,8 @@ No port accepts a transfer while the logic behind it is in reset.
 =============== ===========================================================================
 Reset           What happens
 =============== ===========================================================================
-rst_n           Everything in the core restarts and every register and table returns to its
-                reset value. PREADY is low and TVALID is low while the core is in reset. The
+rst_n           Everything in the core restarts and every register and FIR set returns to
+                its reset value. The CP and TPS lists keep no reset value. PREADY is low and TVALID is low while the core is in reset. The
                 receiver is in IDLE afterwards. The ADC domain keeps its AGC loop running,
                 and receives the core's reset configuration as soon as the core leaves
                 reset.
@@ -422,6 +422,15 @@ so the required bring-up order needs no COMMIT. While a COMMIT waits for its
 symbol boundary, STATUS.COMMIT_PENDING is set and table writes (TABLE_COUNT
 included) fail. A pending COMMIT takes effect at once if the receiver leaves
 TRACK and LOCKED first.
+
+The CP and TPS lists are held in RAM. An entry reads back undefined until it
+is written, and only entries below their TABLE_COUNT are ever used. When a GO
+or COMMIT takes effect, the FIR sets switch at once, and the lists and
+TABLE_COUNT are copied into the active bank, after which acquisition and the
+carrier map use them. The copy takes 260 clk cycles, and up to 800 while APB
+accesses to the lists go on, because each takes the shadow RAM for a cycle or
+two. Table writes during the copy are accepted and reach only the shadow bank,
+as at any other time.
 
 From the active lists and the LFSR polynomial and seed the block builds its
 carrier map (continual pilot, TPS and reference sign per carrier) for the

@@ -15,13 +15,14 @@ module ool_cmap #(
     output wire        map_ready,
     input  wire [10:0] lfsr_poly,
     input  wire [10:0] lfsr_seed,
-    // Active lists
+    // Active lists: CP entry in [12:0] and TPS entry in [25:13] of each word,
+    // one cycle after a granted read
     output wire        list_mode,
-    output wire [ 7:0] list_cp_index,
-    input  wire [12:0] list_cp_carrier,
+    output wire        list_rd_en,
+    output wire [ 7:0] list_rd_addr,
+    input  wire        list_rd_grant,
+    input  wire [25:0] list_rd_data,
     input  wire [ 7:0] list_cp_count,
-    output wire [ 6:0] list_tps_index,
-    input  wire [12:0] list_tps_carrier,
     input  wire [ 7:0] list_tps_count,
     // Read ports
     input  wire [12:0] router_addr,
@@ -37,6 +38,8 @@ module ool_cmap #(
   localparam integer MAX_CARRIERS = (FFT_LOG2_MAX >= LOG2N_8K) ? CARRIERS_8K : CARRIERS_2K;
   localparam integer WORDS = (MAX_CARRIERS + GROUP - 1) / GROUP;
   localparam integer WORD_ADDR_W = $clog2(WORDS);
+  localparam [7:0] CP_8K_WORD = 8'd64;
+  localparam [7:0] TPS_8K_WORD = 8'd32;
 
   // Build state
   reg                  building_reg;
@@ -55,12 +58,32 @@ module ool_cmap #(
   reg  [   WORD_W-1:0] word_reg;
   reg                  bank_router_reg;
   reg                  bank_pass_reg;
+  reg                  cp_valid_reg;
+  reg                  tps_valid_reg;
+  reg  [CARRIER_W-1:0] cp_entry_reg;
+  reg  [CARRIER_W-1:0] tps_entry_reg;
+  reg                  fetch_valid_reg;
+  reg                  fetch_tps_reg;
 
   wire mode_change = ready_reg & ~building_reg & (map_mode != built_mode_reg);
   wire banks_aligned = (bank_router_reg == bank_pass_reg) & ~waiting_router_reg & ~waiting_pass_reg;
   wire start_build = (build_now | build_deferred | mode_change | restart_reg) & banks_aligned;
-  wire cp_hit = (cp_index_reg < list_cp_count) & (list_cp_carrier == carrier_reg);
-  wire tps_hit = ({1'b0, tps_index_reg} < list_tps_count) & (list_tps_carrier == carrier_reg);
+  // Step one carrier once each list's next entry is held, or the list has ended
+  wire cp_more = cp_index_reg < list_cp_count;
+  wire tps_more = {1'b0, tps_index_reg} < list_tps_count;
+  wire step = building_reg & (cp_valid_reg | ~cp_more) & (tps_valid_reg | ~tps_more);
+  wire cp_hit = step & cp_more & (cp_entry_reg == carrier_reg);
+  wire tps_hit = step & tps_more & (tps_entry_reg == carrier_reg);
+
+  // Fetch the entry a list is missing, one read in flight at a time
+  wire need_cp = building_reg & ~cp_valid_reg & cp_more & ~fetch_valid_reg;
+  wire need_tps = building_reg & ~tps_valid_reg & tps_more & ~fetch_valid_reg & ~need_cp;
+  wire [7:0] cp_word = ((mode_reg == MODE_8K) ? CP_8K_WORD : 8'd0) + cp_index_reg;
+  wire [7:0] tps_word = ((mode_reg == MODE_8K) ? TPS_8K_WORD : 8'd0) + {1'b0, tps_index_reg};
+  wire fetch_issue = (need_cp | need_tps) & list_rd_grant;
+
+  assign list_rd_en   = need_cp | need_tps;
+  assign list_rd_addr = need_cp ? cp_word : tps_word;
   wire [CMAP_W-1:0] entry = {lfsr_reg[0], tps_hit, cp_hit};
   wire [WORD_W-1:0] word_next = {entry, word_reg[WORD_W-1:CMAP_W]};
   wire group_end = (carrier_reg[2:0] == 3'd7) | (carrier_reg == last_carrier_reg);
@@ -89,12 +112,41 @@ module ool_cmap #(
       word_reg           <= {WORD_W{1'b0}};
       bank_router_reg    <= 1'b0;
       bank_pass_reg      <= 1'b0;
+      cp_valid_reg       <= 1'b0;
+      tps_valid_reg      <= 1'b0;
+      cp_entry_reg       <= {CARRIER_W{1'b0}};
+      tps_entry_reg      <= {CARRIER_W{1'b0}};
+      fetch_valid_reg    <= 1'b0;
+      fetch_tps_reg      <= 1'b0;
     end else begin
       // Requests that meet a build in progress restart it
       if ((build_now | build_deferred | mode_change) & (building_reg | ~banks_aligned)) begin
         restart_reg <= 1'b1;
       end else if (start_build) begin
         restart_reg <= 1'b0;
+      end
+
+      // Land a fetched entry; a new build drops the one in flight
+      fetch_valid_reg <= fetch_issue & ~start_build;
+      if (fetch_issue) begin
+        fetch_tps_reg <= need_tps;
+      end
+      if (start_build) begin
+        cp_valid_reg  <= 1'b0;
+        tps_valid_reg <= 1'b0;
+      end else begin
+        if (fetch_valid_reg & ~fetch_tps_reg) begin
+          cp_valid_reg <= 1'b1;
+          cp_entry_reg <= list_rd_data[CARRIER_W-1:0];
+        end else if (cp_hit) begin
+          cp_valid_reg <= 1'b0;
+        end
+        if (fetch_valid_reg & fetch_tps_reg) begin
+          tps_valid_reg <= 1'b1;
+          tps_entry_reg <= list_rd_data[2*CARRIER_W-1:CARRIER_W];
+        end else if (tps_hit) begin
+          tps_valid_reg <= 1'b0;
+        end
       end
 
       if (start_build) begin
@@ -110,7 +162,7 @@ module ool_cmap #(
         if (~build_deferred) begin
           ready_reg <= 1'b0;
         end
-      end else if (building_reg) begin
+      end else if (step) begin
         carrier_reg   <= carrier_reg + 1'b1;
         cp_index_reg  <= cp_index_reg + {7'd0, cp_hit};
         tps_index_reg <= tps_index_reg + {6'd0, tps_hit};
@@ -147,11 +199,9 @@ module ool_cmap #(
 
   assign map_ready      = ready_reg;
   assign list_mode      = building_reg ? mode_reg : map_mode;
-  assign list_cp_index  = cp_index_reg;
-  assign list_tps_index = tps_index_reg;
 
   // Map RAMs: two banks for each read port
-  wire                   write_now = building_reg & group_end;
+  wire                   write_now = step & group_end;
   wire [WORD_ADDR_W-1:0] write_address = carrier_reg[WORD_ADDR_W+2:3];
   wire [     WORD_W-1:0] router_word[0:1];
   wire [     WORD_W-1:0] pass_word[0:1];

@@ -308,6 +308,7 @@ module ool_host #(
   ) u_tables (
       .clk             (clk),
       .rst             (rst),
+      .read_enable     (s_apb_psel & ~s_apb_penable),
       .read_address    (address),
       .read_data       (table_rdata),
       .read_hit        (table_hit),

@@ -5,7 +5,8 @@ module ool_host_tables #(
 ) (
     input  wire                 clk,
     input  wire                 rst,
-    // APB side
+    // APB side, read_enable in the setup cycle
+    input  wire                 read_enable,
     input  wire [         15:0] read_address,
     output reg  [         31:0] read_data,
     output reg                  read_hit,
@@ -28,7 +29,7 @@ module ool_host_tables #(
     output wire [4*49*16-1:0] fir_table,
     input  wire                 cp_rd_mode,
     input  wire [          7:0] cp_rd_index,
-    output reg  [         12:0] cp_rd_carrier,
+    output wire [         12:0] cp_rd_carrier,
     output wire [          7:0] cp_count_2k,
     output wire [          7:0] cp_count_8k,
     // Carrier map
@@ -57,31 +58,47 @@ module ool_host_tables #(
   localparam [15:0] BASE_FIR = 16'hA00;
   localparam [15:0] END_FIR = 16'hE00;
 
-  // Shadow and active banks
-  reg [CARRIER_W-1:0] cp_2k_shadow[0:CP_2K_SIZE-1];
-  reg [CARRIER_W-1:0] cp_8k_shadow[0:CP_8K_SIZE-1];
-  reg [CARRIER_W-1:0] tps_2k_shadow[0:TPS_2K_SIZE-1];
-  reg [CARRIER_W-1:0] tps_8k_shadow[0:TPS_8K_SIZE-1];
+  // Continual-pilot and TPS lists share a word: CP entry in [12:0], TPS entry in [25:13]
+  localparam integer LIST_WORDS = 256;
+  localparam integer LIST_W = 2 * CARRIER_W;
+  localparam [7:0] CP_8K_WORD = 8'd64;
+  localparam [7:0] TPS_8K_WORD = 8'd32;
+  localparam [7:0] LAST_WORD = 8'd255;
+
+  // Registers of the shadow and active banks
   reg [FIR_COEF_W-1:0] fir_shadow[0:FIR_WORDS-1];
   reg [31:0] count_shadow_reg;
-  reg [CARRIER_W-1:0] cp_2k_active[0:CP_2K_SIZE-1];
-  reg [CARRIER_W-1:0] cp_8k_active[0:CP_8K_SIZE-1];
-  reg [CARRIER_W-1:0] tps_2k_active[0:TPS_2K_SIZE-1];
-  reg [CARRIER_W-1:0] tps_8k_active[0:TPS_8K_SIZE-1];
   reg [FIR_COEF_W-1:0] fir_active[0:FIR_WORDS-1];
   reg [31:0] count_active_reg;
+  reg [31:0] count_copy_reg;
   reg pending_reg;
 
   // Address decode
   wire [15:0] waddr = {write_address[15:2], 2'b00};
-  wire [15:0] cp_8k_woffset = waddr - BASE_CP_8K;
-  wire [15:0] tps_8k_woffset = waddr - BASE_TPS_8K;
-  wire [ 7:0] cp_8k_windex = cp_8k_woffset[9:2];
-  wire [ 6:0] tps_8k_windex = tps_8k_woffset[8:2];
   wire [ 1:0] fir_wset = waddr[9:8] - BASE_FIR[9:8];
   wire [ 5:0] fir_wtap = waddr[7:2];
   wire [ 7:0] fir_windex = {1'b0, fir_wset, 5'd0} + {2'd0, fir_wset, 4'd0} + {7'd0, fir_wset[0]} +
                            {6'd0, fir_wset[1], 1'b0} + {2'd0, fir_wtap};
+
+  // List word and half of a table address
+  function [9:0] list_place;
+    input [15:0] address;
+    reg [15:0] offset;
+    begin
+      list_place = 10'd0;
+      if ((address >= BASE_CP_2K) && (address < BASE_CP_8K)) begin
+        list_place = {1'b1, 1'b0, 2'b00, address[7:2]};
+      end else if ((address >= BASE_CP_8K) && (address < BASE_TPS_2K)) begin
+        offset = address - BASE_CP_8K;
+        list_place = {1'b1, 1'b0, CP_8K_WORD + offset[9:2]};
+      end else if ((address >= BASE_TPS_2K) && (address < BASE_TPS_8K)) begin
+        list_place = {1'b1, 1'b1, 3'b000, address[6:2]};
+      end else if ((address >= BASE_TPS_8K) && (address < BASE_FIR)) begin
+        offset = address - BASE_TPS_8K;
+        list_place = {1'b1, 1'b1, TPS_8K_WORD + {1'b0, offset[8:2]}};
+      end
+    end
+  endfunction
 
   // Byte-masked merge of a 16-bit entry
   function [15:0] merge16;
@@ -105,7 +122,7 @@ module ool_host_tables #(
     end
   endfunction
 
-  // Activation: copy every shadow table into its active bank
+  // Activation switches the registers at once and starts the list copy
   wire activate_deferred = pending_reg & symbol_boundary;
   wire activate = activate_now | activate_deferred;
   integer index;
@@ -113,69 +130,161 @@ module ool_host_tables #(
   always @(posedge clk) begin
     if (rst) begin
       count_shadow_reg <= 32'd0;
-      count_active_reg <= 32'd0;
-      for (index = 0; index < CP_2K_SIZE; index = index + 1) begin
-        cp_2k_shadow[index] <= {CARRIER_W{1'b0}};
-        cp_2k_active[index] <= {CARRIER_W{1'b0}};
-      end
-      for (index = 0; index < CP_8K_SIZE; index = index + 1) begin
-        cp_8k_shadow[index] <= {CARRIER_W{1'b0}};
-        cp_8k_active[index] <= {CARRIER_W{1'b0}};
-      end
-      for (index = 0; index < TPS_2K_SIZE; index = index + 1) begin
-        tps_2k_shadow[index] <= {CARRIER_W{1'b0}};
-        tps_2k_active[index] <= {CARRIER_W{1'b0}};
-      end
-      for (index = 0; index < TPS_8K_SIZE; index = index + 1) begin
-        tps_8k_shadow[index] <= {CARRIER_W{1'b0}};
-        tps_8k_active[index] <= {CARRIER_W{1'b0}};
-      end
+      count_copy_reg   <= 32'd0;
       for (index = 0; index < FIR_WORDS; index = index + 1) begin
         fir_shadow[index] <= FIR_DEFAULT[index*FIR_COEF_W+:FIR_COEF_W];
         fir_active[index] <= FIR_DEFAULT[index*FIR_COEF_W+:FIR_COEF_W];
       end
     end else begin
       if (activate) begin
-        count_active_reg <= count_shadow_reg;
-        for (index = 0; index < CP_2K_SIZE; index = index + 1) begin
-          cp_2k_active[index] <= cp_2k_shadow[index];
-        end
-        for (index = 0; index < CP_8K_SIZE; index = index + 1) begin
-          cp_8k_active[index] <= cp_8k_shadow[index];
-        end
-        for (index = 0; index < TPS_2K_SIZE; index = index + 1) begin
-          tps_2k_active[index] <= tps_2k_shadow[index];
-        end
-        for (index = 0; index < TPS_8K_SIZE; index = index + 1) begin
-          tps_8k_active[index] <= tps_8k_shadow[index];
-        end
+        count_copy_reg <= count_shadow_reg;
         for (index = 0; index < FIR_WORDS; index = index + 1) begin
           fir_active[index] <= fir_shadow[index];
         end
       end
 
-      // Shadow writes
+      // Shadow register writes
       if (write_enable) begin
         if (waddr == ADDR_TABLE_COUNT) begin
           count_shadow_reg[15:0]  <= merge16(count_shadow_reg[15:0], write_data, write_strobe);
           count_shadow_reg[31:16] <= merge16(count_shadow_reg[31:16], write_data >> 16,
                                              write_strobe >> 2);
-        end else if ((waddr >= BASE_CP_2K) && (waddr < BASE_CP_8K)) begin
-          cp_2k_shadow[waddr[7:2]] <= merge_carrier(cp_2k_shadow[waddr[7:2]], write_data,
-                                              write_strobe);
-        end else if ((waddr >= BASE_CP_8K) && (waddr < BASE_TPS_2K)) begin
-          cp_8k_shadow[cp_8k_windex] <= merge_carrier(cp_8k_shadow[cp_8k_windex], write_data, write_strobe);
-        end else if ((waddr >= BASE_TPS_2K) && (waddr < BASE_TPS_8K)) begin
-          tps_2k_shadow[waddr[6:2]] <= merge_carrier(tps_2k_shadow[waddr[6:2]], write_data,
-                                               write_strobe);
-        end else if ((waddr >= BASE_TPS_8K) && (waddr < BASE_FIR)) begin
-          tps_8k_shadow[tps_8k_windex] <= merge_carrier(tps_8k_shadow[tps_8k_windex], write_data, write_strobe);
         end else if ((waddr >= BASE_FIR) && (waddr < END_FIR) && ({2'd0, fir_wtap} < FIR_TAPS[7:0])) begin
           fir_shadow[fir_windex] <= merge16(fir_shadow[fir_windex], write_data, write_strobe);
         end
       end
     end
   end
+
+  // Shadow lists: APB reads in the setup cycle, so the word is out at decode and
+  // kept for the merge of a write in the completing cycle
+  wire [9:0] read_place = list_place({read_address[15:2], 2'b00});
+  wire [9:0] write_place = list_place(waddr);
+  wire apb_list_read = read_enable & read_place[9];
+  wire apb_list_write = write_enable & write_place[9];
+  wire [LIST_W-1:0] shadow_rdata;
+  reg apb_read_q_reg;
+  reg read_tps_q_reg;
+  reg [LIST_W-1:0] apb_word_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      apb_read_q_reg <= 1'b0;
+    end else begin
+      apb_read_q_reg <= apb_list_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (apb_list_read) begin
+      read_tps_q_reg <= read_place[8];
+    end
+    if (apb_read_q_reg) begin
+      apb_word_reg <= shadow_rdata;
+    end
+  end
+
+  wire [CARRIER_W-1:0] old_cp = apb_word_reg[CARRIER_W-1:0];
+  wire [CARRIER_W-1:0] old_tps = apb_word_reg[LIST_W-1:CARRIER_W];
+  wire [LIST_W-1:0] merged_word = write_place[8] ?
+      {merge_carrier(old_tps, write_data, write_strobe), old_cp} :
+      {old_tps, merge_carrier(old_cp, write_data, write_strobe)};
+
+  // List copy into the active RAMs, one word per cycle. A word the APB is about
+  // to overwrite before the copy reached it is copied first from the word read
+  // at decode, and marked so that the copy skips it.
+  reg copy_reading_reg;
+  reg [7:0] copy_index_reg;
+  reg [LIST_WORDS-1:0] copied_reg;
+  reg fetch_valid_reg;
+  reg [7:0] fetch_index_reg;
+  reg early_valid_reg;
+  reg [7:0] early_index_reg;
+  reg [LIST_W-1:0] early_word_reg;
+  reg copy_active_reg;
+  reg copy_deferred_reg;
+  reg copy_done_reg;
+  reg loaded_reg;
+
+  wire copy_skip = copy_reading_reg & copied_reg[copy_index_reg];
+  wire copy_read = copy_reading_reg & ~copy_skip & ~apb_list_read & ~apb_list_write & ~early_valid_reg;
+  wire copy_step = copy_skip | copy_read;
+  wire early_copy = apb_list_write & copy_reading_reg & ~copied_reg[write_place[7:0]];
+  wire early_write = early_valid_reg & ~fetch_valid_reg;
+  wire active_write = fetch_valid_reg | early_write;
+  wire [7:0] active_index = fetch_valid_reg ? fetch_index_reg : early_index_reg;
+  wire [LIST_W-1:0] active_word = fetch_valid_reg ? shadow_rdata : early_word_reg;
+  wire copy_finish = copy_active_reg & ~copy_reading_reg & ~fetch_valid_reg & ~early_valid_reg &
+      ~activate;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_reading_reg  <= 1'b0;
+      copy_index_reg    <= 8'd0;
+      copied_reg        <= {LIST_WORDS{1'b0}};
+      fetch_valid_reg   <= 1'b0;
+      fetch_index_reg   <= 8'd0;
+      early_valid_reg   <= 1'b0;
+      copy_active_reg   <= 1'b0;
+      copy_deferred_reg <= 1'b0;
+      copy_done_reg     <= 1'b0;
+      loaded_reg        <= 1'b0;
+    end else begin
+      copy_done_reg <= copy_finish;
+      if (copy_finish) begin
+        copy_active_reg <= 1'b0;
+        loaded_reg      <= 1'b1;
+      end
+      if (activate) begin
+        copy_active_reg   <= 1'b1;
+        // Start again from the first word, dropping the words in flight
+        copy_reading_reg  <= 1'b1;
+        copy_index_reg    <= 8'd0;
+        copied_reg        <= {LIST_WORDS{1'b0}};
+        fetch_valid_reg   <= 1'b0;
+        early_valid_reg   <= 1'b0;
+        copy_deferred_reg <= activate_deferred & ~activate_now;
+      end else begin
+        fetch_valid_reg <= copy_read;
+        if (copy_read) begin
+          fetch_index_reg <= copy_index_reg;
+          copied_reg[copy_index_reg] <= 1'b1;
+        end
+        if (copy_step) begin
+          copy_index_reg <= copy_index_reg + 1'b1;
+          if (copy_index_reg == LAST_WORD) begin
+            copy_reading_reg <= 1'b0;
+          end
+        end
+        if (early_copy) begin
+          early_valid_reg <= 1'b1;
+          copied_reg[write_place[7:0]] <= 1'b1;
+        end else if (early_write) begin
+          early_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (early_copy) begin
+      early_index_reg <= write_place[7:0];
+      early_word_reg  <= apb_word_reg;
+    end
+  end
+
+  // Shadow list RAM
+  ool_ram_sp #(
+      .DEPTH(LIST_WORDS),
+      .WIDTH(LIST_W)
+  ) u_shadow (
+      .clk  (clk),
+      .en   (apb_list_read | apb_list_write | copy_read),
+      .we   (apb_list_write),
+      .addr (apb_list_write ? write_place[7:0] : (apb_list_read ? read_place[7:0] : copy_index_reg)),
+      .wdata(merged_word),
+      .rdata(shadow_rdata)
+  );
 
   // Deferred commit waits for a symbol boundary
   always @(posedge clk) begin
@@ -194,28 +303,20 @@ module ool_host_tables #(
 
   // APB reads return the shadow bank
   wire [15:0] raddr = {read_address[15:2], 2'b00};
-  wire [15:0] cp_8k_roffset = raddr - BASE_CP_8K;
-  wire [15:0] tps_8k_roffset = raddr - BASE_TPS_8K;
-  wire [ 7:0] cp_8k_rindex = cp_8k_roffset[9:2];
-  wire [ 6:0] tps_8k_rindex = tps_8k_roffset[8:2];
   wire [ 1:0] fir_rset = raddr[9:8] - BASE_FIR[9:8];
   wire [ 5:0] fir_rtap = raddr[7:2];
   wire [ 7:0] fir_rindex = {1'b0, fir_rset, 5'd0} + {2'd0, fir_rset, 4'd0} + {7'd0, fir_rset[0]} +
                            {6'd0, fir_rset[1], 1'b0} + {2'd0, fir_rtap};
+  wire [CARRIER_W-1:0] read_entry = read_tps_q_reg ? shadow_rdata[LIST_W-1:CARRIER_W] :
+      shadow_rdata[CARRIER_W-1:0];
 
   always @(*) begin
     read_hit  = 1'b1;
     read_data = 32'd0;
     if (raddr == ADDR_TABLE_COUNT) begin
       read_data = count_shadow_reg;
-    end else if ((raddr >= BASE_CP_2K) && (raddr < BASE_CP_8K)) begin
-      read_data = {19'd0, cp_2k_shadow[raddr[7:2]]};
-    end else if ((raddr >= BASE_CP_8K) && (raddr < BASE_TPS_2K)) begin
-      read_data = {19'd0, cp_8k_shadow[cp_8k_rindex]};
-    end else if ((raddr >= BASE_TPS_2K) && (raddr < BASE_TPS_8K)) begin
-      read_data = {19'd0, tps_2k_shadow[raddr[6:2]]};
-    end else if ((raddr >= BASE_TPS_8K) && (raddr < BASE_FIR)) begin
-      read_data = {19'd0, tps_8k_shadow[tps_8k_rindex]};
+    end else if (read_place[9]) begin
+      read_data = {19'd0, read_entry};
     end else if ((raddr >= BASE_FIR) && (raddr < END_FIR) && ({2'd0, fir_rtap} < FIR_TAPS[7:0])) begin
       read_data = {{16{fir_shadow[fir_rindex][FIR_COEF_W-1]}}, fir_shadow[fir_rindex]};
     end else begin
@@ -231,6 +332,15 @@ module ool_host_tables #(
                        (count_shadow_reg[23:16] > TPS_2K_SIZE[7:0]) |
                        (count_shadow_reg[31:24] > TPS_8K_SIZE[7:0]);
 
+  // The counts switch with the lists, when the copy ends
+  always @(posedge clk) begin
+    if (rst) begin
+      count_active_reg <= 32'd0;
+    end else if (copy_done_reg) begin
+      count_active_reg <= count_copy_reg;
+    end
+  end
+
   assign cp_count_2k = count_active_reg[7:0];
   assign cp_count_8k = count_active_reg[15:8];
 
@@ -242,35 +352,51 @@ module ool_host_tables #(
     end
   endgenerate
 
-  // Continual-pilot read port for acquisition
+  // Continual-pilot copy for acquisition, read by index. A read that meets a
+  // copy write returns the previous word.
+  wire [CARRIER_W-1:0] search_rdata;
+  wire [7:0] search_word = (cp_rd_mode == MODE_8K) ? CP_8K_WORD + cp_rd_index : {2'b00, cp_rd_index[5:0]};
+  reg search_valid_reg;
+
   always @(posedge clk) begin
-    if (cp_rd_mode == MODE_8K) begin
-      cp_rd_carrier <= (cp_rd_index < CP_8K_SIZE[7:0]) ? cp_8k_active[cp_rd_index] : {CARRIER_W{1'b0}};
+    if (rst) begin
+      search_valid_reg <= 1'b0;
     end else begin
-      cp_rd_carrier <= cp_2k_active[cp_rd_index[5:0]];
+      search_valid_reg <= (cp_rd_mode != MODE_8K) || (cp_rd_index < CP_8K_SIZE[7:0]);
     end
   end
 
-  // List ports for the carrier-map builder
-  wire [7:0] list_cp_index;
-  wire [6:0] list_tps_index;
-  reg  [CARRIER_W-1:0] list_cp_carrier;
-  reg  [CARRIER_W-1:0] list_tps_carrier;
+  ool_ram_sp #(
+      .DEPTH(LIST_WORDS),
+      .WIDTH(CARRIER_W)
+  ) u_search (
+      .clk  (clk),
+      .en   (1'b1),
+      .we   (active_write),
+      .addr (active_write ? active_index : search_word),
+      .wdata(active_word[CARRIER_W-1:0]),
+      .rdata(search_rdata)
+  );
+
+  assign cp_rd_carrier = (loaded_reg & search_valid_reg) ? search_rdata : {CARRIER_W{1'b0}};
+
+  // Active lists for the carrier-map builder, which waits while the copy writes
   wire list_mode;
+  wire list_rd_en;
+  wire [7:0] list_rd_addr;
+  wire [LIST_W-1:0] list_rd_data;
 
-  always @(*) begin
-    if (list_mode == MODE_8K) begin
-      list_cp_carrier  = (list_cp_index < CP_8K_SIZE[7:0]) ? cp_8k_active[list_cp_index]
-                                                      : {CARRIER_W{1'b1}};
-      list_tps_carrier = (list_tps_index < TPS_8K_SIZE[6:0]) ? tps_8k_active[list_tps_index]
-                                                        : {CARRIER_W{1'b1}};
-    end else begin
-      list_cp_carrier  = (list_cp_index < CP_2K_SIZE[7:0]) ? cp_2k_active[list_cp_index[5:0]]
-                                                      : {CARRIER_W{1'b1}};
-      list_tps_carrier = (list_tps_index < TPS_2K_SIZE[6:0]) ? tps_2k_active[list_tps_index[4:0]]
-                                                        : {CARRIER_W{1'b1}};
-    end
-  end
+  ool_ram_sp #(
+      .DEPTH(LIST_WORDS),
+      .WIDTH(LIST_W)
+  ) u_active (
+      .clk  (clk),
+      .en   (active_write | list_rd_en),
+      .we   (active_write),
+      .addr (active_write ? active_index : list_rd_addr),
+      .wdata(active_word),
+      .rdata(list_rd_data)
+  );
 
   // Carrier map
   ool_cmap #(
@@ -278,8 +404,8 @@ module ool_host_tables #(
   ) u_cmap (
       .clk             (clk),
       .rst             (rst),
-      .build_now       (activate_now),
-      .build_deferred  (activate_deferred),
+      .build_now       (copy_done_reg & ~copy_deferred_reg),
+      .build_deferred  (copy_done_reg & copy_deferred_reg),
       .symbol_boundary (symbol_boundary),
       .pass_start      (pass_start),
       .passes_running  (passes_running),
@@ -288,11 +414,11 @@ module ool_host_tables #(
       .lfsr_poly       (lfsr_poly),
       .lfsr_seed       (lfsr_seed),
       .list_mode       (list_mode),
-      .list_cp_index   (list_cp_index),
-      .list_cp_carrier (list_cp_carrier),
+      .list_rd_en      (list_rd_en),
+      .list_rd_addr    (list_rd_addr),
+      .list_rd_grant   (~active_write),
+      .list_rd_data    (list_rd_data),
       .list_cp_count   (list_mode ? count_active_reg[15:8] : count_active_reg[7:0]),
-      .list_tps_index  (list_tps_index),
-      .list_tps_carrier(list_tps_carrier),
       .list_tps_count  (list_mode ? count_active_reg[31:24] : count_active_reg[23:16]),
       .router_addr     (cmap_router_addr),
       .router_data     (cmap_router_data),

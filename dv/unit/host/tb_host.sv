@@ -9,6 +9,8 @@ module tb_host;
   localparam int WatchdogCycles = 3000000;
   localparam int StepsTimeout = 20000;
   localparam int MapTimeout = 200000;
+  // The lists and counts take effect once the 256-word list copy has run
+  localparam int ListCopyCycles = 300;
 
   // Register offsets
   localparam logic [15:0] RegId = 16'h000;
@@ -1163,7 +1165,7 @@ module tb_host;
     wait_go(seen);
     if (!seen) fail("no go pulse after GO in IDLE with SP_CFG 12/3");
     gstate = GST_ACQUIRE;
-    idle(4);
+    idle(ListCopyCycles);
     active = model_bank();
     check_active(active, "after GO", mismatches);
 
@@ -1175,8 +1177,28 @@ module tb_host;
     idle(4);
     apb_read(RegStatus, status);
     if (status[StatusCommitPending]) fail("COMMIT_PENDING set after COMMIT in ACQUIRE");
+    idle(ListCopyCycles);
     active = model_bank();
     check_active(active, "after COMMIT in ACQUIRE", mismatches);
+
+    // CP_8K[191] sits in the last list word, so the copy has not reached it
+    // yet when the write completes
+    note("a list write during the copy reaches only the shadow bank");
+    change_some_tables();
+    apb_write(RegCtrl, CtrlCommit);
+    active = model_bank();
+    cp8k_model[191] = ~active.cp8k[191];
+    apb_write(RegCp8k + 16'(4 * 191), {19'd0, cp8k_model[191]}, 4'b0011);
+    cp8k_model[190] = {5'h15, active.cp8k[190][7:0]};
+    apb_write(RegCp8k + 16'(4 * 190), {16'h0000, 8'h15, 8'hFF}, 4'b0010);
+    check_read(RegCp8k + 16'(4 * 191), {19'd0, cp8k_model[191]}, "CP_8K[191] written during the copy");
+    check_read(RegCp8k + 16'(4 * 190), {19'd0, cp8k_model[190]}, "CP_8K[190] merged during the copy");
+    idle(ListCopyCycles);
+    check_active(active, "after writes during the copy", mismatches);
+    apb_write(RegCtrl, CtrlCommit);
+    idle(ListCopyCycles);
+    active = model_bank();
+    check_active(active, "after the COMMIT that follows", mismatches);
 
     for (int round = 0; round < 2; round++) begin
       logic [ 2:0] state;
@@ -1223,6 +1245,7 @@ module tb_host;
       idle(4);
       apb_read(RegStatus, status);
       if (status[StatusCommitPending]) fail("COMMIT_PENDING still set after the symbol boundary");
+      idle(ListCopyCycles);
       check_active(pending, "after the symbol boundary", mismatches);
       if (mismatches != 0) begin
         pass_start = 1'b1;
@@ -1243,6 +1266,7 @@ module tb_host;
       idle(4);
       apb_read(RegStatus, status);
       if (status[StatusCommitPending]) fail("COMMIT_PENDING set outside TRACK/LOCKED");
+      idle(ListCopyCycles);
       active = model_bank();
       check_active(active, round == 0 ? "after COMMIT in DRAIN" : "after COMMIT in IDLE",
                    mismatches);
@@ -1253,7 +1277,7 @@ module tb_host;
     apb_write(RegCtrl, CtrlGo);
     wait_go(seen);
     if (!seen) fail("no go pulse on the second GO");
-    idle(4);
+    idle(ListCopyCycles);
     active = model_bank();
     check_active(active, "after the second GO", mismatches);
     gstate = GST_IDLE;
