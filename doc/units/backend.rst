@@ -200,3 +200,66 @@ Cascade path
 The cascade read port is driven by the cascade receiver (doc/units/cascade.rst).
 The combiner's own test drives it from a model, and the cascade tests check the
 receiver's side of the same timing. No top-level test runs a second chip yet.
+
+Host registers and tables
+-------------------------
+
+ool_host decodes APB4 and holds the registers, the counters and the interrupt
+status. ool_host_tables holds the shadowed tables and ool_cmap builds the
+carrier map from them.
+
+The FIR sets and TABLE_COUNT are registers. The CP and TPS lists share 256
+words of 26 bits, the CP entry in [12:0] and the TPS entry in [25:13]: CP 2K at
+words 0 to 63 and CP 8K at 64 to 255, TPS 2K at words 0 to 31 and TPS 8K at 32
+to 127. Three RAMs (ool_ram_sp) hold them.
+
+=========== ============ =======================================================
+RAM         Words x bits Use
+=========== ============ =======================================================
+u_shadow    256 x 26     Shadow lists, read and written by the APB and read by
+                         the copy
+u_active    256 x 26     Active lists for the carrier-map builder
+u_search    256 x 13     Active CP list for acquisition (cp_rd_index)
+=========== ============ =======================================================
+
+An APB access reads the shadow word in its setup cycle, so a read returns it
+at decode and a write merges its byte strobes into it and writes it back in
+the completing cycle. GO and COMMIT switch the FIR sets at once and start the
+list copy, one word per cycle, which yields the shadow RAM to the APB. The
+counts switch when the copy ends, and the copy's end starts the map build
+(deferred or not, as the activation was). A list write that arrives before
+the copy has read its word first copies the old word into the active RAMs and
+marks it, so that the copy skips it. Acquisition reads that meet a copy write
+return the previous word.
+
+The map builder holds the next entry of each list in a register and fetches
+the following one after a hit, one read in flight at a time, and waits while
+the copy writes the active RAM. Each hit costs two cycles, so an 8K map takes
+about 7,300 cycles (host_cmap).
+
+COUNT0 to COUNT15 count the bits of count_events. COUNT16 counts
+casc_tx_overflow on its own input, so an overflow and a dropped output cell in
+one cycle both count.
+
+Synthesized alone at the slow corner for 360 MHz before placement (the
+synthesis script of make synth with ool_host as top; no make target runs
+this), ool_host has 43,138 cells and 11,304 registers and the worst slack is
+378 ps, in the rate divider. With the lists in flops it had 67,306 cells and
+17,554 registers.
+
+================== =============================================================
+Test               What it shows
+================== =============================================================
+host_regs          Reset values, read-only and unmapped addresses, byte
+                   strobes, all seventeen counters under random simultaneous
+                   events, saturation, a clear in the cycle of an event
+host_tables        Shadow and active banks through GO and COMMIT in every
+                   state, a refused write while a COMMIT is pending, and full
+                   and strobed list writes while the list copy runs, which
+                   reach the shadow bank only
+host_cmap          The carrier map built from the team's tables in 2K and 8K,
+                   across a mode change and a COMMIT
+host_steps         The rate divider's steps and search ranges
+host_regs_random,  host_regs and host_tables from a random start state
+host_tables_random
+================== =============================================================
