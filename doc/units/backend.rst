@@ -260,6 +260,6 @@ host_tables        Shadow and active banks through GO and COMMIT in every
 host_cmap          The carrier map built from the team's tables in 2K and 8K,
                    across a mode change and a COMMIT
 host_steps         The rate divider's steps and search ranges
-host_regs_random,  host_regs and host_tables from a random start state
-host_tables_random
+host_regs_random   host_regs from a random start state
+host_tables_random host_tables from a random start state
 ================== =============================================================
