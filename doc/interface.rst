@@ -173,15 +173,15 @@ casc_tx_valid is high for every word of a segment and low for at least one
 word between segments. The master takes a word after a word with valid low as
 the first word of a segment.
 
-================ ========= ========= =====================================================
-Port             Clock     Delay     Minimum and maximum, in ps
-================ ========= ========= =====================================================
-casc_tx_clk      clk       output    56 and 556
-casc_tx_data     clk       output    56 and 556
-casc_tx_valid    clk       output    56 and 556
-casc_rx_data     casc_rx   input     5,556 and 11,111 after the rising edge of casc_rx_clk
-casc_rx_valid    casc_rx   input     5,556 and 11,111 after the rising edge of casc_rx_clk
-================ ========= ========= =====================================================
+================ =========== ========= ============================================
+Port             Clock       Delay     Minimum and maximum, in ps
+================ =========== ========= ============================================
+casc_tx_clk      clk         output    56 and 556
+casc_tx_data     clk         output    56 and 556
+casc_tx_valid    clk         output    56 and 556
+casc_rx_data     casc_rx_clk input     5,556 and 11,111 after its rising edge
+casc_rx_valid    casc_rx_clk input     5,556 and 11,111 after its rising edge
+================ =========== ========= ============================================
 
 The slave's three outputs leave registers on clk and change within the output
 window above, so at its pins the data change 8,333 ps after a rising edge of
@@ -266,22 +266,25 @@ faulty symbol is dropped, the master combines its own branches for that
 symbol, the CASC_DROP interrupt fires, and the fault is counted once as
 below.
 
-===================================================== =========== =================
-Fault                                                 Counted per Counter
-===================================================== =========== =================
-Word after an idle word that is not the sync word,    Segment     COUNT4 (CRC)
-a segment cut short by a new one, or a CRC mismatch
-Symbol not complete by the deadline                   Master pass COUNT5 (late)
-Symbol index outside the master's window, reserved    Symbol      COUNT6 (misindexed)
-header bits set, or f + n above K
-Symbol with a carrier gap at the deadline             Master pass COUNT7 (incomplete)
-Segment or symbol sent twice, a symbol resent after   Symbol      COUNT15 (duplicate
-the master used it, or a symbol two or three ahead                or early)
-of the master
-===================================================== =========== =================
+========================== =========== =================================================
+Counter                    Counted per Fault
+========================== =========== =================================================
+COUNT4 (CRC)               Segment     A word after an idle word that is not the sync
+                                       word, a segment cut short by a new one, or a CRC
+                                       mismatch
+COUNT5 (late)              Pass        Symbol not complete by the deadline
+COUNT6 (misindexed)        Symbol      Reserved header bits set, f + n above K, or an
+                                       index more than three ahead or four behind the
+                                       master's next symbol
+COUNT7 (incomplete)        Pass        Symbol with a carrier gap at the deadline
+COUNT15 (duplicate, early) Symbol      A segment or symbol sent twice, a symbol resent
+                                       after the master used it, or an index two or
+                                       three ahead of the master's next symbol
+========================== =========== =================================================
 
-Segments of a symbol that the master has already passed without it are
-dropped without a further count, because the pass counted it late. A reset of
+The master's next symbol is the one after the last it combined. Segments of
+a symbol one to four behind it that the master did not use are dropped
+without a further count, because the pass counted the symbol late. A reset of
 the receive domain (casc_rx_rst_n) drops every cascade symbol in flight
 without a count. After casc_rx_rst_n rises, the first word accepted is the
 one at the sixth rising edge of casc_rx_clk. The slave counts sums lost for
