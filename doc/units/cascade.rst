@@ -381,10 +381,18 @@ directed into or written to a complete or locked slot, a complete slot stays
 so until used or retired, copy and read never meet), ool_casc_gate_checker (a
 drain pass is never held, the wait never exceeds the deadline, valid/ready
 rules), ool_casc_tx_checker (words change only after the phase strobe,
-segment length matches its header) and ool_casc_tx_buffer_checker (order and
+segment length matches its header, first sync words no closer than the
+pacing limit) and ool_casc_tx_buffer_checker (order and
 count of entries, level, head held until taken, a bank never read and written
 in one cycle). The buffer checker also asserts that a symbol offered by the
 gate stays available until its release and that only candidates expire.
+
+make formal checks the transmit buffer (formal/ool_casc_tx_buffer.sby) at
+eight entries of one bit, bounded to 16 cycles: entries leave in order and
+exactly once, the level equals the entries held, the head is offered within
+three cycles and holds until taken. A read that ignores a write to its own
+bank fails at cycle 9. An unbounded proof and a depth of 24 did not finish
+within the 480 s limit.
 
 Not built
 ---------
