@@ -377,6 +377,10 @@ Offset  Name             Access Fields (reset value)
 0x06C   DETECT           RO     [10:0] integer carrier offset, signed. [17:16] pilot phase
 0x070   CLOCK_OFFSET     RO     Farrow rate word minus its nominal value, signed, in units
                                 of 2^-30 input samples per output sample
+0x078   DOPPLER_EST      RO     [15:0] Doppler estimate D of the last combine pass, on the
+                                scale of the DOPPLER thresholds (reset 0, saturates at
+                                0xFFFF). It follows the generator's truth within 16 plus
+                                25 % of the truth's median over the measured symbols
 0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean ``|H|^2 / sigma^2``, 1.0 = 16.
                                 Within 1 dB of the branch's channel power over its
                                 noise variance at 8 dB and more, and within 1.5 dB

@@ -34,6 +34,7 @@
 #define OOL_SYMBOL            0x068u
 #define OOL_DETECT            0x06Cu
 #define OOL_CLOCK_OFFSET      0x070u
+#define OOL_DOPPLER_EST       0x078u
 #define OOL_BRANCH_MER(b)     (0x080u + 0x10u * (b))
 #define OOL_BRANCH_CFO(b)     (0x084u + 0x10u * (b))
 #define OOL_BRANCH_AGC(b)     (0x088u + 0x10u * (b))

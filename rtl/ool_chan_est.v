@@ -84,7 +84,8 @@ module ool_chan_est #(
     m_inv_tag,
     m_inv_log2n,
     branch_mer,
-    interp_cubic
+    interp_cubic,
+    doppler_metric
 );
 
   `include "ool_defs.vh"
@@ -193,6 +194,7 @@ module ool_chan_est #(
   output wire [LOG2N_W-1:0] m_inv_log2n;
   output wire [NB*NOISE_W-1:0] branch_mer;
   output wire interp_cubic;
+  output wire [15:0] doppler_metric;
 
 
   // Cell router
@@ -716,7 +718,8 @@ module ool_chan_est #(
       .s_re       (doppler_re),
       .s_im       (doppler_im),
       .s_energy   (doppler_energy),
-      .cubic      (doppler_cubic)
+      .cubic      (doppler_cubic),
+      .metric     (doppler_metric)
   );
 
   // CIR staging, one valid branch per symbol in turn

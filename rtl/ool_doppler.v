@@ -10,7 +10,8 @@ module ool_doppler (
     s_re,
     s_im,
     s_energy,
-    cubic
+    cubic,
+    metric
 );
 
   `include "ool_defs.vh"
@@ -24,6 +25,11 @@ module ool_doppler (
   localparam integer LEAD_W = 6;
   localparam integer COMPARE_W = SQUARE_W - 8;
   localparam integer NIBBLE_PRODUCT_W = 20;
+  localparam integer METRIC_W = 16;
+  localparam integer QUOTIENT_W = COMPARE_W;
+  localparam integer STEP_W = 5;
+  localparam integer LAST_STEP_VALUE = COMPARE_W - 1;
+  localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_VALUE[STEP_W-1:0];
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_NORMALIZE = 3'd1;
@@ -43,6 +49,7 @@ module ool_doppler (
   input wire [TERM_W-1:0] s_im;
   input wire [TERM_W-1:0] s_energy;
   output wire cubic;
+  output wire [METRIC_W-1:0] metric;
 
   // Correlation of pilots four symbols apart and their mean power, over the pass.
   // Each 48-bit sum is kept as two 24-bit halves with the low half's carry
@@ -272,6 +279,54 @@ module ool_doppler (
     end
   end
 
-  assign cubic = cubic_reg;
+  // Divide the gap by the energy square, one quotient bit a cycle
+  // The register shows the same ratio the thresholds are compared with, so
+  // firmware reads D on the threshold's own scale. One pass gives time for a
+  // serial divider, which keeps a divide array out of the datapath.
+  reg divide_busy_reg;
+  reg [STEP_W-1:0] divide_step_reg;
+  reg [COMPARE_W-1:0] dividend_reg;
+  reg [15:0] remainder_reg;
+  reg [15:0] divisor_reg;
+  reg [QUOTIENT_W-2:0] quotient_reg;
+  reg [METRIC_W-1:0] metric_reg;
+
+  wire [16:0] remainder_shifted = {remainder_reg, dividend_reg[COMPARE_W-1]};
+  wire [16:0] remainder_less = remainder_shifted - {1'b0, divisor_reg};
+  wire remainder_fits = !remainder_less[16];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      divide_busy_reg <= 1'b0;
+      divide_step_reg <= {STEP_W{1'b0}};
+      metric_reg      <= {METRIC_W{1'b0}};
+    end else if (state_reg == ST_DECIDE) begin
+      divide_busy_reg <= (energy_square_high != 16'd0);
+      divide_step_reg <= LAST_STEP;
+    end else if (divide_busy_reg) begin
+      divide_step_reg <= divide_step_reg - 1'b1;
+      if (divide_step_reg == {STEP_W{1'b0}}) begin
+        divide_busy_reg <= 1'b0;
+        metric_reg <= (|quotient_reg[QUOTIENT_W-2:METRIC_W-1]) ? {METRIC_W{1'b1}}
+            : {quotient_reg[METRIC_W-2:0], remainder_fits};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_DECIDE) begin
+      dividend_reg  <= gap_reg;
+      divisor_reg   <= energy_square_high;
+      remainder_reg <= 16'd0;
+      quotient_reg  <= {(QUOTIENT_W - 1) {1'b0}};
+    end else if (divide_busy_reg) begin
+      dividend_reg  <= {dividend_reg[COMPARE_W-2:0], 1'b0};
+      remainder_reg <= remainder_fits ? remainder_less[15:0] : remainder_shifted[15:0];
+      quotient_reg  <= {quotient_reg[QUOTIENT_W-3:0], remainder_fits};
+    end
+  end
+
+  assign cubic  = cubic_reg;
+  assign metric = metric_reg;
 
 endmodule

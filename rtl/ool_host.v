@@ -91,6 +91,7 @@ module ool_host #(
     input  wire [                              10:0] det_offset,
     input  wire [                               1:0] det_phase,
     input  wire                                      interp_cubic,
+    input  wire [                              15:0] doppler_metric,
     input  wire [               NUM_BRANCHES*16-1:0] branch_mer,
     input  wire [               NUM_BRANCHES*32-1:0] cfo,
     input  wire [                              31:0] clock_offset,
@@ -135,6 +136,7 @@ module ool_host #(
   localparam [15:0] ADDR_SYMBOL = 16'h068;
   localparam [15:0] ADDR_DETECT = 16'h06C;
   localparam [15:0] ADDR_CLOCK_OFFSET = 16'h070;
+  localparam [15:0] ADDR_DOPPLER_EST = 16'h078;
   localparam [15:0] ADDR_BRANCH_BASE = 16'h080;
   localparam [15:0] ADDR_COUNT_BASE = 16'h0C0;
   localparam [15:0] ADDR_HISTORY = 16'h100;
@@ -563,6 +565,10 @@ module ool_host #(
       end
       ADDR_CLOCK_OFFSET: begin
         read_value  = clock_offset;
+        write_error = 1'b1;
+      end
+      ADDR_DOPPLER_EST: begin
+        read_value  = {16'd0, doppler_metric};
         write_error = 1'b1;
       end
       ADDR_HISTORY: begin

@@ -272,6 +272,7 @@ module ool_top #(
   wire [        ACC_W-1:0] sp_sum_q;
   wire [    NB*NOISE_W-1:0] branch_mer;
   wire                      interp_cubic;
+  wire [              15:0] doppler_metric;
 
   // Combine pass
   wire                      pass_valid;
@@ -773,7 +774,8 @@ module ool_top #(
       .m_inv_tag        (inv_tag),
       .m_inv_log2n      (inv_log2n),
       .branch_mer        (branch_mer),
-      .interp_cubic     (interp_cubic)
+      .interp_cubic     (interp_cubic),
+      .doppler_metric   (doppler_metric)
   );
 
   // Delay line
@@ -1080,6 +1082,7 @@ module ool_top #(
       .det_offset         (acq_int_offset),
       .det_phase          (acq_phase),
       .interp_cubic       (interp_cubic),
+      .doppler_metric     (doppler_metric),
       .branch_mer          (branch_mer),
       .cfo                (trk_cfo),
       .clock_offset       (trk_clock_offset),

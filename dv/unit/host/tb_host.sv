@@ -41,6 +41,7 @@ module tb_host;
   localparam logic [15:0] RegSymbol = 16'h068;
   localparam logic [15:0] RegDetect = 16'h06C;
   localparam logic [15:0] RegClockOffset = 16'h070;
+  localparam logic [15:0] RegDopplerEst = 16'h078;
   localparam logic [15:0] RegBranchBase = 16'h080;
   localparam logic [15:0] RegCountBase = 16'h0C0;
   localparam logic [15:0] RegHistory = 16'h100;
@@ -144,6 +145,7 @@ module tb_host;
   logic [10:0] det_offset = '0;
   logic [1:0] det_phase = '0;
   logic interp_cubic = 1'b0;
+  logic [15:0] doppler_metric = '0;
   logic [Branches*16-1:0] branch_mer = '0;
   logic [Branches*32-1:0] cfo = '0;
   logic [31:0] clock_offset = '0;
@@ -237,6 +239,7 @@ module tb_host;
       .det_offset      (det_offset),
       .det_phase       (det_phase),
       .interp_cubic    (interp_cubic),
+      .doppler_metric  (doppler_metric),
       .branch_mer      (branch_mer),
       .cfo             (cfo),
       .clock_offset    (clock_offset),
@@ -623,6 +626,7 @@ module tb_host;
         RegSymbol,
         RegDetect,
         RegClockOffset,
+        RegDopplerEst,
         RegHistory,
         RegHistoryLevel,
         RegTps,
@@ -648,7 +652,6 @@ module tb_host;
     unmapped = {
       16'h05C,
       16'h074,
-      16'h078,
       16'h07C,
       16'h114,
       16'h1FC,
@@ -689,6 +692,7 @@ module tb_host;
       det_offset = 11'($urandom());
       det_phase = 2'($urandom());
       clock_offset = $urandom();
+      doppler_metric = 16'($urandom());
       for (int b = 0; b < Branches; b++) begin
         branch_mer[16*b+:16] = 16'($urandom());
         cfo[32*b+:32] = $urandom();
@@ -701,6 +705,7 @@ module tb_host;
         fail($sformatf("STATUS 0x%08h, expected 0x%08h outside bits 4:3", status, expected));
       check_read(RegDetect, {14'd0, det_phase, 5'd0, det_offset}, "DETECT");
       check_read(RegClockOffset, clock_offset, "CLOCK_OFFSET");
+      check_read(RegDopplerEst, {16'd0, doppler_metric}, "DOPPLER_EST");
       for (int b = 0; b < Branches; b++) begin
         logic [CAPSTAT_W-1:0] capture;
         capture = capture_status[CAPSTAT_W*b+:CAPSTAT_W];
