@@ -230,8 +230,7 @@ when the receiver samples faster (a transmitter offset of +200 ppm, as the
 generators' --sfo gives it, is about e = -200 ppm). The guard copy of a symbol
 then lies N (1 + e) receiver samples after the guard, not N, and the lag that
 fits best is det_lag = 2 + round(N e). In 8K at 200 ppm the copy is 1.64
-samples away.
-A product at lag 8,192 then turns by 2 pi f 1.64 at frequency f (in cycles per
+samples away. A product at lag 8,192 then turns by 2 pi f 1.64 at frequency f (in cycles per
 sample), up to +/-4.3 rad at the band edges, so the sum cancels. The correlator
 therefore correlates the 8K signal at five lags at once, N - 2 to N + 2 (8,190
 to 8,194). Each lag step is 1/8,192 = 122 ppm, so for any offset within +/-200
@@ -268,8 +267,9 @@ the sample rate for a residual t, sin(pi 0.832 t) / (pi 0.832 t). det_cfo is
 the phase over the chosen lag, so it carries the whole offset times j / N.
 Near a lag midpoint (+/-61 and +/-183 ppm) the peaks of one run may choose
 neighbouring lags, and det_cfo then lies between their values while det_lag
-names the lag of the last peak. The tracking loops start from it and remove the rest, which turns a carrier by at
-most 0.48 rad per 8K symbol (guard 1/4, 251 carriers, two lags out). The area cost is the 8K product store, 2,048 x
+names the lag of the last peak. The tracking loops start from it and remove
+the rest, which turns a carrier by at most 0.48 rad per 8K symbol (guard 1/4,
+251 carriers, two lags out). The area cost is the 8K product store, 2,048 x
 199 bits instead of 2,048 x 55, 16 more multipliers of 12 x 12 and 8 more
 squares of 16 x 16.
 
@@ -294,18 +294,24 @@ reaches them in two other ways:
   a wrong best shift 10 and 3 times. Four transforms with the outer carriers
   moved by one bin passed 11 and 10 of 12, never with a wrong best shift. At
   +/-150 ppm four transforms passed 12 of 12, and at 0 ppm two passed 24 of 24.
-  The search therefore takes four transforms at an outer 8K lag and moves the
-  outer carriers at lags N +/- 2 (see Integer search). In 2K the carriers move
-  by at most 0.17 bins and nothing changes.
+  A second evaluation (guard 1/16, -60 kHz, seeds 1 to 8, two searches each)
+  found four transforms passing 16 of 16 at +/-120 ppm with carriers beyond
+  3,072 moved, and at +/-183 ppm 13 of 16 (-183) and 8 of 16 (+183) with
+  carriers moved from 2,560 or 3,072, never with a wrong best shift, where
+  unmoved carriers passed 8 of 16 with 2 and 3 wrong best shifts. The search
+  therefore takes four transforms at an outer 8K lag and moves the far
+  carriers (see Integer search). In 2K the carriers move by at most 0.17 bins
+  and nothing changes.
 * The windows are placed at multiples of N + G from det_start until the
   tracking loops run, so they drift by up to 2.05 samples per 8K symbol. The
   test vectors place every transform that way. Thirteen symbols of search and
   phase move the window by 27 samples at guard 1/4 (G/8 = 256) and 22 samples
   at guard 1/32 (G/8 = 32).
 
-The unit tests run every mode and guard pair at -200, 0 and +200 ppm, with
-carrier offsets out to +/-280 kHz and the integer offset at its search limit
-on some of them, and check the chosen 8K lag against the offset of the test.
+The unit tests run every mode and guard pair at -200, 0 and +200 ppm, and 8K
+also at +/-61, +/-120 and +/-183 ppm, with carrier offsets out to +/-280 kHz
+and the integer offset at its search limit on some of them, and check the
+chosen 8K lag against the offset of the test.
 
 Verification
 ------------
