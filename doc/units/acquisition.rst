@@ -296,9 +296,9 @@ reaches them in two other ways:
   +/-150 ppm four transforms passed 12 of 12, and at 0 ppm two passed 24 of 24.
   A second evaluation (guard 1/16, -60 kHz, seeds 1 to 8, two searches each)
   found four transforms passing 16 of 16 at +/-120 ppm with carriers beyond
-  3,072 moved, and at +/-183 ppm 13 of 16 (-183) and 8 of 16 (+183) with
+  3,072 moved, and at +/-183 ppm 13 of 16 (-183) and 7 or 8 of 16 (+183) with
   carriers moved from 2,560 or 3,072, never with a wrong best shift, where
-  unmoved carriers passed 8 of 16 with 2 and 3 wrong best shifts. The search
+  unmoved carriers passed 8 of 16 with 3 and 2 wrong best shifts. The search
   therefore takes four transforms at an outer 8K lag and moves the far
   carriers (see Integer search). In 2K the carriers move by at most 0.17 bins
   and nothing changes.
