@@ -44,7 +44,6 @@
     real max_delta = 0.5;
     int masks[2];
     string names[2] = '{"single", "combined"};
-    longint quiet;
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
     masks[0] = 1;
@@ -65,19 +64,7 @@
       if (run == 1) break;
 
       // Abort, drain the output FIFO, and replay the case from its start
-      host.write(RegCtrl, CtrlAbort);
-      wait_cycles(20);
-      host.check(RegStatus, StateIdle, 32'h7, "STATE after ABORT");
-      quiet = tc.symbol_clk() / 4;
-      while (cycle - sb.last_beat_cycle < quiet) wait_cycles(64);
-      $display("mrc_gain: output quiet at cycle %0d, restarting the case", cycle);
-      sb.close();
-      sb = new(tc, "out_cells_combined.txt");
-      sink.sb = sb;
-      history_event.delete();
-      history_symbol.delete();
-      history_branch.delete();
-      adc_model.restart({tc.folder, "/adc.hex"});
+      replay_case("out_cells_combined.txt");
     end
     gain = mer[1] - mer[0];
     $display("mrc_gain: single %.2f dB, combined %.2f dB, gain %.2f dB", mer[0], mer[1], gain);
