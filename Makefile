@@ -39,7 +39,7 @@ COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage mutants mutants-draw synth pnr pnr-summary versions clean
+.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary versions clean
 
 all: lint test elab
 
@@ -91,16 +91,34 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --unit $(UNIT) --count $(COUNT)
 
+# The flow scripts' folder comes from the environment (synth and pnr only)
+check_flow_home = \
+  if [ -z "$(FLOW_HOME)" ]; then \
+    echo "FLOW_HOME is not set: point it at the flow folder of OpenROAD-flow-scripts"; exit 1; \
+  fi; \
+  if [ ! -d "$(FLOW_HOME)" ]; then \
+    echo "FLOW_HOME is $(FLOW_HOME), which is not a folder"; exit 1; \
+  fi
+
 # Synthesis of the full build at the core clock
-FLOW_HOME ?= /opt/orfs/flow
 synth:
+	@$(check_flow_home)
 	mkdir -p $(BUILD)/synth
 	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(BUILD)/synth $(BUILD_FULL)) 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Synthesis of one unit alone (make synth-unit SYNTH_UNIT=ool_tracking SYNTH_UNIT_LIST="rtl/lib.f rtl/control.f")
+SYNTH_UNIT ?= ool_tracking
+SYNTH_UNIT_LIST ?= rtl/lib.f rtl/control.f
+synth-unit:
+	mkdir -p $(BUILD)/synth-$(SYNTH_UNIT)
+	FLOW_HOME=$(FLOW_HOME) $(call synth_unit_cmd,$(SYNTH_UNIT),$(SYNTH_UNIT_LIST),syn/unit.sdc,$(BUILD)/synth-$(SYNTH_UNIT) $(BUILD_FULL)) 2>&1 \
+	  | tee $(BUILD)/synth-$(SYNTH_UNIT)/synth.log
 
 # Layout of the small build through the stock flow
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(PNR_DIR)/synth/ool_top.v
 pnr:
+	@$(check_flow_home)
 	mkdir -p $(PNR_DIR)/synth
 	FLOW_HOME=$(FLOW_HOME) $(call synth_cmd,$(PNR_DIR)/synth $(BUILD_SMALL)) 2>&1 | tee $(PNR_DIR)/synth/synth.log
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
