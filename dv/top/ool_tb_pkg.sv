@@ -107,6 +107,14 @@ package ool_tb_pkg;
   localparam int CountSampleBreak = 12;
   localparam int CountOutOverflow = 14;
   localparam int CountCascDuplicate = 15;
+  localparam int CountCascTxOverflow = 16;
+  localparam int CountNumber = 17;
+  localparam int RegCount16 = 'h110;
+
+  // Counters 0 to 15 sit in one block, counter 16 after the TPS registers
+  function automatic int counter_address(int index);
+    return index < 16 ? 'h0C0 + 4 * index : RegCount16 + 4 * (index - 16);
+  endfunction
 
   // Signal constants
   localparam int SpSpacing = 12;
@@ -277,6 +285,8 @@ package ool_tb_pkg;
     string events[$];
     real model_mer;
     bit have_model;
+    real model_fixed_mer;
+    bit have_fixed;
     shortint tx_i[];
     shortint tx_q[];
 
@@ -557,6 +567,10 @@ package ool_tb_pkg;
       fd = $fopen({folder, "/model_mer.txt"}, "r");
       if (fd == 0) return;
       have_model = ($fscanf(fd, "%f", model_mer) == 1);
+      $fclose(fd);
+      fd = $fopen({folder, "/model_fixed_mer.txt"}, "r");
+      if (fd == 0) return;
+      have_fixed = ($fscanf(fd, "%f", model_fixed_mer) == 1);
       $fclose(fd);
     endfunction
 

@@ -358,7 +358,7 @@ module tb_top;
 
   task automatic check_counter(int index, int expected, string what);
     logic [31:0] value;
-    host.read(RegCountBase + 4 * index, value);
+    host.read(counter_address(index), value);
     $display("counter %0d (%s): %0d", index, what, value[15:0]);
     if (expected >= 0 && value[15:0] != expected)
       tb_error($sformatf("counter %0d (%s) is %0d, expected %0d", index, what, value[15:0],

@@ -29,7 +29,7 @@
     $display("apb_regs: reset values");
     foreach (regs[i]) host.check(regs[i].addr, regs[i].reset_value, 32'hFFFF_FFFF, regs[i].name);
     host.check(RegStatus, 32'h0, 32'h1F, "STATUS state and flags");
-    for (int i = 0; i < 16; i++) host.check(RegCountBase + 4 * i, 32'h0, 32'hFFFF_FFFF, "COUNT");
+    for (int i = 0; i < CountNumber; i++) host.check(counter_address(i), 32'h0, 32'hFFFF_FFFF, "COUNT");
 
     // Read and write every plain RW register
     $display("apb_regs: read and write");
@@ -49,14 +49,14 @@
     host.check(RegStatus, 32'h0, StatusCfgErr, "CFG_ERR after SP_CFG restored");
 
     // Counters clear on any write
-    for (int i = 0; i < 16; i++) begin
-      host.write(RegCountBase + 4 * i, 32'h1234_5678);
-      host.check(RegCountBase + 4 * i, 32'h0, 32'hFFFF_FFFF, "COUNT after write");
+    for (int i = 0; i < CountNumber; i++) begin
+      host.write(counter_address(i), 32'h1234_5678);
+      host.check(counter_address(i), 32'h0, 32'hFFFF_FFFF, "COUNT after write");
     end
 
     // Unmapped addresses
     $display("apb_regs: unmapped and read-only");
-    unmapped = '{'h05C, 'h074, 'h078, 'h07C, 'h110, 'h200, 'h3FC, 'hAC4, 'hAFC, 'hDC4,
+    unmapped = '{'h05C, 'h074, 'h078, 'h07C, 'h114, 'h200, 'h3FC, 'hAC4, 'hAFC, 'hDC4,
                  'hE00, 'h1000, 'h8000, 'hFFFC};
     foreach (unmapped[i]) begin
       host.read(unmapped[i], value, 1);
@@ -206,7 +206,7 @@
     host.check_wait = 1;
     foreach (regs[i]) host.check(regs[i].addr, regs[i].reset_value, 32'hFFFF_FFFF, regs[i].name);
     host.check(RegStatus, StateIdle, 32'h1F, "STATUS after core reset");
-    for (int i = 0; i < 16; i++) host.check(RegCountBase + 4 * i, 32'h0, 32'hFFFF, "COUNT");
+    for (int i = 0; i < CountNumber; i++) host.check(counter_address(i), 32'h0, 32'hFFFF, "COUNT");
     beats = sb.beats;
     wait_cycles(tc.symbol_clk());
     if (sb.beats != beats) tb_error("output beats after the core reset while IDLE");

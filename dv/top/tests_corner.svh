@@ -56,10 +56,13 @@
     int first;
     int back;
     int measured;
+    int skip = 2;
+    int count = 0;
     real mer;
     real limit_db = 1.0;
-    real model;
     void'($value$plusargs("model_margin=%f", limit_db));
+    void'($value$plusargs("mer_skip=%d", skip));
+    void'($value$plusargs("mer_symbols=%d", count));
     if (tc.dropout_branch.size() == 0) begin
       tb_error("the case has no dropout");
       return;
@@ -77,22 +80,25 @@
     // Run until the readmission limit has been output
     read_history();
     run_to_symbol(back + 8 + 2 < tc.n_symbols ? back + 8 + 2 : tc.n_symbols - 1, ok);
-    mer = sb.measure(1, 0, 1, measured);
+    mer = sb.measure(skip, count, 1, measured);
     $display("dropout: combined MER %.2f dB over %0d locked symbols", mer, measured);
+    if (count > 0 && measured < count)
+      tb_error($sformatf("only %0d of %0d symbols measured", measured, count));
     check_branch_events(branch, first, back);
     check_complete("dropout");
     expect_events('{EventLock, EventExcluded, EventRecovering, EventReadmitted}, "dropout");
     if (count_events(EventLoss) != 0) tb_error("LOSS during the dropout");
 
     // Combined MER against the fixed-point model of the same case
-    model = tc.figure("model_fixed_genie");
-    if (tc.has_figure("model_fixed"))
-      $display("dropout: fixed-point model %.2f dB with its own tracking", tc.figure("model_fixed"));
-    $display("dropout: design %.2f dB, fixed-point model with genie timing %.2f dB, difference %.2f dB (limit %.2f)",
-             mer, model, model - mer, limit_db);
-    if (model - mer > limit_db)
+    if (!tc.have_fixed) begin
+      tb_error("no fixed-point model MER in the case folder");
+      return;
+    end
+    $display("dropout: design %.2f dB, fixed-point model %.2f dB, difference %.2f dB (limit %.2f)",
+             mer, tc.model_fixed_mer, tc.model_fixed_mer - mer, limit_db);
+    if (tc.model_fixed_mer - mer > limit_db)
       tb_error($sformatf("combined MER %.2f dB is %.2f dB below the fixed-point model", mer,
-                         model - mer));
+                         tc.model_fixed_mer - mer));
   endtask
 
   // A branch that dies in mid-symbol and stays dead

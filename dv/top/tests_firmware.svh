@@ -16,11 +16,13 @@
     end
   endtask
 
-  // Per-branch MER estimate against the truth
-  task automatic check_branch_mer(int branch, real tolerance_db);
+  // Per-branch MER estimate against the truth, within 1 dB from 8 dB up and 1.5 dB below
+  // (interface specification, BRANCH0_MER) unless a tolerance is given
+  task automatic check_branch_mer(int branch, real tolerance_db = -1.0);
     logic [31:0] value;
     real estimate;
     real truth = tc.figure($sformatf("branch_snr_db_%0d", branch));
+    if (tolerance_db < 0.0) tolerance_db = truth >= 8.0 ? 1.0 : 1.5;
     host.read(RegBranchBase + 16 * branch, value);
     estimate = 10.0 * $log10((value[15:0] > 0 ? value[15:0] : 1) / 16.0);
     $display("branch: branch %0d MER register %0d = %.2f dB, truth %.2f dB, difference %.2f dB (limit %.1f)",
@@ -46,7 +48,7 @@
     real spacing = tc.carrier_spacing();
     real cfo_tolerance = 0.02;
     real clock_tolerance_ppm = 5.0;
-    real mer_tolerance = 1.0;
+    real mer_tolerance = -1.0;
     real nominal = tc.fs_adc / (2.0 * tc.fs_el);
     real expected_rate;
     real clock_ppm;

@@ -214,7 +214,7 @@
     real mer;
     real ideal;
     real tolerance = 0.5;
-    real mer_tolerance = 1.0;
+    real mer_tolerance = -1.0;
     string ideal_name = "model_ideal_mrc";
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
