@@ -111,7 +111,7 @@ def main():
     command = [sys.executable, str(ROOT / "dv" / "top" / "make_case.py"), args.test,
                "--seed", str(args.seed)] + (["--model"] if args.model else [])
     subprocess.run(command, check=True)
-    folder = ROOT / "build" / "cases" / args.test
+    folder = ROOT / "build" / "cases" / (args.test if args.seed == 1 else f"{args.test}_s{args.seed}")
     stamp = folder / "figures_command.txt"
     key = (folder / "command.txt").read_text().strip() + " | " + args.figures
     if stamp.exists() and stamp.read_text().strip() == key and (folder / "figures.txt").exists():

@@ -91,7 +91,8 @@ def main():
 
     args_file = ROOT / "dv" / "tests" / "cases" / f"{args.test}.args"
     options = shlex.split(args_file.read_text().strip())
-    folder = ROOT / "build" / "cases" / args.test
+    # Seeds other than 1 get their own folder, so that seeds of one test can run at once
+    folder = ROOT / "build" / "cases" / (args.test if args.seed == 1 else f"{args.test}_s{args.seed}")
     generate = [sys.executable, str(ROOT / "model" / "ool_gen.py"), *options,
                 "--seed", str(args.seed), "-o", str(folder)]
     command = shlex.join(generate[1:]) + (" --model" if args.model else "") + (" --fixed" if args.fixed else "")
