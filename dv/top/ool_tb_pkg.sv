@@ -109,11 +109,11 @@ package ool_tb_pkg;
   localparam int CountCascDuplicate = 15;
   localparam int CountCascTxOverflow = 16;
   localparam int CountNumber = 17;
-  localparam int RegCount16 = 'h110;
+  localparam int RegCounter16 = 'h110;
 
   // Counters 0 to 15 sit in one block, counter 16 after the TPS registers
   function automatic int counter_address(int index);
-    return index < 16 ? 'h0C0 + 4 * index : RegCount16 + 4 * (index - 16);
+    return index < 16 ? 'h0C0 + 4 * index : RegCounter16 + 4 * (index - 16);
   endfunction
 
   // Signal constants
