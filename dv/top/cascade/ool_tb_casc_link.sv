@@ -34,6 +34,7 @@ module ool_tb_casc_link #(
   int resend_gap_words = 3400;
   int early_step = 2;
   bit verbose = 1;
+  bit mute;
 
   // Fault schedule by slave symbol index
   link_fault_e fault_kind[int];
@@ -294,6 +295,22 @@ module ool_tb_casc_link #(
     copy.delete();
   endfunction
 
+  // Forget a segment that a slave reset cut short, and forward nothing more of it
+  function automatic void abort_segment();
+    if (!in_segment) return;
+    $display("link: slave symbol %0d segment %0d cut after %0d words", segment_index,
+             segment_number, word_count);
+    foreach (held[i]) begin
+      word_t word = held[i];
+      word.due += Latency;
+      if (!drop_segment) queue.push_back(word);
+    end
+    held.delete();
+    copy.delete();
+    in_segment = 0;
+    last_valid = 0;
+  endfunction
+
   // Forwarded clock and data
   assign #(SKEW_NS) rx_clk = tx_clk;
 
@@ -308,32 +325,39 @@ module ool_tb_casc_link #(
 
   always @(posedge tx_clk) begin
     slot <= slot + 1;
-    if (tx_valid === 1'b1 && $realtime - last_change_ns < 2.0 * SLAVE_CLK_NS)
-      tb_error($sformatf("link: casc_tx_data changed %.2f ns before the forwarded edge",
-                         $realtime - last_change_ns));
-    if (tx_valid === 1'b1) begin
-      if (!last_valid) begin
-        in_segment = 1;
-        word_count = 0;
-        segment_length = 6;
-        crc_in = 32'hFFFF_FFFF;
-        crc_out = 32'hFFFF_FFFF;
-        held.delete();
-        copy.delete();
-        drop_segment = 0;
-        flip_segment = 0;
-        resend_segment = 0;
-        recompute_crc = 0;
-        extra_delay = 0;
-        action = FaultNone;
-      end
-      if ($isunknown(tx_data)) tb_error("link: unknown casc_tx_data while valid");
-      take(tx_data, slot);
-    end else if (last_valid) begin
+
+    // Take nothing while the slave is being reset
+    if (mute) begin
+      last_valid = (tx_valid === 1'b1);
       in_segment = 0;
-      close_segment(slot);
+    end else begin
+      if (tx_valid === 1'b1 && $realtime - last_change_ns < 2.0 * SLAVE_CLK_NS)
+        tb_error($sformatf("link: casc_tx_data changed %.2f ns before the forwarded edge",
+                           $realtime - last_change_ns));
+      if (tx_valid === 1'b1) begin
+        if (!last_valid) begin
+          in_segment = 1;
+          word_count = 0;
+          segment_length = 6;
+          crc_in = 32'hFFFF_FFFF;
+          crc_out = 32'hFFFF_FFFF;
+          held.delete();
+          copy.delete();
+          drop_segment = 0;
+          flip_segment = 0;
+          resend_segment = 0;
+          recompute_crc = 0;
+          extra_delay = 0;
+          action = FaultNone;
+        end
+        if ($isunknown(tx_data)) tb_error("link: unknown casc_tx_data while valid");
+        take(tx_data, slot);
+      end else if (last_valid) begin
+        in_segment = 0;
+        close_segment(slot);
+      end
+      last_valid = (tx_valid === 1'b1);
     end
-    last_valid = (tx_valid === 1'b1);
   end
 
   // Send to the master, one word per forwarded cycle, with an idle word between segments

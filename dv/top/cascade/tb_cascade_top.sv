@@ -700,6 +700,12 @@ module tb_cascade_top;
     int checked = 0;
     int measured;
     real mer;
+    real error;
+    real power;
+    real with_error = 0.0;
+    real with_power = 0.0;
+    real alone_error = 0.0;
+    real alone_power = 0.0;
     bit cascade_expected;
     int last_fault;
 
@@ -756,6 +762,14 @@ module tb_cascade_top;
         default: ;
       endcase
     end
+
+    // Four drops in a row make the receiver forget the offset and learn it again
+    base = fault_index[$] + 3;
+    for (int n = 0; n < 4; n++) begin
+      link.arm(base + n, FaultDrop);
+      fault_index.push_back(base + n);
+      expect_late++;
+    end
     last_fault = fault_index[$];
 
     // Run until the master has sent three symbols past the last fault
@@ -811,6 +825,14 @@ module tb_cascade_top;
                sb.done_index[d], t, index, link.fault_name(kind), sb.done_cascade[d],
                sb.done_count[d]);
       checked++;
+      sb.symbol_error(d, t, error, power);
+      if (sb.done_cascade[d] != 0) begin
+        with_error += error;
+        with_power += power;
+      end else begin
+        alone_error += error;
+        alone_power += power;
+      end
       if (cascade_expected && sb.done_cascade[d] != sb.done_count[d])
         tb_error($sformatf("master symbol %0d: CASCADE on %0d of %0d cells, expected all",
                            sb.done_index[d], sb.done_cascade[d], sb.done_count[d]));
@@ -821,6 +843,17 @@ module tb_cascade_top;
     if (checked < last_tx - first_tx + 1)
       tb_error($sformatf("only %0d of %0d symbols of the fault window checked", checked,
                          last_tx - first_tx + 1));
+
+    // A symbol combined with the wrong slave symbol would fall below the master's own
+    if (with_error > 0.0 && alone_error > 0.0) begin
+      real with_mer = 10.0 * $log10(with_power / with_error);
+      real alone_mer = 10.0 * $log10(alone_power / alone_error);
+      $display("cascade_faults: MER %.2f dB with the cascade, %.2f dB without, gain %.2f dB",
+               with_mer, alone_mer, with_mer - alone_mer);
+      if (with_mer - alone_mer < 1.5)
+        tb_error($sformatf("symbols with CASCADE gain only %.2f dB over those without",
+                           with_mer - alone_mer));
+    end
     read_history();
     if (count_events(EventLoss) != 0) tb_error("LOSS during the link faults");
 
@@ -935,6 +968,108 @@ module tb_cascade_top;
                          late, incomplete, without));
     read_history();
     if (count_events(EventLoss) != 0) tb_error("LOSS after the cascade receive reset");
+  endtask
+
+  // Slave core reset in mid-segment, then a new bring-up of the slave
+  task automatic test_cascade_slave_reset();
+    bit ok;
+    int in_flight;
+    int first_done;
+    int by_tx[int];
+    int late;
+    int incomplete;
+    int without = 0;
+    int reset_tx;
+    int back_tx = -1;
+    int measured;
+    real slave_mer;
+    logic [31:0] status;
+
+    bring_up_pair(4'hF, 4'hF);
+    wait_lock(40, 1, ok);
+    if (!ok) return;
+    wait_cascade(3, 12, ok);
+    if (!ok) return;
+    clear_cascade_counters();
+    first_done = sb.symbols_done;
+
+    // Reset the slave's core half-way through a symbol on the link
+    wait (link.in_segment && link.segment_number == 3);
+    in_flight = link.segment_index;
+    $display("cascade_slave_reset: slave rst_n low at cycle %0d, slave symbol %0d in flight", cycle,
+             in_flight);
+    link.mute = 1;
+    #(0.7) slave_rst_n = 0;
+    link.abort_segment();
+    repeat (12) @(posedge slave_clk);
+    slave_rst_n <= 1;
+    repeat (4) @(posedge slave_clk);
+    link.mute = 0;
+
+    // Firmware brings the slave up again while the master runs alone
+    fork
+      slave_host.check(RegCtrl, 32'h0, CtrlSlave | CtrlCascEn, "slave CTRL after reset");
+      host.read(RegStatus, status);
+    join
+    slave_irq_seen = 0;
+    bring_up(slave_host, "slave", 4'hF, CtrlSlave | CtrlCascEn);
+    begin
+      longint limit = cycle + 40 * tc.symbol_clk();
+      while (!slave_irq_seen[IrqLock] && cycle < limit) begin
+        wait_cycles(256);
+        if (slave_irq === 1'b1) service_slave_irq(status);
+      end
+      if (!slave_irq_seen[IrqLock]) begin
+        tb_error("slave: no LOCK after its reset");
+        return;
+      end
+    end
+    wait_cascade(3, 12, ok);
+    wait_symbols(1, ok);
+    if (!ok) return;
+    read_counter(host, RegCountBase + 4 * CountCascLate, late);
+    read_counter(host, RegCountBase + 4 * CountCascIncomplete, incomplete);
+
+    // CASCADE clear from the symbol in flight until the slave is back, set on every other
+    map_slave(by_tx, 0);
+    reset_tx = slave_tx(in_flight, slave_mer);
+    void'(sb.measure(1, 0, 0, measured));
+    foreach (sb.done_index[d]) begin
+      int t = sb.to_tx(sb.done_index[d]);
+      if (d < first_done) continue;
+      if (sb.done_cascade[d] == 0) begin
+        without++;
+        if (back_tx >= 0)
+          tb_error($sformatf("master symbol %0d lost the cascade after it came back",
+                             sb.done_index[d]));
+        else if (t < reset_tx)
+          tb_error($sformatf("master symbol %0d lost the cascade before the reset",
+                             sb.done_index[d]));
+      end else if (sb.done_cascade[d] != sb.done_count[d])
+        tb_error($sformatf("master symbol %0d: CASCADE on %0d of %0d cells", sb.done_index[d],
+                           sb.done_cascade[d], sb.done_count[d]));
+      else if (t >= reset_tx) begin
+        if (back_tx < 0) back_tx = t;
+        if (!by_tx.exists(t))
+          tb_error($sformatf("master symbol %0d has CASCADE, but no slave symbol carried tx %0d",
+                             sb.done_index[d], t));
+      end
+      if (t == reset_tx && sb.done_cascade[d] != 0)
+        tb_error($sformatf("master symbol %0d took the slave symbol cut by the reset",
+                           sb.done_index[d]));
+    end
+    $display("cascade_slave_reset: reset in transmitted symbol %0d, cascade back from %0d, %0d symbols without",
+             reset_tx, back_tx, without);
+    $display("cascade_slave_reset: %0d late and %0d incomplete passes", late, incomplete);
+    if (back_tx < 0) tb_error("the cascade never came back after the slave reset");
+    if (late + incomplete != without)
+      tb_error($sformatf("%0d late and %0d incomplete passes, but %0d symbols went without the cascade",
+                         late, incomplete, without));
+    check_counter(host, RegCountBase + 4 * CountCascCrc, 1, "cascade CRC error (the cut segment)");
+    check_counter(host, RegCountBase + 4 * CountCascIndex, 0, "cascade misindexed");
+    check_counter(host, RegCountBase + 4 * CountCascDuplicate, 0, "cascade duplicate or early");
+    read_history();
+    if (count_events(EventLoss) != 0) tb_error("master LOSS after the slave reset");
   endtask
 
   // Cascade enabled with the slave silent, then two losses that must drain
@@ -1127,6 +1262,17 @@ module tb_cascade_top;
     if (irq_seen[IrqLoss]) tb_error("LOSS interrupt while the slave carried the master");
     check_counter(host, RegCountBase + 4 * CountLoss, 0, "loss");
     check_counter(host, RegCountBase + 4 * CountCascLate, 0, "cascade late");
+
+    // Stop the master's samples while the slave still sends, so drain uses only what is there
+    $display("cascade_carry: master ADC reset held at cycle %0d", cycle);
+    sb.allow_gap = 1;
+    zero_first = cycle;
+    @(posedge adc_clk);
+    #(5.0) adc_rst_n = 0;
+    drain_after("cascade_carry ADC reset", zero_first, ok);
+    @(posedge adc_clk) adc_rst_n <= 1;
+    read_history();
+    expect_events('{EventLoss, EventDrainDone}, "cascade_carry");
   endtask
 
   // Test selection
@@ -1166,6 +1312,7 @@ module tb_cascade_top;
       "cascade_rx_reset": test_cascade_rx_reset();
       "cascade_absent": test_cascade_absent();
       "cascade_carry": test_cascade_carry();
+      "cascade_slave_reset": test_cascade_slave_reset();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     if (slave_beats != 0) tb_error($sformatf("slave sent %0d cells", slave_beats));
