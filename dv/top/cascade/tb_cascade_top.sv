@@ -673,6 +673,42 @@ module tb_cascade_top;
     end
   endtask
 
+  // Eight branches in 8K against the model, with the deadline raised for the link time
+  task automatic test_cascade_8k();
+    bit ok;
+    int skip = 2;
+    int count = 20;
+    int deadline = 200000;
+    int measured;
+    real mer;
+    void'($value$plusargs("mer_skip=%d", skip));
+    void'($value$plusargs("mer_symbols=%d", count));
+    void'($value$plusargs("casc_deadline=%d", deadline));
+    host.write(RegCascDeadline, deadline);
+    bring_up_pair(4'hF, 4'hF);
+    wait_lock(40, 1, ok);
+    if (!ok) return;
+    wait_symbols(skip + count, ok);
+    if (!ok) return;
+    mer = sb.measure(skip, count, 1, measured);
+    for (int d = skip; d < sb.done_index.size() && d < skip + count; d++)
+      if (sb.done_cascade[d] != sb.done_count[d])
+        tb_error($sformatf("symbol %0d: CASCADE on %0d of %0d cells", sb.done_index[d],
+                           sb.done_cascade[d], sb.done_count[d]));
+    read_history();
+    if (count_events(EventLoss) != 0) tb_error("LOSS during the 8K cascade run");
+    check_counter(host, RegCountBase + 4 * CountCascCrc, 0, "cascade CRC error");
+    check_counter(slave_host, RegCount16, 0, "slave transmit overflow");
+    if (!tc.have_model_eight) begin
+      tb_error("no eight-branch model MER in the case folder");
+      return;
+    end
+    $display("cascade_8k: design %.2f dB over %0d symbols, model %.2f dB, difference %.2f dB (limit 0.30)",
+             mer, measured, tc.model_mer_eight, tc.model_mer_eight - mer);
+    if (tc.model_mer_eight - mer > 0.3)
+      tb_error($sformatf("MER %.2f dB is %.2f dB below the model", mer, tc.model_mer_eight - mer));
+  endtask
+
   // Arm every link fault once, each on its own symbol
   typedef struct {
     link_fault_e kind;
@@ -1308,6 +1344,7 @@ module tb_cascade_top;
     reset_all();
     case (test_name)
       "cascade_8": test_cascade_8();
+      "cascade_8k": test_cascade_8k();
       "cascade_faults": test_cascade_faults();
       "cascade_rx_reset": test_cascade_rx_reset();
       "cascade_absent": test_cascade_absent();
