@@ -311,6 +311,20 @@ module ool_tb_casc_link #(
     last_valid = 0;
   endfunction
 
+  // Forget the slave's symbols, whose indices a slave reset may use again
+  function automatic void forget();
+    symbol_order.delete();
+    symbol_start_ns.delete();
+    symbol_end_ns.delete();
+    symbol_segments.delete();
+    symbol_next_carrier.delete();
+    symbol_complete.delete();
+    payload_i.delete();
+    payload_q.delete();
+    payload_den.delete();
+    last_index = -1;
+  endfunction
+
   // Forwarded clock and data
   assign #(SKEW_NS) rx_clk = tx_clk;
 

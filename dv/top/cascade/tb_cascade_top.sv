@@ -1037,6 +1037,8 @@ module tb_cascade_top;
     link.mute = 1;
     #(0.7) slave_rst_n = 0;
     link.abort_segment();
+    reset_tx = slave_tx(in_flight, slave_mer);
+    link.forget();
     repeat (12) @(posedge slave_clk);
     slave_rst_n <= 1;
     repeat (4) @(posedge slave_clk);
@@ -1068,7 +1070,6 @@ module tb_cascade_top;
 
     // CASCADE clear from the symbol in flight until the slave is back, set on every other
     map_slave(by_tx, 0);
-    reset_tx = slave_tx(in_flight, slave_mer);
     void'(sb.measure(1, 0, 0, measured));
     foreach (sb.done_index[d]) begin
       int t = sb.to_tx(sb.done_index[d]);
