@@ -32,7 +32,6 @@ module ool_tb_casc_link #(
   int k_active = 1705;
   int delay_words = 7500;
   int resend_gap_words = 3400;
-  int early_step = 2;
   bit verbose = 1;
   bit mute;
 
@@ -103,6 +102,7 @@ module ool_tb_casc_link #(
       FaultResendSegment: return "resend segment";
       FaultResendSymbol: return "resend symbol";
       FaultEarly: return "early index";
+      FaultMisindex: return "misindex";
       default: return "none";
     endcase
   endfunction
@@ -145,7 +145,7 @@ module ool_tb_casc_link #(
       $display("link: word %0d of slave symbol %0d segment %0d flipped to %04h", position,
                segment_index, segment_number, data);
     end
-    if (recompute_crc && position == 1) data = 16'(segment_index + early_step);
+    if (recompute_crc && position == 1) data = 16'(segment_index + fault_word[segment_index]);
     if (recompute_crc && position == segment_length - 2) data = ~crc_out[31:16];
     if (recompute_crc && position == segment_length - 1) data = ~crc_out[15:0];
     if (position < segment_length - 2) crc_out = crc_step(crc_out, data);
@@ -166,7 +166,7 @@ module ool_tb_casc_link #(
       FaultDelay: extra_delay = delay_words;
       FaultFlip: flip_segment = (segment_number == fault_segment[segment_index]);
       FaultResendSegment: resend_segment = (segment_number == fault_segment[segment_index]);
-      FaultEarly: recompute_crc = 1;
+      FaultEarly, FaultMisindex: recompute_crc = 1;
       default: ;
     endcase
     if (kind != FaultNone && (drop_segment || resend_segment || recompute_crc ||

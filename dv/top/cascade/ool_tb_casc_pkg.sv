@@ -15,7 +15,8 @@ package ool_tb_casc_pkg;
     FaultDrop,
     FaultResendSegment,
     FaultResendSymbol,
-    FaultEarly
+    FaultEarly,
+    FaultMisindex
   } link_fault_e;
 
   // Case with the second chip's antennas

@@ -731,6 +731,7 @@ module tb_cascade_top;
     int expect_late = 0;
     int expect_incomplete = 0;
     int expect_duplicate = 0;
+    int expect_index = 0;
     int first_tx;
     int last_tx;
     int checked = 0;
@@ -773,7 +774,12 @@ module tb_cascade_top;
     plan.push_back(item);
     item.kind = FaultResendSymbol;
     plan.push_back(item);
+    // Index steps that miss the other faulted symbols, which sit three apart
     item.kind = FaultEarly;
+    item.word = 2;
+    plan.push_back(item);
+    item.kind = FaultMisindex;
+    item.word = 8 * $urandom_range(2, 1);
     plan.push_back(item);
     plan.shuffle();
 
@@ -794,6 +800,10 @@ module tb_cascade_top;
         FaultEarly: begin
           expect_late++;
           expect_duplicate++;
+        end
+        FaultMisindex: begin
+          expect_late++;
+          expect_index++;
         end
         default: ;
       endcase
@@ -823,7 +833,7 @@ module tb_cascade_top;
     // Counters equal the faults
     check_counter(host, RegCountBase + 4 * CountCascCrc, expect_crc, "cascade CRC error");
     check_counter(host, RegCountBase + 4 * CountCascLate, expect_late, "cascade late");
-    check_counter(host, RegCountBase + 4 * CountCascIndex, 0, "cascade misindexed");
+    check_counter(host, RegCountBase + 4 * CountCascIndex, expect_index, "cascade misindexed");
     check_counter(host, RegCountBase + 4 * CountCascIncomplete, expect_incomplete,
                   "cascade incomplete");
     check_counter(host, RegCountBase + 4 * CountCascDuplicate, expect_duplicate,
@@ -855,8 +865,8 @@ module tb_cascade_top;
       end
       index = by_tx[t];
       kind = link.fault_kind.exists(index) ? link.fault_kind[index] : FaultNone;
-      cascade_expected = !(kind inside {FaultFlip, FaultDelay, FaultDrop,
-                                        FaultEarly});
+      cascade_expected = !(kind inside {FaultFlip, FaultDelay, FaultDrop, FaultEarly,
+                                        FaultMisindex});
       $display("cascade_faults: master symbol %0d, tx %0d, slave symbol %0d, %s: CASCADE on %0d of %0d",
                sb.done_index[d], t, index, link.fault_name(kind), sb.done_cascade[d],
                sb.done_count[d]);
