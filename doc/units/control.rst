@@ -246,6 +246,83 @@ about 0.001 carrier, which the rounding removes.
 Taking N rather than N + G as the symbol length in the clock loop changes only
 its gain (by at most 20 %), not its final value.
 
+Half-band clock detector
+------------------------
+
+On a fading two-path channel the scattered-pilot slope follows the channel's
+power-weighted mean delay, and the pilot spacing of 12 carriers aliases the
+echo's ripple into it. The slope then moves by more than the drift itself, and
+at the requirements' command conditions (2K, guard 1/4, four branches, two-path
+fading at 80 Hz, 12 dB, +150 ppm) the loop runs into its clamp and the receiver
+loses lock within ten symbols of LOCK. The clock loop therefore measures the
+drift from the continual-pilot products that the cell router already forms for
+the common phase error. The continual pilots sit at irregular carriers, so the
+echo's ripple averages out of their sums.
+
+The router splits each branch's continual-pilot sum at the centre carrier into
+an upper sum U (k > Kc) and a lower sum L (k < Kc) of Y_l conj(Y_(l-1)), and
+reports both with m_cp together with the drift d_applied it used for the
+symbol. Tracking adds U and L over the selected branches and takes
+
+``d = d_applied - angle(U conj(L)) N / (2 pi S)``
+
+in samples per symbol, where S is the distance between the mean carriers of
+the two halves. The angle is the difference of two arctangents, angle(U) -
+angle(L), from one ool_atan instance fed with U and then L on successive
+cycles, so no complex product is needed. The result enters the same PI loop, at
+the same gains, gears and clamp, as the scattered-pilot drift did.
+
+============================ ===================================================
+Item                         Value
+============================ ===================================================
+Detector gain                256 N / S = 570 for both modes: the angle in
+                             2^-16 turn times 570 / 65536 is the drift in
+                             1/256 sample
+S of the project's tables    923 carriers (2K), 3,662 carriers (8K)
+Unambiguous range            +/- N / (2 S), 1.11 samples per symbol
+200 ppm in 2K                0.51 samples per symbol at guard 1/4, inside
+200 ppm in 8K                2.05 samples per symbol at guard 1/4, outside
+Branches                     Every branch with sums until the loop settles,
+                             then the branches admitted for the symbol
+First result                 The third symbol after trk_enable rises
+============================ ===================================================
+
+A continual-pilot table with another spread of carriers changes S and with it
+only the loop gain (the integrator still drives the drift to zero). The
+channel's own weighting inside each half moves the mean carriers in the same
+way.
+
+Because the range does not cover 200 ppm in 8K, the scattered-pilot detector
+keeps one job: in 8K it pulls the loop in until the clock has settled, and
+takes over again whenever the loop falls out of the settled state. In 2K the
+half-band detector runs from the first tracked symbol, and the scattered-pilot
+sums are not used.
+
+Window moves (DR-1). The router turns the older cell by the move between the
+two symbols' OFFSET values before the product is formed, so the half-band sums
+carry no move, and tracking subtracts nothing for this detector. The
+scattered-pilot detector still adds (OFFSET_l - OFFSET_(l-4)) / 4 as before.
+
+Drift rotation. A signal arriving later by d samples turns carrier f of the
+newer symbol by exp(-j 2 pi f d / N). The router must therefore turn the older
+cell by exp(+j 2 pi f (OFFSET_l - OFFSET_(l-1) - timing_drift / 256) / N), so
+timing_drift is subtracted, not added. The router takes timing_drift once per
+symbol, at its first forward transform, so every branch of a symbol uses the
+same value, and returns it as d_applied. The half-band sums then hold only the
+residual drift, which is small once the loop has pulled in, and the add-back
+of d_applied restores the total. Without the add-back the loop would see only
+the difference between the drift and its own last estimate.
+
+Cost. The router adds four 40-bit split accumulators (two 20-bit adds each,
+one per stage), a carrier compare and 144 report bits, and no multiplier.
+Tracking adds 16 registers of 32 bits for the per-branch sums, two stages of
+34-bit adds, one arctangent (16 CORDIC stages of 24-bit adds, 20 cycles), a
+16-bit subtract, and one more use per symbol of the shared loop multiplier
+(16 by 32 bits, four stages). Every stage holds at most one 32-bit add or one
+16 by 16 multiply. The drift is ready about 35 cycles after the first
+continual-pilot sum of the next symbol, which is before that symbol's second
+branch is routed.
+
 Window loop
 -----------
 
