@@ -36,6 +36,11 @@ module ool_cell_router #(
     m_cp_sum_i,
     m_cp_sum_q,
     m_cp_energy,
+    m_cp_upper_i,
+    m_cp_upper_q,
+    m_cp_lower_i,
+    m_cp_lower_q,
+    m_cp_drift,
     m_tps_valid,
     m_tps_branch,
     m_tps_symbol,
@@ -57,7 +62,7 @@ module ool_cell_router #(
   localparam integer PREV_ADDR_W = BRANCH_W + PREV_ORDINAL_W;
   localparam integer WIDE_W = FFT_DW + 26;
   localparam integer SHIFT_W = 6;
-  localparam integer TAG_W = 1 + 1 + 1 + 1 + BRANCH_W + SYM_W + 2 * CELL_W;
+  localparam integer TAG_W = 1 + 1 + 1 + 1 + 1 + 1 + BRANCH_W + SYM_W + 2 * CELL_W;
   localparam integer PRODUCT_W = 2 * CELL_W;
   localparam integer SUM_SHIFT = 8;
 
@@ -94,6 +99,11 @@ module ool_cell_router #(
   output wire [ACC_W-1:0] m_cp_sum_i;
   output wire [ACC_W-1:0] m_cp_sum_q;
   output wire [ACC_W-1:0] m_cp_energy;
+  output wire [ACC_W-1:0] m_cp_upper_i;
+  output wire [ACC_W-1:0] m_cp_upper_q;
+  output wire [ACC_W-1:0] m_cp_lower_i;
+  output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
   output wire [SYM_W-1:0] m_tps_symbol;
@@ -110,6 +120,7 @@ module ool_cell_router #(
   reg [EXP_W-1:0] ctx_exp_reg;
   reg ctx_mode_reg;
   reg [15:0] ctx_drift_reg;
+  reg [SYM_W-1:0] drift_symbol_reg;
 
   wire in_forward = s_bin_first ? (s_bin_tag[TAG_KIND_LSB] == KIND_FORWARD) : ctx_forward_reg;
   wire forward_point = s_bin_valid && in_forward;
@@ -117,7 +128,11 @@ module ool_cell_router #(
   wire [SYM_W-1:0] in_symbol = s_bin_first ? s_bin_tag[TAG_SYMBOL_LSB+:SYM_W] : ctx_symbol_reg;
   wire [EXP_W-1:0] in_exp = s_bin_first ? s_bin_exp : ctx_exp_reg;
   wire in_mode = s_bin_first ? (s_bin_log2n == LOG2N_8K[LOG2N_W-1:0]) : ctx_mode_reg;
-  wire [15:0] in_drift = s_bin_first ? timing_drift : ctx_drift_reg;
+  // Take the drift once per symbol, at its first forward transform, so that
+  // every branch of a symbol is turned alike and tracking can add it back
+  wire new_drift_symbol = s_bin_valid && s_bin_first && (s_bin_tag[TAG_KIND_LSB] == KIND_FORWARD)
+      && (s_bin_tag[TAG_SYMBOL_LSB+:SYM_W] != drift_symbol_reg);
+  wire [15:0] in_drift = new_drift_symbol ? timing_drift : ctx_drift_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -127,13 +142,19 @@ module ool_cell_router #(
       ctx_exp_reg    <= {EXP_W{1'b0}};
       ctx_mode_reg   <= MODE_2K;
       ctx_drift_reg  <= 16'd0;
-    end else if (s_bin_valid && s_bin_first) begin
-      ctx_forward_reg <= in_forward;
-      ctx_branch_reg <= in_branch;
-      ctx_symbol_reg <= in_symbol;
-      ctx_exp_reg    <= in_exp;
-      ctx_mode_reg   <= in_mode;
-      ctx_drift_reg  <= in_drift;
+      drift_symbol_reg <= {SYM_W{1'b0}};
+    end else begin
+      if (s_bin_valid && s_bin_first) begin
+        ctx_forward_reg <= in_forward;
+        ctx_branch_reg <= in_branch;
+        ctx_symbol_reg <= in_symbol;
+        ctx_exp_reg    <= in_exp;
+        ctx_mode_reg   <= in_mode;
+      end
+      if (new_drift_symbol) begin
+        ctx_drift_reg    <= timing_drift;
+        drift_symbol_reg <= s_bin_tag[TAG_SYMBOL_LSB+:SYM_W];
+      end
     end
   end
 
@@ -269,7 +290,7 @@ module ool_cell_router #(
     s3_symbol_reg <= s2_symbol_reg;
     s3_mode_reg <= s2_mode_reg;
     s3_delta_reg   <= {{1{s2_offset_delta_reg[OFFSET_W]}}, s2_offset_delta_reg, 8'd0}
-        + {{(DELTA_W - 16) {s2_drift_reg[15]}}, s2_drift_reg};
+        - {{(DELTA_W - 16) {s2_drift_reg[15]}}, s2_drift_reg};
   end
 
   // The carrier map answers for the stage-2 address in this cycle
@@ -408,6 +429,8 @@ module ool_cell_router #(
   reg s5_last_reg;
   reg s5_cp_reg;
   reg s5_tps_reg;
+  reg s5_upper_reg;
+  reg s5_lower_reg;
   reg s5_sp_reg;
   reg s5_sign_reg;
   reg [COLUMN_W-1:0] s5_column_reg;
@@ -437,6 +460,8 @@ module ool_cell_router #(
     s5_last_reg          <= s4_last_reg;
     s5_cp_reg            <= s4_cp_reg;
     s5_tps_reg           <= s4_tps_reg;
+    s5_upper_reg         <= !s4_freq_reg[FREQ_W-1] && (s4_freq_reg != {FREQ_W{1'b0}});
+    s5_lower_reg         <= s4_freq_reg[FREQ_W-1];
     s5_sp_reg            <= s4_sp_reg;
     s5_sign_reg          <= s4_sign_reg;
     s5_column_reg        <= s4_column_reg;
@@ -514,6 +539,8 @@ module ool_cell_router #(
         s5_last_reg,
         s5_cp_reg,
         s5_tps_reg,
+        s5_upper_reg,
+        s5_lower_reg,
         s5_branch_reg,
         s5_symbol_reg,
         s5_cell_i_reg,
@@ -529,6 +556,8 @@ module ool_cell_router #(
   wire rot_last = rot_tag[TAG_W-2];
   wire rot_cp = rot_tag[TAG_W-3];
   wire rot_tps = rot_tag[TAG_W-4];
+  wire rot_upper = rot_tag[TAG_W-5];
+  wire rot_lower = rot_tag[TAG_W-6];
   wire [BRANCH_W-1:0] rot_branch = rot_tag[2*CELL_W+SYM_W+:BRANCH_W];
   wire [SYM_W-1:0] rot_symbol = rot_tag[2*CELL_W+:SYM_W];
   wire signed [CELL_W-1:0] new_i = rot_tag[CELL_W+:CELL_W];
@@ -544,6 +573,8 @@ module ool_cell_router #(
   reg copy_last_reg;
   reg copy_cp_reg;
   reg copy_tps_reg;
+  reg copy_upper_reg;
+  reg copy_lower_reg;
   reg [BRANCH_W-1:0] copy_branch_reg;
   reg [SYM_W-1:0] copy_symbol_reg;
   (* keep *) reg signed [CELL_W-1:0] copy_ac_new_reg;
@@ -572,6 +603,8 @@ module ool_cell_router #(
     copy_last_reg   <= rot_last;
     copy_cp_reg     <= rot_cp;
     copy_tps_reg    <= rot_tps;
+    copy_upper_reg  <= rot_upper;
+    copy_lower_reg  <= rot_lower;
     copy_branch_reg <= rot_branch;
     copy_symbol_reg <= rot_symbol;
   end
@@ -599,6 +632,8 @@ module ool_cell_router #(
   reg half_last_reg;
   reg half_cp_reg;
   reg half_tps_reg;
+  reg half_upper_reg;
+  reg half_lower_reg;
   reg [BRANCH_W-1:0] half_branch_reg;
   reg [SYM_W-1:0] half_symbol_reg;
   reg signed [CELL_W+BYTE_W-1:0] half_high_reg[0:7];
@@ -617,6 +652,8 @@ module ool_cell_router #(
     half_last_reg    <= copy_last_reg;
     half_cp_reg      <= copy_cp_reg;
     half_tps_reg     <= copy_tps_reg;
+    half_upper_reg   <= copy_upper_reg;
+    half_lower_reg   <= copy_lower_reg;
     half_branch_reg  <= copy_branch_reg;
     half_symbol_reg  <= copy_symbol_reg;
     half_high_reg[0] <= copy_ac_new_reg * $signed(copy_ac_old_reg[CELL_W-1-:BYTE_W]);
@@ -652,6 +689,8 @@ module ool_cell_router #(
   reg m1_last_reg;
   reg m1_cp_reg;
   reg m1_tps_reg;
+  reg m1_upper_reg;
+  reg m1_lower_reg;
   reg [BRANCH_W-1:0] m1_branch_reg;
   reg [SYM_W-1:0] m1_symbol_reg;
   reg signed [PRODUCT_W-1:0] m1_ac_reg;
@@ -676,6 +715,8 @@ module ool_cell_router #(
     m1_last_reg   <= half_last_reg;
     m1_cp_reg     <= half_cp_reg;
     m1_tps_reg    <= half_tps_reg;
+    m1_upper_reg  <= half_upper_reg;
+    m1_lower_reg  <= half_lower_reg;
     m1_branch_reg <= half_branch_reg;
     m1_symbol_reg <= half_symbol_reg;
     m1_ac_reg     <= join_bytes(half_high_reg[0], half_low_reg[0]);
@@ -694,6 +735,8 @@ module ool_cell_router #(
   reg m2_last_reg;
   reg m2_cp_reg;
   reg m2_tps_reg;
+  reg m2_upper_reg;
+  reg m2_lower_reg;
   reg [BRANCH_W-1:0] m2_branch_reg;
   reg [SYM_W-1:0] m2_symbol_reg;
   reg signed [PRODUCT_W:0] m2_re_reg;
@@ -714,6 +757,8 @@ module ool_cell_router #(
     m2_last_reg       <= m1_last_reg;
     m2_cp_reg         <= m1_cp_reg;
     m2_tps_reg        <= m1_tps_reg;
+    m2_upper_reg      <= m1_upper_reg;
+    m2_lower_reg      <= m1_lower_reg;
     m2_branch_reg     <= m1_branch_reg;
     m2_symbol_reg     <= m1_symbol_reg;
     m2_re_reg         <= {m1_ac_reg[PRODUCT_W-1], m1_ac_reg} + {m1_bd_reg[PRODUCT_W-1], m1_bd_reg};
@@ -728,6 +773,8 @@ module ool_cell_router #(
   reg m3_last_reg;
   reg m3_cp_reg;
   reg m3_tps_reg;
+  reg m3_upper_reg;
+  reg m3_lower_reg;
   reg [BRANCH_W-1:0] m3_branch_reg;
   reg [SYM_W-1:0] m3_symbol_reg;
   reg [ACC_W-1:0] m3_re_reg;
@@ -754,6 +801,8 @@ module ool_cell_router #(
     m3_last_reg <= m2_last_reg;
     m3_cp_reg <= m2_cp_reg;
     m3_tps_reg <= m2_tps_reg;
+    m3_upper_reg <= m2_upper_reg;
+    m3_lower_reg <= m2_lower_reg;
     m3_branch_reg <= m2_branch_reg;
     m3_symbol_reg <= m2_symbol_reg;
     m3_re_reg <= m2_re_scaled[ACC_W-1:0];
@@ -773,6 +822,12 @@ module ool_cell_router #(
   wire [SUM_W-1:0] cp_energy_sum;
   wire [SUM_W-1:0] tps_re_sum;
   wire [SUM_W-1:0] tps_im_sum;
+  wire [SUM_W-1:0] upper_re_sum;
+  wire [SUM_W-1:0] upper_im_sum;
+  wire [SUM_W-1:0] lower_re_sum;
+  wire [SUM_W-1:0] lower_im_sum;
+  wire m3_upper_cp = m3_cp_reg && m3_upper_reg;
+  wire m3_lower_cp = m3_cp_reg && m3_lower_reg;
 
   function [SUM_W-1:0] widen;
     input [ACC_W-1:0] value;
@@ -860,6 +915,69 @@ module ool_cell_router #(
       .sum    (tps_im_sum)
   );
 
+  // Continual-pilot halves above and below the centre carrier
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_upper_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_upper_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_upper_cp)),
+      .sum    (upper_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_upper_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_upper_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_upper_cp)),
+      .sum    (upper_im_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_lower_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_lower_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_lower_cp)),
+      .sum    (lower_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_lower_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_lower_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_lower_cp)),
+      .sum    (lower_im_sum)
+  );
+
+  // Keep the transform's drift for its report
+  reg [15:0] tail_drift_reg;
+  reg [15:0] done_drift_reg;
+
+  always @(posedge clk) begin
+    if (s2_valid_reg && s2_last_reg) begin
+      tail_drift_reg <= s2_drift_reg;
+    end
+  end
+
   // Report two cycles after the last term, once the high halves have settled
   reg last_reg;
   reg done_reg;
@@ -871,6 +989,10 @@ module ool_cell_router #(
   reg [ACC_W-1:0] cp_energy_reg;
   reg [ACC_W-1:0] tps_re_reg;
   reg [ACC_W-1:0] tps_im_reg;
+  reg [ACC_W-1:0] upper_re_reg;
+  reg [ACC_W-1:0] upper_im_reg;
+  reg [ACC_W-1:0] lower_re_reg;
+  reg [ACC_W-1:0] lower_im_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -888,6 +1010,7 @@ module ool_cell_router #(
     if (m3_valid_reg && m3_last_reg) begin
       done_branch_reg <= m3_branch_reg;
       done_symbol_reg <= m3_symbol_reg;
+      done_drift_reg  <= tail_drift_reg;
     end
     if (last_reg) begin
       cp_re_reg     <= report(cp_re_sum);
@@ -895,6 +1018,10 @@ module ool_cell_router #(
       cp_energy_reg <= report(cp_energy_sum);
       tps_re_reg    <= report(tps_re_sum);
       tps_im_reg    <= report(tps_im_sum);
+      upper_re_reg  <= report(upper_re_sum);
+      upper_im_reg  <= report(upper_im_sum);
+      lower_re_reg  <= report(lower_re_sum);
+      lower_im_reg  <= report(lower_im_sum);
     end
   end
 
@@ -904,6 +1031,11 @@ module ool_cell_router #(
   assign m_cp_sum_i    = cp_re_reg;
   assign m_cp_sum_q    = cp_im_reg;
   assign m_cp_energy   = cp_energy_reg;
+  assign m_cp_upper_i  = upper_re_reg;
+  assign m_cp_upper_q  = upper_im_reg;
+  assign m_cp_lower_i  = lower_re_reg;
+  assign m_cp_lower_q  = lower_im_reg;
+  assign m_cp_drift    = done_drift_reg;
   assign m_tps_valid   = done_reg;
   assign m_tps_branch  = done_branch_reg;
   assign m_tps_symbol  = done_symbol_reg;

@@ -42,6 +42,11 @@ module ool_chan_est #(
     m_cp_sum_i,
     m_cp_sum_q,
     m_cp_energy,
+    m_cp_upper_i,
+    m_cp_upper_q,
+    m_cp_lower_i,
+    m_cp_lower_q,
+    m_cp_drift,
     m_tps_valid,
     m_tps_branch,
     m_tps_symbol,
@@ -150,6 +155,11 @@ module ool_chan_est #(
   output wire [ACC_W-1:0] m_cp_sum_i;
   output wire [ACC_W-1:0] m_cp_sum_q;
   output wire [ACC_W-1:0] m_cp_energy;
+  output wire [ACC_W-1:0] m_cp_upper_i;
+  output wire [ACC_W-1:0] m_cp_upper_q;
+  output wire [ACC_W-1:0] m_cp_lower_i;
+  output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
   output wire [SYM_W-1:0] m_tps_symbol;
@@ -240,6 +250,11 @@ module ool_chan_est #(
       .m_cp_sum_i      (m_cp_sum_i),
       .m_cp_sum_q      (m_cp_sum_q),
       .m_cp_energy     (m_cp_energy),
+      .m_cp_upper_i    (m_cp_upper_i),
+      .m_cp_upper_q    (m_cp_upper_q),
+      .m_cp_lower_i    (m_cp_lower_i),
+      .m_cp_lower_q    (m_cp_lower_q),
+      .m_cp_drift      (m_cp_drift),
       .m_tps_valid     (m_tps_valid),
       .m_tps_branch    (m_tps_branch),
       .m_tps_symbol    (m_tps_symbol),

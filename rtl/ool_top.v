@@ -260,6 +260,11 @@ module ool_top #(
   wire [        ACC_W-1:0] cp_sum_i;
   wire [        ACC_W-1:0] cp_sum_q;
   wire [        ACC_W-1:0] cp_energy;
+  wire [        ACC_W-1:0] cp_upper_i;
+  wire [        ACC_W-1:0] cp_upper_q;
+  wire [        ACC_W-1:0] cp_lower_i;
+  wire [        ACC_W-1:0] cp_lower_q;
+  wire [              15:0] cp_drift;
   wire                      tps_valid;
   wire [      BRANCH_W-1:0] tps_branch;
   wire [         SYM_W-1:0] tps_symbol;
@@ -578,6 +583,11 @@ module ool_top #(
       .s_cp_symbol     (cp_symbol),
       .s_cp_sum_i      (cp_sum_i),
       .s_cp_sum_q      (cp_sum_q),
+      .s_cp_upper_i    (cp_upper_i),
+      .s_cp_upper_q    (cp_upper_q),
+      .s_cp_lower_i    (cp_lower_i),
+      .s_cp_lower_q    (cp_lower_q),
+      .s_cp_drift      (cp_drift),
       .s_sp_valid      (sp_valid),
       .s_sp_branch     (sp_branch),
       .s_sp_symbol     (sp_symbol),
@@ -731,6 +741,11 @@ module ool_top #(
       .m_cp_sum_i       (cp_sum_i),
       .m_cp_sum_q       (cp_sum_q),
       .m_cp_energy      (cp_energy),
+      .m_cp_upper_i     (cp_upper_i),
+      .m_cp_upper_q     (cp_upper_q),
+      .m_cp_lower_i     (cp_lower_i),
+      .m_cp_lower_q     (cp_lower_q),
+      .m_cp_drift       (cp_drift),
       .m_tps_valid      (tps_valid),
       .m_tps_branch     (tps_branch),
       .m_tps_symbol     (tps_symbol),

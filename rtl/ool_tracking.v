@@ -31,6 +31,11 @@ module ool_tracking #(
     input  wire [               15:0] s_cp_symbol,
     input  wire [               31:0] s_cp_sum_i,
     input  wire [               31:0] s_cp_sum_q,
+    input  wire [               31:0] s_cp_upper_i,
+    input  wire [               31:0] s_cp_upper_q,
+    input  wire [               31:0] s_cp_lower_i,
+    input  wire [               31:0] s_cp_lower_q,
+    input  wire [               15:0] s_cp_drift,
     // Scattered-pilot products
     input  wire                       s_sp_valid,
     input  wire [                1:0] s_sp_branch,
@@ -83,6 +88,10 @@ module ool_tracking #(
   localparam [15:0] DRIFT_LIMIT = 16'd640;
 
   localparam [3:0] WARM_ANGLES = 4'd5;
+
+  // Half-band gain 256 N / S for the distance S between the mean carriers of
+  // the two halves of the continual-pilot table, the same in both modes
+  localparam [31:0] HALFBAND_SCALE = 32'd570;
 
   // Carrier step of the current mode
   reg     [             31:0] carrier_word_reg;
@@ -178,6 +187,14 @@ module ool_tracking #(
   wire    [             16:0] drift_mean;
   // verilator lint_on UNUSEDSIGNAL
   wire                        clear;
+  wire                        halfband_valid;
+  wire    [        SYM_W-1:0] halfband_symbol;
+  wire    [             15:0] halfband_angle;
+  wire    [             15:0] halfband_drift;
+  wire                        use_halfband;
+  reg                         drift_halfband_reg;
+  reg     [             15:0] drift_applied_reg;
+  reg     [             31:0] addend_reg;
   integer                     b;
 
   assign log2n = (mode == MODE_8K && FFT_LOG2_MAX >= LOG2N_8K) ? LOG2N_8K[3:0] : LOG2N_2K[3:0];
@@ -398,17 +415,20 @@ module ool_tracking #(
       && (drift_prev_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg - 16'd4);
   assign move = drift_meta_ok ? (drift_meta[META_OFFSET_LSB+:OFFSET_W] - drift_prev_meta[META_OFFSET_LSB+:OFFSET_W])
       : 16'd0;
-  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + {{10{move_reg[15]}}, move_reg, 6'd0};
+  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + addend_reg;
   assign drift_total = (drift_wide_reg[31:15] == 17'd0 || drift_wide_reg[31:15] == 17'h1FFFF) ? drift_wide_reg[15:0]
       : (drift_wide_reg[31] ? 16'h8000 : 16'h7FFF);
   assign drift_mean = {drift_reg[15], drift_reg} + {drift_total_reg[15], drift_total_reg};
   assign drift_abs = drift_total_reg[15] ? (~drift_total_reg + 1'b1) : drift_total_reg;
   assign drift_in_range = drift_abs <= DRIFT_LIMIT;
 
-  // Read the move while the multiplier runs, then add and saturate
+  // Read the move or the applied drift while the multiplier runs, then add
+  // and saturate
   always @(posedge clk) begin
-    move_reg        <= move;
-    drift_wide_reg  <= drift_wide;
+    move_reg <= move;
+    addend_reg      <= drift_halfband_reg ? {{16{drift_applied_reg[15]}}, drift_applied_reg}
+        : {{10{move_reg[15]}}, move_reg, 6'd0};
+    drift_wide_reg <= drift_wide;
     drift_total_reg <= drift_total;
   end
 
@@ -444,6 +464,34 @@ module ool_tracking #(
     end
   end
 
+  // Half-band detector in 2K, and in 8K once the scattered-pilot detector
+  // has pulled the clock in, because its range is only 1.1 samples a symbol
+  assign use_halfband = (log2n == LOG2N_2K[3:0]) || settled_reg;
+
+  ool_tracking_halfband #(
+      .NUM_BRANCHES(NB),
+      .META_TABLE_W(META_TABLE_W)
+  ) u_halfband (
+      .clk         (clk),
+      .rst         (rst),
+      .clear       (clear),
+      .enable      (enable),
+      .settled     (settled_reg),
+      .meta_table  (meta_table),
+      .s_cp_valid  (s_cp_valid),
+      .s_cp_branch (s_cp_branch),
+      .s_cp_symbol (s_cp_symbol),
+      .s_cp_upper_i(s_cp_upper_i),
+      .s_cp_upper_q(s_cp_upper_q),
+      .s_cp_lower_i(s_cp_lower_i),
+      .s_cp_lower_q(s_cp_lower_q),
+      .s_cp_drift  (s_cp_drift),
+      .m_valid     (halfband_valid),
+      .m_symbol    (halfband_symbol),
+      .m_angle     (halfband_angle),
+      .m_drift     (halfband_drift)
+  );
+
   // Queue multiplier operations
   always @(posedge clk) begin
     if (rst) begin
@@ -456,6 +504,8 @@ module ool_tracking #(
       drift_operand_reg   <= 16'd0;
       clock_operand_reg   <= 16'd0;
       drift_symbol_reg    <= {SYM_W{1'b0}};
+      drift_halfband_reg  <= 1'b0;
+      drift_applied_reg   <= 16'd0;
       for (b = 0; b < NB; b = b + 1) begin
         carrier_operand_reg[b] <= 16'd0;
       end
@@ -483,10 +533,17 @@ module ool_tracking #(
           int_operand_reg <= {{5{int_offset[10]}}, int_offset};
         end
 
-        if (sp_angle_valid && theta_ready) begin
-          drift_pending_reg <= 1'b1;
-          drift_operand_reg <= delta_theta;
-          drift_symbol_reg  <= sp_angle_tag;
+        if (halfband_valid && use_halfband) begin
+          drift_pending_reg  <= 1'b1;
+          drift_operand_reg  <= halfband_angle;
+          drift_symbol_reg   <= halfband_symbol;
+          drift_halfband_reg <= 1'b1;
+          drift_applied_reg  <= halfband_drift;
+        end else if (sp_angle_valid && theta_ready && !use_halfband) begin
+          drift_pending_reg  <= 1'b1;
+          drift_operand_reg  <= delta_theta;
+          drift_symbol_reg   <= sp_angle_tag;
+          drift_halfband_reg <= 1'b0;
         end
 
         if (drift_ready && enable && drift_in_range) begin
@@ -523,7 +580,7 @@ module ool_tracking #(
     end else if (drift_pending_reg) begin
       op_valid = 1'b1;
       op_a     = drift_operand_reg;
-      op_b     = drift_scale;
+      op_b     = drift_halfband_reg ? HALFBAND_SCALE : drift_scale;
       op_tag   = {OP_DRIFT, {BRANCH_W{1'b0}}};
     end else if (clock_pending_reg) begin
       op_valid = 1'b1;

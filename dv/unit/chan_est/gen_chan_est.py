@@ -185,7 +185,9 @@ def main():
     offsets = np.where(np.arange(symbols) >= move_symbol, 1, 0)
     drift = np.zeros(symbols, dtype=np.int64)
     drift[drift_symbol] = 32
-    timing = offsets + np.cumsum(drift) / 256.0
+    # timing_drift is positive when the signal arrives later, which turns the
+    # newer cells the way an earlier window does
+    timing = offsets - np.cumsum(drift) / 256.0
     valid = np.full((symbols, branches), True)
     passing = np.full((symbols, branches), True)
     if branches > 1:
@@ -274,7 +276,7 @@ def main():
     # Continual-pilot and TPS products
     with open(out / "products.txt", "w") as handle:
         for l in range(1, symbols):
-            move = (offsets[l] - offsets[l - 1]) + drift[l] / 256.0
+            move = (offsets[l] - offsets[l - 1]) - drift[l] / 256.0
             for b in range(branches):
                 new = cell[l, b]
                 old = cell[l - 1, b] * np.exp(2j * np.pi * freq * move / size)

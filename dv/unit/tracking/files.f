@@ -3,5 +3,6 @@ rtl/ool_atan.v
 rtl/ool_tracking_mult.v
 rtl/ool_tracking_window.v
 rtl/ool_tracking_filter.v
+rtl/ool_tracking_halfband.v
 rtl/ool_tracking.v
 dv/unit/tracking/tb_tracking.sv

@@ -33,6 +33,8 @@ module tb_tracking;
   logic [1:0] s_cp_branch = 0, s_sp_branch = 0;
   logic [15:0] s_cp_symbol = 0, s_sp_symbol = 0;
   logic [31:0] s_cp_sum_i = 0, s_cp_sum_q = 0, s_sp_sum_i = 0, s_sp_sum_q = 0;
+  logic [31:0] s_cp_upper_i = 0, s_cp_upper_q = 0, s_cp_lower_i = 0, s_cp_lower_q = 0;
+  logic [15:0] s_cp_drift = 0;
   logic s_bin_valid = 0, s_bin_first = 0, s_bin_last = 0;
   logic [12:0] s_bin_index = 0;
   logic [17:0] s_bin_i = 0, s_bin_q = 0;
@@ -71,6 +73,11 @@ module tb_tracking;
       .s_cp_symbol   (s_cp_symbol),
       .s_cp_sum_i    (s_cp_sum_i),
       .s_cp_sum_q    (s_cp_sum_q),
+      .s_cp_upper_i  (s_cp_upper_i),
+      .s_cp_upper_q  (s_cp_upper_q),
+      .s_cp_lower_i  (s_cp_lower_i),
+      .s_cp_lower_q  (s_cp_lower_q),
+      .s_cp_drift    (s_cp_drift),
       .s_sp_valid    (s_sp_valid),
       .s_sp_branch   (s_sp_branch),
       .s_sp_symbol   (s_sp_symbol),
@@ -95,6 +102,8 @@ module tb_tracking;
   );
 
   int errors = 0;
+  string root;
+  bit realistic_cp = 0;
   string test_name;
   initial if (!$value$plusargs("test=%s", test_name)) test_name = "tracking";
   int offset_now = 0;
@@ -129,6 +138,162 @@ module tb_tracking;
     repeat (10) @(posedge clk);
   endtask
 
+  // Continual-pilot carriers of the project's tables
+  int cp_2k[$];
+  int cp_8k[$];
+
+  task automatic read_cp(input string path, inout int carriers[$]);
+    int fd, value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%d", value) == 1) carriers.push_back(value);
+    $fclose(fd);
+    $display("tracking: %0d continual pilots in %s", carriers.size(), path);
+  endtask
+
+  // Two-path Rayleigh channel per branch, sums of sinusoids
+  localparam int RAYS = 12;
+  real ray_angle[NB][2][RAYS];
+  real ray_phase[NB][2][RAYS];
+  real path_power[2] = '{1.0, 0.25};
+  real path_delay[2] = '{0.0, 128.0};
+  real doppler_hz = 0.0;
+  real symbol_time = 0.0;
+  real noise_sigma = 0.0;
+
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gaussian();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  task automatic draw_channel();
+    for (int b = 0; b < NB; b++)
+    for (int p = 0; p < 2; p++)
+    for (int r = 0; r < RAYS; r++) begin
+      ray_angle[b][p][r] = 2.0 * PI * uniform();
+      ray_phase[b][p][r] = 2.0 * PI * uniform();
+    end
+  endtask
+
+  // Path gain at symbol index l
+  task automatic path_gain(input int b, input int p, input int l, output real re, output real im);
+    real t, arg;
+    t = l * symbol_time;
+    re = 0.0;
+    im = 0.0;
+    if (doppler_hz == 0.0) begin
+      re = (p == 0) ? 1.0 : 0.0;
+      return;
+    end
+    for (int r = 0; r < RAYS; r++) begin
+      arg = 2.0 * PI * doppler_hz * $cos(ray_angle[b][p][r]) * t + ray_phase[b][p][r];
+      re += $cos(arg);
+      im += $sin(arg);
+    end
+    re = re * $sqrt(path_power[p] / RAYS);
+    im = im * $sqrt(path_power[p] / RAYS);
+  endtask
+
+  // Received pilot cell of carrier frequency f for a signal tau samples late
+  real gain_re[NB][2], gain_im[NB][2];
+
+  task automatic pilot_cell(input int b, input int f, input int n, input real tau, input real phase,
+                      input real amplitude, output real re, output real im);
+    real h_re, h_im, arg;
+    h_re = 0.0;
+    h_im = 0.0;
+    for (int p = 0; p < 2; p++) begin
+      arg = -2.0 * PI * f * path_delay[p] / n;
+      h_re += gain_re[b][p] * $cos(arg) - gain_im[b][p] * $sin(arg);
+      h_im += gain_re[b][p] * $sin(arg) + gain_im[b][p] * $cos(arg);
+    end
+    arg = phase - 2.0 * PI * f * tau / n;
+    re = amplitude * (h_re * $cos(arg) - h_im * $sin(arg)) + noise_sigma * gaussian();
+    im = amplitude * (h_re * $sin(arg) + h_im * $cos(arg)) + noise_sigma * gaussian();
+  endtask
+
+  // Router sums of one branch and symbol: the older cell is turned by the
+  // window move less the applied drift, and the products are split at the
+  // centre carrier
+  real old_re[NB][256], old_im[NB][256];
+  real sum_re, sum_im, upper_re, upper_im, lower_re, lower_im, sp_re, sp_im;
+
+  task automatic router_sums(input int b, input int l, input logic long_mode, input real tau,
+                             input real phase, input int move, input real applied,
+                             input bit with_sp);
+    int n, k_count, centre, f;
+    real amplitude, y_re, y_im, o_re, o_im, arg, p_re, p_im;
+    real prev_re, prev_im;
+    n = long_mode ? 8192 : 2048;
+    k_count = long_mode ? 6817 : 1705;
+    centre = long_mode ? 3408 : 852;
+    amplitude = 2000.0;
+    for (int p = 0; p < 2; p++) path_gain(b, p, l, gain_re[b][p], gain_im[b][p]);
+    sum_re = 0.0;
+    sum_im = 0.0;
+    upper_re = 0.0;
+    upper_im = 0.0;
+    lower_re = 0.0;
+    lower_im = 0.0;
+    for (int c = 0; c < (long_mode ? cp_8k.size() : cp_2k.size()); c++) begin
+      f = (long_mode ? cp_8k[c] : cp_2k[c]) - centre;
+      pilot_cell(b, f, n, tau, phase, amplitude, y_re, y_im);
+      arg = 2.0 * PI * f * (move - applied) / n;
+      o_re = old_re[b][c] * $cos(arg) - old_im[b][c] * $sin(arg);
+      o_im = old_re[b][c] * $sin(arg) + old_im[b][c] * $cos(arg);
+      p_re = (y_re * o_re + y_im * o_im) / 256.0;
+      p_im = (y_im * o_re - y_re * o_im) / 256.0;
+      sum_re += p_re;
+      sum_im += p_im;
+      if (f > 0) begin
+        upper_re += p_re;
+        upper_im += p_im;
+      end else if (f < 0) begin
+        lower_re += p_re;
+        lower_im += p_im;
+      end
+      old_re[b][c] = y_re;
+      old_im[b][c] = y_im;
+    end
+
+    // Adjacent scattered pilots of the symbol's comb
+    sp_re = 0.0;
+    sp_im = 0.0;
+    if (with_sp) begin
+      prev_re = 0.0;
+      prev_im = 0.0;
+      for (int k = 3 * (l % 4); k < k_count; k += 12) begin
+        pilot_cell(b, k - centre, n, tau, phase, amplitude, y_re, y_im);
+        if (k >= 12) begin
+          sp_re += (y_re * prev_re + y_im * prev_im) / 2048.0;
+          sp_im += (y_im * prev_re - y_re * prev_im) / 2048.0;
+        end
+        prev_re = y_re;
+        prev_im = y_im;
+      end
+    end
+  endtask
+
+  // Present one branch's continual-pilot sums
+  task automatic send_cp(input int b, input int index, input logic [15:0] drift_bits);
+    s_cp_valid   <= 1'b1;
+    s_cp_branch  <= b[1:0];
+    s_cp_symbol  <= index[15:0];
+    s_cp_sum_i   <= to_fixed(sum_re);
+    s_cp_sum_q   <= to_fixed(sum_im);
+    s_cp_upper_i <= to_fixed(upper_re);
+    s_cp_upper_q <= to_fixed(upper_im);
+    s_cp_lower_i <= to_fixed(lower_re);
+    s_cp_lower_q <= to_fixed(lower_im);
+    s_cp_drift   <= drift_bits;
+  endtask
+
   // Loops on synthetic pilot products
   task automatic run_loops();
     int n, g, index, window_move;
@@ -136,6 +301,9 @@ module tb_tracking;
     real freq[NB];
     real cfo_carriers[NB];
     real expected_offset;
+    real applied;
+    real phase[NB];
+    logic [15:0] drift_bits;
     logic [3:0] valid;
 
     n = 8192;
@@ -164,6 +332,9 @@ module tb_tracking;
     if (rate_step != RATE_NOMINAL) fail("rate does not start at nominal");
 
     $display("tracking: 150 ppm in 8K, every branch failing its quality check");
+    doppler_hz = 0.0;
+    noise_sigma = 0.0;
+    for (int b = 0; b < NB; b++) phase[b] = 0.0;
     enable <= 1'b1;
     tau = 0.0;
     for (index = 0; index < 1400; index++) begin
@@ -181,15 +352,25 @@ module tb_tracking;
       write_meta(index, valid, offset_now);
       @(posedge clk);
 
+      // The router takes the drift once per symbol
+      drift_bits = timing_drift;
+      applied = real'($signed(drift_bits)) / 256.0;
       for (int b = 0; b < NB; b++) begin
         cfo_carriers[b] = real'($signed(cfo[32*b+:32])) / carrier_word;
         resid = (3.25 + freq[b]) - cfo_carriers[b];
         theta = 2.0 * PI * resid * (n + g) / n;
-        s_cp_valid  <= 1'b1;
-        s_cp_branch <= b[1:0];
-        s_cp_symbol <= index[15:0];
-        s_cp_sum_i  <= to_fixed(1.0e7 * $cos(theta));
-        s_cp_sum_q  <= to_fixed(1.0e7 * $sin(theta));
+        phase[b] = phase[b] + theta;
+        router_sums(b, index, 1'b1, tau, phase[b], window_move, applied, 1'b0);
+        // The whole sum keeps its ideal angle here. The halves carry the
+        // drift left after the applied rotation, which would also turn the
+        // whole sum by its value at the table's mean carrier (168 carriers
+        // above the centre in 8K), and that would leave the carrier loops
+        // off by up to 0.03 carrier when the branches fail at settling.
+        if (!realistic_cp) begin
+          sum_re = 1.0e7 * $cos(theta);
+          sum_im = 1.0e7 * $sin(theta);
+        end
+        send_cp(b, index, drift_bits);
         @(posedge clk);
         s_cp_valid <= 1'b0;
         theta = -2.0 * PI * 12.0 * tau / n;
@@ -234,6 +415,97 @@ module tb_tracking;
       if (got - (3.25 + freq[b]) > 0.002 || (3.25 + freq[b]) - got > 0.002)
         fail($sformatf("branch %0d carrier loop at %f", b, got));
     end
+  endtask
+
+  // Clock loop in 2K, guard 1/4, on a two-path channel whose paths fade
+  // apart at 80 Hz. The echo 128 samples late ripples the channel with a
+  // period of 16 carriers, which the scattered-pilot spacing aliases into
+  // the slope.
+  localparam int FADE_SYMBOLS = 300;
+  localparam int FADE_SETTLE = 30;
+
+  task automatic run_fading_clock();
+    int n, g, index, window_move;
+    real eps_true, tau, corr, drift_model, applied, ppm, worst, mean_ppm;
+    int clamp_hits, mean_count;
+    logic [15:0] drift_bits;
+
+    n = 2048;
+    g = 512;
+    eps_true = 150e-6;
+    doppler_hz = 80.0;
+    symbol_time = (n + g) * 7.0 / 64.0e6;
+    // 12 dB SNR on the data cells, whose mean power is that of both paths
+    noise_sigma = 2000.0 * $sqrt(1.25 / $pow(10.0, 1.2) / 2.0);
+    draw_channel();
+
+    $display("tracking: 150 ppm in 2K, two-path Rayleigh at 80 Hz, echo at 128 samples, 12 dB");
+    pulse_load(1'b0, 2'd3, 0.0);
+    offset_now = 0;
+    tau = 0.0;
+    worst = 0.0;
+    mean_ppm = 0.0;
+    mean_count = 0;
+    clamp_hits = 0;
+    for (int b = 0; b < NB; b++)
+    for (int c = 0; c < 256; c++) begin
+      old_re[b][c] = 0.0;
+      old_im[b][c] = 0.0;
+    end
+    enable <= 1'b1;
+    for (index = 0; index < FADE_SYMBOLS; index++) begin
+      corr = real'($signed(clock_offset)) / real'(RATE_NOMINAL);
+      drift_model = (eps_true - corr) * (n + g);
+      tau = tau + drift_model;
+      window_move = 0;
+      if (tau > 24.0 || tau < -24.0) begin
+        window_move = $rtoi(tau);
+        offset_now = offset_now + window_move;
+        tau = tau - window_move;
+      end
+      write_meta(index, 4'b1111, offset_now);
+      @(posedge clk);
+
+      drift_bits = timing_drift;
+      applied = real'($signed(drift_bits)) / 256.0;
+      for (int b = 0; b < NB; b++) begin
+        router_sums(b, index, 1'b0, tau, 0.0, window_move, applied, 1'b1);
+        send_cp(b, index, drift_bits);
+        @(posedge clk);
+        s_cp_valid  <= 1'b0;
+        s_sp_valid  <= 1'b1;
+        s_sp_branch <= b[1:0];
+        s_sp_symbol <= index[15:0];
+        s_sp_sum_i  <= to_fixed(sp_re);
+        s_sp_sum_q  <= to_fixed(sp_im);
+        @(posedge clk);
+        s_sp_valid <= 1'b0;
+        repeat (4) @(posedge clk);
+      end
+      repeat (60) @(posedge clk);
+
+      ppm = 1.0e6 * real'($signed(clock_offset)) / real'(RATE_NOMINAL);
+      if (ppm > 199.0 || ppm < -199.0) clamp_hits++;
+      if (index % 10 == 0)
+        $display("tracking: fading symbol %0d clock offset %.1f ppm, drift model %.3f estimate %.3f",
+                 index, ppm, drift_model, real'($signed(timing_drift)) / 256.0);
+      if (index >= FADE_SETTLE) begin
+        if (ppm - 150.0 > worst) worst = ppm - 150.0;
+        if (150.0 - ppm > worst) worst = 150.0 - ppm;
+        mean_ppm += ppm;
+        mean_count++;
+      end
+    end
+    mean_ppm = mean_ppm / mean_count;
+    $display("tracking: fading clock offset from symbol %0d: mean %.2f ppm, worst error %.2f ppm, %0d symbols at the clamp",
+             FADE_SETTLE, mean_ppm, worst, clamp_hits);
+    if (clamp_hits != 0) fail($sformatf("clock offset at the clamp in %0d symbols", clamp_hits));
+    if (worst > 15.0) fail($sformatf("clock offset %.2f ppm off 150 after symbol %0d", worst, FADE_SETTLE));
+    if (mean_ppm < 147.0 || mean_ppm > 153.0) fail($sformatf("mean clock offset %.2f ppm", mean_ppm));
+    enable <= 1'b0;
+    doppler_hz = 0.0;
+    noise_sigma = 0.0;
+    repeat (4) @(posedge clk);
   endtask
 
   // Window loop on synthetic impulse responses
@@ -461,12 +733,17 @@ module tb_tracking;
 
   initial begin
     $display("tracking: reset");
+    if (!$value$plusargs("root=%s", root)) root = "../../..";
+    realistic_cp = $test$plusargs("realistic_cp");
+    read_cp({root, "/dv/tests/cases/tables/cp_2k.txt"}, cp_2k);
+    read_cp({root, "/dv/tests/cases/tables/cp_8k.txt"}, cp_8k);
     repeat (10) @(posedge clk);
     rst <= 1'b0;
     repeat (10) @(posedge clk);
     run_loops();
     run_restart();
     run_window();
+    run_fading_clock();
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -1,0 +1,7 @@
++incdir+rtl
+-f rtl/lib.f
+-f dv/models.f
+rtl/ool_cordic.v
+rtl/ool_split_acc.v
+rtl/ool_cell_router.v
+dv/unit/tracking/tb_router_drift.sv
