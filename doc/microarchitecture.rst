@@ -120,10 +120,10 @@ weight             w = 1/sigma^2 in the cell scale: [15:0] mantissa M, [20:16] e
 cp, sp, tps sums   Signed sums of products of cells, each product shifted right by 8,
                    saturating at 32 bits. Energy sums use the same scale. Consumers use
                    only angles and ratios
-timing_drift       Signed, 1.0 = 256 samples: the timing change from one symbol to the next
-                   that the sample-clock loop has not yet removed. The cell router adds it
-                   to the window-offset difference when it rotates the older cell of a
-                   product across symbols
+timing_drift       Signed, in 1/256 sample: the timing change from one symbol to the next
+                   that the sample-clock loop has not yet removed, positive when the signal
+                   arrives later. The cell router subtracts it from the window-offset
+                   difference when it rotates the older cell of a product across symbols
 cell out           16-bit signed, 1.0 = 4096; CSI unsigned, 1.0 = 16
 ================== =========================================================================
 

@@ -21,6 +21,8 @@ ool_tracking.v           Loop detectors and the shared multiplier's schedule
 ool_tracking_filter.v    Loop filters, carrier gears, NCO and rate words
 ool_tracking_mult.v      Shared loop multiplier (16 by 32 bits in 16 by 8
                          slices, four stages)
+ool_tracking_halfband.v  Half-band clock detector: branch sums and the angle
+                         between the two halves
 ool_tracking_window.v    Window loop from the impulse-response power profile
 ool_atan.v               Pipelined CORDIC arctangent, 20 cycles, shared with
                          acquisition
@@ -209,16 +211,19 @@ Loop              Detector and filter
 Carrier, per      e = angle(cp_sum) as a fraction of a turn, one carrier per turn
 branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI,
                   with KI stepped through 2, 4 and 6 before the register's
-Sample clock,     theta = angle(sum of sp_sum). The drift
-common            d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
+Sample clock,     Half-band detector (see below), in 8K before settling the
+common            scattered-pilot detector theta = angle(sum of sp_sum) with
+                  d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
                   in samples per symbol. The rate error d rate_nominal / N drives
                   offset = I + err >> KP, I += err >> KI, both clamped to 202 ppm
 Window, common    First path from the inverse transforms, see below
 ================= ==============================================================
 
-The loops update once per symbol, when the first scattered-pilot sum of the
-next symbol arrives. The drift compares each symbol with the one four symbols
-earlier, which carries the same scattered-pilot comb, because neighbouring
+The carrier loops update once per symbol, when the first scattered-pilot sum
+of the next symbol arrives, and the clock loop when the first continual-pilot
+sum of the next symbol arrives (half-band detector) or with the carrier loops
+(scattered-pilot detector). The scattered-pilot drift compares each symbol
+with the one four symbols earlier, which carries the same scattered-pilot comb, because neighbouring
 combs sample a frequency-selective channel at different carriers and their
 angles differ by far more than the drift. The first five angles after TRACK
 starts only fill the history, and a drift above 2.5 samples per symbol (beyond
@@ -233,8 +238,8 @@ of every branch until it has settled (four symbols in a row below 1/32 sample
 of drift), and
 from then only of the branches admitted for that symbol. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
-it. timing_drift is the mean of the last two drift values, 1.0 = 256 samples,
-and is positive when the signal arrives later.
+it. timing_drift is the mean of the last two drift values in 1/256 sample, and
+is positive when the signal arrives later.
 
 Without the gears the carrier loops ran at the register's KI of 8 from the
 first update, a time constant of about 230 updates, and since they update only
@@ -284,7 +289,8 @@ Unambiguous range            +/- N / (2 S), 1.11 samples per symbol
 200 ppm in 8K                2.05 samples per symbol at guard 1/4, outside
 Branches                     Every branch with sums until the loop settles,
                              then the branches admitted for the symbol
-First result                 The third symbol after trk_enable rises
+First result                 The second symbol closed after trk_enable
+                             rises
 ============================ ===================================================
 
 A continual-pilot table with another spread of carriers changes S and with it
@@ -395,8 +401,21 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        a fresh load, then the window loop in 2K with a fading
                        first path, a 110-sample move and an early echo, each
                        profile's next threshold checked, last with full-scale
-                       taps and a fraction of 211/256
+                       taps and a fraction of 211/256, then 300 symbols in 2K,
+                       guard 1/4, at +150 ppm on four branches of a two-path
+                       Rayleigh channel fading at 80 Hz (echo 6 dB down at 128
+                       samples, 12 dB SNR), with the continual-pilot and
+                       scattered-pilot sums formed from noisy cells as the
+                       router forms them
 tracking_random_init   As tracking, from a random register state before reset
+router_drift           The cell router alone in 2K with the project's
+                       continual-pilot table: a signal 0.375 samples later each
+                       symbol with timing_drift at 96, then a 3-sample window
+                       move with a drift change in mid-transform, then a drift
+                       of -0.25 sample. Each symbol's score must exceed 0.999,
+                       both half-band angles must stay within 0.001 turn, and
+                       m_cp_drift must report the drift taken at the symbol's
+                       first point
 tracking_atan          3,000 vectors at each of the three input widths in use
                        (18, 32 and 34 bits): twelve corners (full-scale
                        diagonals, the most negative values, the axes, unit
@@ -422,10 +441,22 @@ Measurement                   Result
 Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
 Drift estimate error, 8K      within 0.01 sample per symbol
 Clock offset after 500 symb.  151.5 ppm of 150, held while no branch is valid
-Clock offset after 1,400      150.04 ppm
+Clock offset after 1,400      150.00 ppm
 Carrier loops after 1,400     within 0.000012 carrier spacing (limit 0.002)
+Clock offset, 2K fading       from symbol 30 on, mean 149.17 ppm, at most
+                              2.92 ppm from 150, never at the clamp (limits
+                              3 ppm mean, 15 ppm each symbol)
+Router drift rotation         score 1.0000, half-band angles within 0.00001
+                              turn (make test TEST=router_drift)
 Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================
+
+The 2K fading case was also run with the scattered-pilot detector driving the
+loop in 2K, as before the half-band detector. The clock offset then reached
+the clamp in 132 of the 300 symbols and averaged 100 ppm, so the case fails
+with that detector. With the drift added to the window move instead of
+subtracted, router_drift reads scores of 0.41 and 0.71 and half-band angles of
+up to 0.2 turn.
 
 Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
 500 ps of input and output delay, gives these estimates.
