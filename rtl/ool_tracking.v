@@ -83,6 +83,11 @@ module ool_tracking #(
   localparam [15:0] CALM_DRIFT = 16'd8;
   localparam [15:0] WILD_DRIFT = 16'd128;
 
+  // In 8K the half-band detector takes over after two symbols in a row
+  // under a quarter sample of drift, well inside its range of 1.1 samples
+  localparam [15:0] NEAR_DRIFT = 16'd64;
+  localparam [1:0] NEAR_SYMBOLS = 2'd2;
+
   // A drift above 2.5 samples per symbol is beyond the 200 ppm range even for
   // the longest symbol, so such a measurement is dropped
   localparam [15:0] DRIFT_LIMIT = 16'd640;
@@ -132,6 +137,8 @@ module ool_tracking #(
   reg     [             15:0] drift_reg;
   reg     [        SYM_W-1:0] drift_symbol_reg;
   reg     [              3:0] calm_reg;
+  reg     [              1:0] near_reg;
+  reg                         near_ok_reg;
   reg                         settled_reg;
 
   // Operation scheduler
@@ -187,6 +194,9 @@ module ool_tracking #(
   wire    [             16:0] drift_mean;
   // verilator lint_on UNUSEDSIGNAL
   wire                        clear;
+  wire                        cp_close_valid;
+  wire    [        SYM_W-1:0] cp_close_symbol;
+  wire    [           NB-1:0] cp_close_include;
   wire                        halfband_valid;
   wire    [        SYM_W-1:0] halfband_symbol;
   wire    [             15:0] halfband_angle;
@@ -415,7 +425,8 @@ module ool_tracking #(
       && (drift_prev_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg - 16'd4);
   assign move = drift_meta_ok ? (drift_meta[META_OFFSET_LSB+:OFFSET_W] - drift_prev_meta[META_OFFSET_LSB+:OFFSET_W])
       : 16'd0;
-  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + addend_reg;
+  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + addend_reg
+      + {31'd0, mult_product[15]};
   assign drift_total = (drift_wide_reg[31:15] == 17'd0 || drift_wide_reg[31:15] == 17'h1FFFF) ? drift_wide_reg[15:0]
       : (drift_wide_reg[31] ? 16'h8000 : 16'h7FFF);
   assign drift_mean = {drift_reg[15], drift_reg} + {drift_total_reg[15], drift_total_reg};
@@ -465,31 +476,55 @@ module ool_tracking #(
   end
 
   // Half-band detector in 2K, and in 8K once the scattered-pilot detector
-  // has pulled the clock in, because its range is only 1.1 samples a symbol
-  assign use_halfband = (log2n == LOG2N_2K[3:0]) || settled_reg;
+  // has pulled the clock near, because its range is only 1.1 samples a symbol
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      near_reg    <= 2'd0;
+      near_ok_reg <= 1'b0;
+    end else if (drift_ready && drift_in_range) begin
+      if (drift_abs < NEAR_DRIFT) begin
+        if (near_reg != NEAR_SYMBOLS) begin
+          near_reg <= near_reg + 2'd1;
+        end
+        if (near_reg + 2'd1 >= NEAR_SYMBOLS) begin
+          near_ok_reg <= 1'b1;
+        end
+      end else begin
+        near_reg <= 2'd0;
+        if (drift_abs >= WILD_DRIFT) begin
+          near_ok_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign use_halfband = (log2n == LOG2N_2K[3:0]) || near_ok_reg;
 
   ool_tracking_halfband #(
       .NUM_BRANCHES(NB),
       .META_TABLE_W(META_TABLE_W)
   ) u_halfband (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (clear),
-      .enable      (enable),
-      .settled     (settled_reg),
-      .meta_table  (meta_table),
-      .s_cp_valid  (s_cp_valid),
-      .s_cp_branch (s_cp_branch),
-      .s_cp_symbol (s_cp_symbol),
-      .s_cp_upper_i(s_cp_upper_i),
-      .s_cp_upper_q(s_cp_upper_q),
-      .s_cp_lower_i(s_cp_lower_i),
-      .s_cp_lower_q(s_cp_lower_q),
-      .s_cp_drift  (s_cp_drift),
-      .m_valid     (halfband_valid),
-      .m_symbol    (halfband_symbol),
-      .m_angle     (halfband_angle),
-      .m_drift     (halfband_drift)
+      .clk            (clk),
+      .rst            (rst),
+      .clear          (clear),
+      .enable         (enable),
+      .settled        (settled_reg),
+      .meta_table     (meta_table),
+      .s_cp_valid     (s_cp_valid),
+      .s_cp_branch    (s_cp_branch),
+      .s_cp_symbol    (s_cp_symbol),
+      .s_cp_upper_i   (s_cp_upper_i),
+      .s_cp_upper_q   (s_cp_upper_q),
+      .s_cp_lower_i   (s_cp_lower_i),
+      .s_cp_lower_q   (s_cp_lower_q),
+      .s_cp_drift     (s_cp_drift),
+      .m_close_valid  (cp_close_valid),
+      .m_close_symbol (cp_close_symbol),
+      .m_close_include(cp_close_include),
+      .m_valid        (halfband_valid),
+      .m_symbol       (halfband_symbol),
+      .m_angle        (halfband_angle),
+      .m_drift        (halfband_drift)
   );
 
   // Queue multiplier operations
@@ -552,9 +587,9 @@ module ool_tracking #(
         end
 
         // Carrier loops follow the same branch selection
-        if (select_reg && enable) begin
+        if (cp_close_valid && enable) begin
           for (b = 0; b < NB; b = b + 1) begin
-            if (include_reg[b] && angle_have_reg[b] && angle_symbol_reg[b] == close_symbol_reg) begin
+            if (cp_close_include[b] && angle_have_reg[b] && angle_symbol_reg[b] == cp_close_symbol) begin
               carrier_pending_reg[b] <= 1'b1;
               carrier_operand_reg[b] <= angle_reg[b];
             end

@@ -18,6 +18,9 @@ module ool_tracking_halfband #(
     input  wire [            31:0] s_cp_lower_i,
     input  wire [            31:0] s_cp_lower_q,
     input  wire [            15:0] s_cp_drift,
+    output wire                    m_close_valid,
+    output wire [            15:0] m_close_symbol,
+    output wire [NUM_BRANCHES-1:0] m_close_include,
     output wire                    m_valid,
     output wire [            15:0] m_symbol,
     output wire [            15:0] m_angle,
@@ -139,13 +142,16 @@ module ool_tracking_halfband #(
   wire [NB-1:0] include_mask = settled ? (close_have_reg & close_valid) : close_have_reg;
 
   reg select_reg;
+  reg chosen_reg;
   reg [NB-1:0] include_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
       select_reg <= 1'b0;
+      chosen_reg <= 1'b0;
     end else begin
       select_reg <= close_reg && (warm_reg == WARM_SYMBOLS) && (include_mask != {NB{1'b0}});
+      chosen_reg <= close_reg;
     end
   end
 
@@ -265,9 +271,16 @@ module ool_tracking_halfband #(
     end
   end
 
-  assign m_valid  = result_valid_reg;
+  // The carrier loops take the same selection, at a time when the closed
+  // symbol's angles are still held and the next one's are not yet out of
+  // the arctangent
+  assign m_close_valid = chosen_reg;
+  assign m_close_symbol = close_symbol_reg;
+  assign m_close_include = include_reg;
+
+  assign m_valid = result_valid_reg;
   assign m_symbol = result_symbol_reg;
-  assign m_angle  = result_angle_reg;
-  assign m_drift  = result_drift_reg;
+  assign m_angle = result_angle_reg;
+  assign m_drift = result_drift_reg;
 
 endmodule

@@ -219,11 +219,13 @@ common            scattered-pilot detector theta = angle(sum of sp_sum) with
 Window, common    First path from the inverse transforms, see below
 ================= ==============================================================
 
-The carrier loops update once per symbol, when the first scattered-pilot sum
-of the next symbol arrives, and the clock loop when the first continual-pilot
-sum of the next symbol arrives (half-band detector) or with the carrier loops
-(scattered-pilot detector). The scattered-pilot drift compares each symbol
-with the one four symbols earlier, which carries the same scattered-pilot comb, because neighbouring
+The carrier loops and the half-band clock detector update once per symbol,
+when the first continual-pilot sum of the next symbol arrives. At that moment
+every branch's angle of the closed symbol is still held, and the next symbol's
+first angle is still in the arctangent. The scattered-pilot detector, where it
+is used, updates when the first scattered-pilot sum of the next symbol
+arrives. The drift product is rounded to the nearest 1/256 sample. The
+scattered-pilot drift compares each symbol with the one four symbols earlier, which carries the same scattered-pilot comb, because neighbouring
 combs sample a frequency-selective channel at different carriers and their
 angles differ by far more than the drift. The first five angles after TRACK
 starts only fill the history, and a drift above 2.5 samples per symbol (beyond
@@ -240,6 +242,13 @@ from then only of the branches admitted for that symbol. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values in 1/256 sample, and
 is positive when the signal arrives later.
+
+The carrier loops were first triggered by the first scattered-pilot sum of
+the next symbol. That sum comes about K/12 cycles after its transform is
+routed, when branch 0's angle of the next symbol has already replaced the
+closed one, so at the top level branch 0's carrier loop never updated. The
+tracking test now presents each scattered-pilot sum 40 cycles after its
+continual-pilot sum and fails on that trigger.
 
 Without the gears the carrier loops ran at the register's KI of 8 from the
 first update, a time constant of about 230 updates, and since they update only
@@ -299,10 +308,10 @@ channel's own weighting inside each half moves the mean carriers in the same
 way.
 
 Because the range does not cover 200 ppm in 8K, the scattered-pilot detector
-keeps one job: in 8K it pulls the loop in until the clock has settled, and
-takes over again whenever the loop falls out of the settled state. In 2K the
-half-band detector runs from the first tracked symbol, and the scattered-pilot
-sums are not used.
+keeps one job: in 8K it pulls the loop in until two drift values in a row are
+below a quarter sample per symbol, and it takes over again after any drift of
+half a sample or more. In 2K the half-band detector runs from the first
+tracked symbol, and the scattered-pilot sums are not used.
 
 Window moves (DR-1). The router turns the older cell by the move between the
 two symbols' OFFSET values before the product is formed, so the half-band sums

@@ -280,6 +280,10 @@ module tb_tracking;
     end
   endtask
 
+  // The scattered-pilot sum of a branch comes well after its continual-pilot
+  // sum, after the next branch's continual-pilot angle would be out
+  localparam int CP_TO_SP = 40;
+
   // Present one branch's continual-pilot sums
   task automatic send_cp(input int b, input int index, input logic [15:0] drift_bits);
     s_cp_valid   <= 1'b1;
@@ -373,6 +377,7 @@ module tb_tracking;
         send_cp(b, index, drift_bits);
         @(posedge clk);
         s_cp_valid <= 1'b0;
+        repeat (CP_TO_SP) @(posedge clk);
         theta = -2.0 * PI * 12.0 * tau / n;
         s_sp_valid  <= 1'b1;
         s_sp_branch <= b[1:0];
@@ -473,6 +478,7 @@ module tb_tracking;
         send_cp(b, index, drift_bits);
         @(posedge clk);
         s_cp_valid  <= 1'b0;
+        repeat (CP_TO_SP) @(posedge clk);
         s_sp_valid  <= 1'b1;
         s_sp_branch <= b[1:0];
         s_sp_symbol <= index[15:0];
