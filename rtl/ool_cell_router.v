@@ -204,11 +204,29 @@ module ool_cell_router #(
   wire [SHIFT_W-1:0] s1_right_clamped = (s1_right < 0) ? {SHIFT_W{1'b0}} :
       (s1_right > 8'sd43) ? 6'd43 : s1_right[SHIFT_W-1:0];
   wire [3:0] s1_entry = s1_symbol_reg[3:0];
-  wire [3:0] s1_prev_entry = s1_symbol_reg[3:0] - 4'd1;
   wire [OFFSET_W-1:0] s1_offset = meta_table[s1_entry*META_W+META_OFFSET_LSB+:OFFSET_W];
-  wire [OFFSET_W-1:0] s1_prev_offset = meta_table[s1_prev_entry*META_W+META_OFFSET_LSB+:OFFSET_W];
-  wire [OFFSET_W:0] s1_offset_delta = {s1_offset[OFFSET_W-1], s1_offset}
-      - {s1_prev_offset[OFFSET_W-1], s1_prev_offset};
+
+  // Keep each branch's window offset of its previous transform, which the
+  // stored cells belong to. Looking up symbol l - 1 instead fails after the
+  // pilot alignment, which moves the index by up to three.
+  reg [OFFSET_W-1:0] prev_offset_reg[0:NUM_BRANCHES-1];
+  reg [OFFSET_W:0] offset_delta_reg;
+  wire [OFFSET_W-1:0] s1_prev_offset = prev_offset_reg[s1_branch_reg];
+  wire [OFFSET_W:0] s1_offset_delta = s1_first_reg ? ({s1_offset[OFFSET_W-1], s1_offset}
+      - {s1_prev_offset[OFFSET_W-1], s1_prev_offset}) : offset_delta_reg;
+  integer b;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (b = 0; b < NUM_BRANCHES; b = b + 1) begin
+        prev_offset_reg[b] <= {OFFSET_W{1'b0}};
+      end
+      offset_delta_reg <= {(OFFSET_W + 1) {1'b0}};
+    end else if (s1_valid_reg && s1_first_reg) begin
+      prev_offset_reg[s1_branch_reg] <= s1_offset;
+      offset_delta_reg <= s1_offset_delta;
+    end
+  end
 
   reg s2_valid_reg;
   reg s2_first_reg;

@@ -243,6 +243,12 @@ the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values in 1/256 sample, and
 is positive when the signal arrives later.
 
+The router first looked up the older cell's offset as that of symbol l - 1.
+After the pilot alignment that entry is stale, and in mer_2k the first product
+after it read -0.47 turn, which the carrier loop took as a 0.15 carrier step
+just before LOCK. The router now keeps each branch's previous offset, and
+router_drift checks a jump of the index from 3 to 7.
+
 The carrier loops were first triggered by the first scattered-pilot sum of
 the next symbol. That sum comes about K/12 cycles after its transform is
 routed, when branch 0's angle of the next symbol has already replaced the
@@ -421,7 +427,8 @@ router_drift           The cell router alone in 2K with the project's
                        continual-pilot table: a signal 0.375 samples later each
                        symbol with timing_drift at 96, then a 3-sample window
                        move with a drift change in mid-transform, then a drift
-                       of -0.25 sample. Each symbol's score must exceed 0.999,
+                       of -0.25 sample, then an index jump from 3 to 7 with a
+                       stale entry 6. Each symbol's score must exceed 0.999,
                        both half-band angles must stay within 0.001 turn, and
                        m_cp_drift must report the drift taken at the symbol's
                        first point

@@ -206,6 +206,16 @@ module tb_router_drift;
     send_transform(3, 0.5, 3);
     check_products(3, -16'sd64, "symbol 3, negative drift");
 
+    // The pilot alignment moves the index by up to three, so the previous
+    // transform is symbol 3 while entry 6 holds a stale offset
+    $display("router_drift: index from 3 to 7, window 2 samples later, stale entry 6");
+    write_meta(6, 40);
+    write_meta(7, 5);
+    timing_drift <= 16'd0;
+    @(posedge clk);
+    send_transform(7, 0.5, 5);
+    check_products(7, 16'd0, "symbol 7 after an index jump");
+
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
     $finish;
