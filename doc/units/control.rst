@@ -342,7 +342,11 @@ Tracking adds 16 registers of 32 bits for the per-branch sums, two stages of
 (16 by 32 bits, four stages). Every stage holds at most one 32-bit add or one
 16 by 16 multiply. The drift is ready about 35 cycles after the first
 continual-pilot sum of the next symbol, which is before that symbol's second
-branch is routed.
+branch is routed. In unit synthesis (make synth-unit SYNTH_UNIT=ool_tracking)
+tracking grew from 26,229 to 35,414 cells and from 6,431 to 8,942 registers,
+and still meets the 2,778 ps clock. ool_chan_est with the new router meets it
+with 163 ps to spare by the layout estimate (make synth-unit
+SYNTH_UNIT=ool_chan_est SYNTH_UNIT_LIST="rtl/lib.f rtl/chan_est.f").
 
 Window loop
 -----------
@@ -481,7 +485,7 @@ Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
 Unit           Cells  Registers Area (um^2)   Slack (ps)  Slack for speed (ps)
 ============== ====== ========= ============= =========== ====================
 ool_supervisor 19,476 4,586     2,712         86          1,567
-ool_tracking   26,229 6,431     4,015         48          not run
+ool_tracking   35,414 8,942     5,476         97          1,558
 ============== ====== ========= ============= =========== ====================
 
 Synthesis spends spare time on area, so the small slack is by choice. The last
@@ -489,7 +493,8 @@ column is its estimate for a build that favours speed. The ool_tracking row
 comes from ``make synth-unit SYNTH_UNIT=ool_tracking`` (constraints in
 syn/unit.sdc). Before the window loop's threshold product and the loop
 multiplier were cut into slices, the same run gave 27,628 cells and missed
-the clock by 178 ps on the threshold product.
+the clock by 178 ps on the threshold product. Before the half-band detector
+it gave 26,229 cells, 6,431 registers and 4,015 um^2 with 48 ps of slack.
 
 Before the clock settles, timing_drift carries the remaining drift, which the
 cell router applies to every product across symbols.
