@@ -344,9 +344,10 @@ Tracking adds 16 registers of 32 bits for the per-branch sums, two stages of
 continual-pilot sum of the next symbol, which is before that symbol's second
 branch is routed. In unit synthesis (make synth-unit SYNTH_UNIT=ool_tracking)
 tracking grew from 26,229 to 35,414 cells and from 6,431 to 8,942 registers,
-and still meets the 2,778 ps clock. ool_chan_est with the new router meets it
-with 163 ps to spare by the layout estimate (make synth-unit
-SYNTH_UNIT=ool_chan_est SYNTH_UNIT_LIST="rtl/lib.f rtl/chan_est.f").
+and still meets the 2,778 ps clock. ool_chan_est with the new router
+(119,486 cells) meets it with 83 ps to spare by the layout estimate, on a path
+in the noise estimator (make synth-unit SYNTH_UNIT=ool_chan_est
+SYNTH_UNIT_LIST="rtl/lib.f rtl/chan_est.f").
 
 Window loop
 -----------
