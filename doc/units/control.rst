@@ -21,6 +21,8 @@ ool_tracking.v           Loop detectors and the shared multiplier's schedule
 ool_tracking_filter.v    Loop filters, carrier gears, NCO and rate words
 ool_tracking_mult.v      Shared loop multiplier (16 by 32 bits in 16 by 8
                          slices, four stages)
+ool_tracking_halfband.v  Half-band clock detector: branch sums and the angle
+                         between the two halves
 ool_tracking_window.v    Window loop from the impulse-response power profile
 ool_atan.v               Pipelined CORDIC arctangent, 20 cycles, shared with
                          acquisition
@@ -209,16 +211,21 @@ Loop              Detector and filter
 Carrier, per      e = angle(cp_sum) as a fraction of a turn, one carrier per turn
 branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI,
                   with KI stepped through 2, 4 and 6 before the register's
-Sample clock,     theta = angle(sum of sp_sum). The drift
-common            d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
+Sample clock,     Half-band detector (see below), in 8K before settling the
+common            scattered-pilot detector theta = angle(sum of sp_sum) with
+                  d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
                   in samples per symbol. The rate error d rate_nominal / N drives
                   offset = I + err >> KP, I += err >> KI, both clamped to 202 ppm
 Window, common    First path from the inverse transforms, see below
 ================= ==============================================================
 
-The loops update once per symbol, when the first scattered-pilot sum of the
-next symbol arrives. The drift compares each symbol with the one four symbols
-earlier, which carries the same scattered-pilot comb, because neighbouring
+The carrier loops and the half-band clock detector update once per symbol,
+when the first continual-pilot sum of the next symbol arrives. At that moment
+every branch's angle of the closed symbol is still held, and the next symbol's
+first angle is still in the arctangent. The scattered-pilot detector, where it
+is used, updates when the first scattered-pilot sum of the next symbol
+arrives. The drift product is rounded to the nearest 1/256 sample. The
+scattered-pilot drift compares each symbol with the one four symbols earlier, which carries the same scattered-pilot comb, because neighbouring
 combs sample a frequency-selective channel at different carriers and their
 angles differ by far more than the drift. The first five angles after TRACK
 starts only fill the history, and a drift above 2.5 samples per symbol (beyond
@@ -233,8 +240,21 @@ of every branch until it has settled (four symbols in a row below 1/32 sample
 of drift), and
 from then only of the branches admitted for that symbol. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
-it. timing_drift is the mean of the last two drift values, 1.0 = 256 samples,
-and is positive when the signal arrives later.
+it. timing_drift is the mean of the last two drift values in 1/256 sample, and
+is positive when the signal arrives later.
+
+The router first looked up the older cell's offset as that of symbol l - 1.
+After the pilot alignment that entry is stale, and in mer_2k the first product
+after it read -0.47 turn, which the carrier loop took as a 0.15 carrier step
+just before LOCK. The router now keeps each branch's previous offset, and
+router_drift checks a jump of the index from 3 to 7.
+
+The carrier loops were first triggered by the first scattered-pilot sum of
+the next symbol. That sum comes about K/12 cycles after its transform is
+routed, when branch 0's angle of the next symbol has already replaced the
+closed one, so at the top level branch 0's carrier loop never updated. The
+tracking test now presents each scattered-pilot sum 40 cycles after its
+continual-pilot sum and fails on that trigger.
 
 Without the gears the carrier loops ran at the register's KI of 8 from the
 first update, a time constant of about 230 updates, and since they update only
@@ -245,6 +265,89 @@ about 0.001 carrier, which the rounding removes.
 
 Taking N rather than N + G as the symbol length in the clock loop changes only
 its gain (by at most 20 %), not its final value.
+
+Half-band clock detector
+------------------------
+
+On a fading two-path channel the scattered-pilot slope follows the channel's
+power-weighted mean delay, and the pilot spacing of 12 carriers aliases the
+echo's ripple into it. The slope then moves by more than the drift itself, and
+at the requirements' command conditions (2K, guard 1/4, four branches, two-path
+fading at 80 Hz, 12 dB, +150 ppm) the loop runs into its clamp and the receiver
+loses lock within ten symbols of LOCK. The clock loop therefore measures the
+drift from the continual-pilot products that the cell router already forms for
+the common phase error. The continual pilots sit at irregular carriers, so the
+echo's ripple averages out of their sums.
+
+The router splits each branch's continual-pilot sum at the centre carrier into
+an upper sum U (k > Kc) and a lower sum L (k < Kc) of Y_l conj(Y_(l-1)), and
+reports both with m_cp together with the drift d_applied it used for the
+symbol. Tracking adds U and L over the selected branches and takes
+
+``d = d_applied - angle(U conj(L)) N / (2 pi S)``
+
+in samples per symbol, where S is the distance between the mean carriers of
+the two halves. The angle is the difference of two arctangents, angle(U) -
+angle(L), from one ool_atan instance fed with U and then L on successive
+cycles, so no complex product is needed. The result enters the same PI loop, at
+the same gains, gears and clamp, as the scattered-pilot drift did.
+
+============================ ===================================================
+Item                         Value
+============================ ===================================================
+Detector gain                256 N / S = 570 for both modes: the angle in
+                             2^-16 turn times 570 / 65536 is the drift in
+                             1/256 sample
+S of the project's tables    923 carriers (2K), 3,662 carriers (8K)
+Unambiguous range            +/- N / (2 S), 1.11 samples per symbol
+200 ppm in 2K                0.51 samples per symbol at guard 1/4, inside
+200 ppm in 8K                2.05 samples per symbol at guard 1/4, outside
+Branches                     Every branch with sums until the loop settles,
+                             then the branches admitted for the symbol
+First result                 The second symbol closed after trk_enable
+                             rises
+============================ ===================================================
+
+A continual-pilot table with another spread of carriers changes S and with it
+only the loop gain (the integrator still drives the drift to zero). The
+channel's own weighting inside each half moves the mean carriers in the same
+way.
+
+Because the range does not cover 200 ppm in 8K, the scattered-pilot detector
+keeps one job: in 8K it pulls the loop in until two drift values in a row are
+below a quarter sample per symbol, and it takes over again after any drift of
+half a sample or more. In 2K the half-band detector runs from the first
+tracked symbol, and the scattered-pilot sums are not used.
+
+Window moves (DR-1). The router turns the older cell by the move between the
+two symbols' OFFSET values before the product is formed, so the half-band sums
+carry no move, and tracking subtracts nothing for this detector. The
+scattered-pilot detector still adds (OFFSET_l - OFFSET_(l-4)) / 4 as before.
+
+Drift rotation. A signal arriving later by d samples turns carrier f of the
+newer symbol by exp(-j 2 pi f d / N). The router must therefore turn the older
+cell by exp(+j 2 pi f (OFFSET_l - OFFSET_(l-1) - timing_drift / 256) / N), so
+timing_drift is subtracted, not added. The router takes timing_drift once per
+symbol, at its first forward transform, so every branch of a symbol uses the
+same value, and returns it as d_applied. The half-band sums then hold only the
+residual drift, which is small once the loop has pulled in, and the add-back
+of d_applied restores the total. Without the add-back the loop would see only
+the difference between the drift and its own last estimate.
+
+Cost. The router adds four 40-bit split accumulators (two 20-bit adds each,
+one per stage), a carrier compare and 144 report bits, and no multiplier.
+Tracking adds 16 registers of 32 bits for the per-branch sums, two stages of
+34-bit adds, one arctangent (16 CORDIC stages of 24-bit adds, 20 cycles), a
+16-bit subtract, and one more use per symbol of the shared loop multiplier
+(16 by 32 bits, four stages). Every stage holds at most one 32-bit add or one
+16 by 16 multiply. The drift is ready about 35 cycles after the first
+continual-pilot sum of the next symbol, which is before that symbol's second
+branch is routed. In unit synthesis (make synth-unit SYNTH_UNIT=ool_tracking)
+tracking grew from 26,229 to 35,414 cells and from 6,431 to 8,942 registers,
+and still meets the 2,778 ps clock. ool_chan_est with the new router
+(119,486 cells) meets it with 83 ps to spare by the layout estimate, on a path
+in the noise estimator (make synth-unit SYNTH_UNIT=ool_chan_est
+SYNTH_UNIT_LIST="rtl/lib.f rtl/chan_est.f").
 
 Window loop
 -----------
@@ -318,8 +421,22 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        a fresh load, then the window loop in 2K with a fading
                        first path, a 110-sample move and an early echo, each
                        profile's next threshold checked, last with full-scale
-                       taps and a fraction of 211/256
+                       taps and a fraction of 211/256, then 300 symbols in 2K,
+                       guard 1/4, at +150 ppm on four branches of a two-path
+                       Rayleigh channel fading at 80 Hz (echo 6 dB down at 128
+                       samples, 12 dB SNR), with the continual-pilot and
+                       scattered-pilot sums formed from noisy cells as the
+                       router forms them
 tracking_random_init   As tracking, from a random register state before reset
+router_drift           The cell router alone in 2K with the project's
+                       continual-pilot table: a signal 0.375 samples later each
+                       symbol with timing_drift at 96, then a 3-sample window
+                       move with a drift change in mid-transform, then a drift
+                       of -0.25 sample, then an index jump from 3 to 7 with a
+                       stale entry 6. Each symbol's score must exceed 0.999,
+                       both half-band angles must stay within 0.001 turn, and
+                       m_cp_drift must report the drift taken at the symbol's
+                       first point
 tracking_atan          3,000 vectors at each of the three input widths in use
                        (18, 32 and 34 bits): twelve corners (full-scale
                        diagonals, the most negative values, the axes, unit
@@ -345,10 +462,22 @@ Measurement                   Result
 Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
 Drift estimate error, 8K      within 0.01 sample per symbol
 Clock offset after 500 symb.  151.5 ppm of 150, held while no branch is valid
-Clock offset after 1,400      150.04 ppm
+Clock offset after 1,400      150.00 ppm
 Carrier loops after 1,400     within 0.000012 carrier spacing (limit 0.002)
+Clock offset, 2K fading       from symbol 30 on, mean 149.17 ppm, at most
+                              2.92 ppm from 150, never at the clamp (limits
+                              3 ppm mean, 15 ppm each symbol)
+Router drift rotation         score 1.0000, half-band angles within 0.00001
+                              turn (make test TEST=router_drift)
 Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================
+
+The 2K fading case was also run with the scattered-pilot detector driving the
+loop in 2K, as before the half-band detector. The clock offset then reached
+the clamp in 132 of the 300 symbols and averaged 100 ppm, so the case fails
+with that detector. With the drift added to the window move instead of
+subtracted, router_drift reads scores of 0.41 and 0.71 and half-band angles of
+up to 0.2 turn.
 
 Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
 500 ps of input and output delay, gives these estimates.
@@ -357,7 +486,7 @@ Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
 Unit           Cells  Registers Area (um^2)   Slack (ps)  Slack for speed (ps)
 ============== ====== ========= ============= =========== ====================
 ool_supervisor 19,476 4,586     2,712         86          1,567
-ool_tracking   26,229 6,431     4,015         48          not run
+ool_tracking   35,414 8,942     5,476         97          1,558
 ============== ====== ========= ============= =========== ====================
 
 Synthesis spends spare time on area, so the small slack is by choice. The last
@@ -365,7 +494,8 @@ column is its estimate for a build that favours speed. The ool_tracking row
 comes from ``make synth-unit SYNTH_UNIT=ool_tracking`` (constraints in
 syn/unit.sdc). Before the window loop's threshold product and the loop
 multiplier were cut into slices, the same run gave 27,628 cells and missed
-the clock by 178 ps on the threshold product.
+the clock by 178 ps on the threshold product. Before the half-band detector
+it gave 26,229 cells, 6,431 registers and 4,015 um^2 with 48 ps of slack.
 
 Before the clock settles, timing_drift carries the remaining drift, which the
 cell router applies to every product across symbols.
