@@ -428,6 +428,10 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        scattered-pilot sums formed from noisy cells as the
                        router forms them
 tracking_random_init   As tracking, from a random register state before reset
+tracking_realistic_cp  As tracking, but the 8K case presents the whole
+                       continual-pilot sum as the router forms it (the sum of
+                       both halves) instead of with its ideal angle. It fails,
+                       see below
 router_drift           The cell router alone in 2K with the project's
                        continual-pilot table: a signal 0.375 samples later each
                        symbol with timing_drift at 96, then a 3-sample window
@@ -471,6 +475,16 @@ Router drift rotation         score 1.0000, half-band angles within 0.00001
                               turn (make test TEST=router_drift)
 Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================
+
+tracking_realistic_cp fails: the carrier loops end 0.0028 to 0.0051 carrier
+from their offsets after 1,400 symbols (limit 0.002). The drift left after the
+applied rotation turns the whole continual-pilot sum by its phase at the
+table's mean carrier, which lies 168 carriers above the centre in 8K and 58 in
+2K. During the 8K pull-in this reads as a carrier error of up to 0.03 carrier,
+the carrier loops take it, and in this case every branch then fails its
+check for 1,000 symbols, so the loops hold the error and work it off only at
+the register's KI. The tracking test therefore gives the whole sum its ideal
+angle.
 
 The 2K fading case was also run with the scattered-pilot detector driving the
 loop in 2K, as before the half-band detector. The clock offset then reached
