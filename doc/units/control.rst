@@ -476,6 +476,16 @@ Router drift rotation         score 1.0000, half-band angles within 0.00001
 Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================
 
+At the top level, make test TEST=dropout SEED=3 runs the requirements'
+command conditions with branch 1 dead for symbols 26 to 35. The receiver
+locks at symbol 19, the clock offset stays within 2.7 ppm of 150 ppm from
+symbol 19 on, no LOSS follows, and the combined MER is 11.91 dB over 28
+locked symbols. Before this change the same run lost lock at symbol 47, with
+the clock offset near the clamp. In make test TEST=mer_8k_4b the clock offset
+now moves by at most 0.7 ppm on a channel without clock offset, where the
+scattered-pilot detector's noise moved it by about 9 ppm, and every symbol
+after LOCK reads 27.12 to 27.43 dB.
+
 tracking_realistic_cp fails: the carrier loops end 0.0028 to 0.0051 carrier
 from their offsets after 1,400 symbols (limit 0.002). The drift left after the
 applied rotation turns the whole continual-pilot sum by its phase at the
