@@ -237,8 +237,10 @@ integral shifts of 2, 4 and 6 for 16 updates each and then the register's KI
 rounds to the nearest LSB. The supervisor enters LOCKED once the clock has
 settled or after twelve tracked symbols. The clock loop sums the pilot products
 of every branch until it has settled (four symbols in a row below 1/32 sample
-of drift), and
-from then only of the branches admitted for that symbol. The carrier loops use
+of drift), and from then only of the branches admitted for that symbol. It
+leaves the settled state only on a drift of half a sample or more, so a noisy
+symbol does not switch the selection back. A symbol with no selected branch
+gives no clock update, and timing_drift holds its value. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values in 1/256 sample, and
 is positive when the signal arrives later.
@@ -317,7 +319,17 @@ Because the range does not cover 200 ppm in 8K, the scattered-pilot detector
 keeps one job: in 8K it pulls the loop in until two drift values in a row are
 below a quarter sample per symbol, and it takes over again after any drift of
 half a sample or more. In 2K the half-band detector runs from the first
-tracked symbol, and the scattered-pilot sums are not used.
+tracked symbol, and the scattered-pilot sums are not used. This departs from
+the requirements' wording (a sample-clock loop from the scattered-pilot phase
+slope), because on a fading two-path channel that slope follows the channel
+and not the clock.
+
+The scattered-pilot detector compares symbols four apart, 4.5 ms in 8K guard
+1/4, over which a channel fading at 80 Hz has decorrelated. An 8K pull-in of
+more than about 108 ppm (guard 1/4) to 131 ppm (guard 1/32) on a fast-fading
+channel therefore has no reliable detector. A wider continual-pilot detector
+(four quarter sums, whose adjacent products reach 2.2 samples per symbol)
+would cover it but is not built.
 
 Window moves (DR-1). The router turns the older cell by the move between the
 two symbols' OFFSET values before the product is formed, so the half-band sums
