@@ -329,7 +329,8 @@ The scattered-pilot detector compares symbols four apart, 4.5 ms in 8K guard
 more than about 108 ppm (guard 1/4) to 131 ppm (guard 1/32) on a fast-fading
 channel therefore has no reliable detector. A wider continual-pilot detector
 (four quarter sums, whose adjacent products reach 2.2 samples per symbol)
-would cover it but is not built.
+would cover it but is not built. tracking_fading_8k shows it: the clock
+offset reaches the clamp in 80 of 300 symbols and averages 23 ppm against 150.
 
 Window moves (DR-1). The router turns the older cell by the move between the
 two symbols' OFFSET values before the product is formed, so the half-band sums
@@ -444,6 +445,8 @@ tracking_realistic_cp  As tracking, but the 8K case presents the whole
                        continual-pilot sum as the router forms it (the sum of
                        both halves) instead of with its ideal angle. It fails,
                        see below
+tracking_fading_8k     As tracking, then the fading case again in 8K, guard
+                       1/4 (echo at 512 samples). It fails, see below
 router_drift           The cell router alone in 2K with the project's
                        continual-pilot table: a signal 0.375 samples later each
                        symbol with timing_drift at 96, then a 3-sample window

@@ -429,14 +429,15 @@ module tb_tracking;
   localparam int FADE_SYMBOLS = 300;
   localparam int FADE_SETTLE = 30;
 
-  task automatic run_fading_clock();
+  task automatic run_fading_clock(input bit long_mode);
     int n, g, index, window_move;
     real eps_true, tau, corr, drift_model, applied, ppm, worst, mean_ppm;
     int clamp_hits, mean_count;
     logic [15:0] drift_bits;
 
-    n = 2048;
-    g = 512;
+    n = long_mode ? 8192 : 2048;
+    g = n / 4;
+    path_delay[1] = g / 4;
     eps_true = 150e-6;
     doppler_hz = 80.0;
     symbol_time = (n + g) * 7.0 / 64.0e6;
@@ -444,8 +445,9 @@ module tb_tracking;
     noise_sigma = 2000.0 * $sqrt(1.25 / $pow(10.0, 1.2) / 2.0);
     draw_channel();
 
-    $display("tracking: 150 ppm in 2K, two-path Rayleigh at 80 Hz, echo at 128 samples, 12 dB");
-    pulse_load(1'b0, 2'd3, 0.0);
+    $display("tracking: 150 ppm in %s, two-path Rayleigh at 80 Hz, echo at %0d samples, 12 dB",
+             long_mode ? "8K" : "2K", g / 4);
+    pulse_load(long_mode, 2'd3, 0.0);
     offset_now = 0;
     tau = 0.0;
     worst = 0.0;
@@ -474,7 +476,7 @@ module tb_tracking;
       drift_bits = timing_drift;
       applied = real'($signed(drift_bits)) / 256.0;
       for (int b = 0; b < NB; b++) begin
-        router_sums(b, index, 1'b0, tau, 0.0, window_move, applied, 1'b1);
+        router_sums(b, index, long_mode, tau, 0.0, window_move, applied, 1'b1);
         send_cp(b, index, drift_bits);
         @(posedge clk);
         s_cp_valid  <= 1'b0;
@@ -749,7 +751,8 @@ module tb_tracking;
     run_loops();
     run_restart();
     run_window();
-    run_fading_clock();
+    run_fading_clock(1'b0);
+    if ($test$plusargs("fading_8k")) run_fading_clock(1'b1);
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
     $finish;
