@@ -481,11 +481,13 @@ Measurement                   Result
 Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
 Drift estimate error, 8K      within 0.01 sample per symbol
 Clock offset after 500 symb.  151.5 ppm of 150, held while no branch is valid
-Clock offset after 1,400      150.00 ppm
-Carrier loops after 1,400     within 0.000012 carrier spacing (limit 0.002)
-Clock offset, 2K fading       from symbol 30 on, mean 149.17 ppm, at most
-                              2.92 ppm from 150, never at the clamp (limits
-                              3 ppm mean, 15 ppm each symbol)
+Clock offset after 1,400      149.97 ppm
+Carrier loops after 1,400     within 0.00008 carrier spacing (limit 0.002)
+Clock offset, 2K fading       from symbol 30 on, mean 149.96 ppm, at most
+                              3.37 ppm from 150, never at the clamp (limits
+                              3 ppm mean, 15 ppm each symbol). With
+                              SIM=verilator, whose noise differs, 150.43 and
+                              2.89 ppm
 Router drift rotation         score 1.0000, half-band angles within 0.00001
                               turn (make test TEST=router_drift)
 Arctangent error              1 LSB of a turn (2^-16) at every width
