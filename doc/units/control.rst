@@ -237,8 +237,10 @@ integral shifts of 2, 4 and 6 for 16 updates each and then the register's KI
 rounds to the nearest LSB. The supervisor enters LOCKED once the clock has
 settled or after twelve tracked symbols. The clock loop sums the pilot products
 of every branch until it has settled (four symbols in a row below 1/32 sample
-of drift), and
-from then only of the branches admitted for that symbol. The carrier loops use
+of drift), and from then only of the branches admitted for that symbol. It
+leaves the settled state only on a drift of half a sample or more, so a noisy
+symbol does not switch the selection back. A symbol with no selected branch
+gives no clock update, and timing_drift holds its value. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values in 1/256 sample, and
 is positive when the signal arrives later.
@@ -317,7 +319,18 @@ Because the range does not cover 200 ppm in 8K, the scattered-pilot detector
 keeps one job: in 8K it pulls the loop in until two drift values in a row are
 below a quarter sample per symbol, and it takes over again after any drift of
 half a sample or more. In 2K the half-band detector runs from the first
-tracked symbol, and the scattered-pilot sums are not used.
+tracked symbol, and the scattered-pilot sums are not used. This departs from
+the requirements' wording (a sample-clock loop from the scattered-pilot phase
+slope), because on a fading two-path channel that slope follows the channel
+and not the clock.
+
+The scattered-pilot detector compares symbols four apart, 4.5 ms in 8K guard
+1/4, over which a channel fading at 80 Hz has decorrelated. An 8K pull-in of
+more than about 108 ppm (guard 1/4) to 131 ppm (guard 1/32) on a fast-fading
+channel therefore has no reliable detector. A wider continual-pilot detector
+(four quarter sums, whose adjacent products reach 2.2 samples per symbol)
+would cover it but is not built. tracking_fading_8k shows it: the clock
+offset reaches the clamp in 80 of 300 symbols and averages 23 ppm against 150.
 
 Window moves (DR-1). The router turns the older cell by the move between the
 two symbols' OFFSET values before the product is formed, so the half-band sums
@@ -428,6 +441,12 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        scattered-pilot sums formed from noisy cells as the
                        router forms them
 tracking_random_init   As tracking, from a random register state before reset
+tracking_realistic_cp  As tracking, but the 8K case presents the whole
+                       continual-pilot sum as the router forms it (the sum of
+                       both halves) instead of with its ideal angle. It fails,
+                       see below
+tracking_fading_8k     As tracking, then the fading case again in 8K, guard
+                       1/4 (echo at 512 samples). It fails, see below
 router_drift           The cell router alone in 2K with the project's
                        continual-pilot table: a signal 0.375 samples later each
                        symbol with timing_drift at 96, then a 3-sample window
@@ -462,15 +481,37 @@ Measurement                   Result
 Drain pass spacing            5,121 cycles for a 5,120-cycle symbol
 Drift estimate error, 8K      within 0.01 sample per symbol
 Clock offset after 500 symb.  151.5 ppm of 150, held while no branch is valid
-Clock offset after 1,400      150.00 ppm
-Carrier loops after 1,400     within 0.000012 carrier spacing (limit 0.002)
-Clock offset, 2K fading       from symbol 30 on, mean 149.17 ppm, at most
-                              2.92 ppm from 150, never at the clamp (limits
-                              3 ppm mean, 15 ppm each symbol)
+Clock offset after 1,400      149.97 ppm
+Carrier loops after 1,400     within 0.00008 carrier spacing (limit 0.002)
+Clock offset, 2K fading       from symbol 30 on, mean 149.96 ppm, at most
+                              3.37 ppm from 150, never at the clamp (limits
+                              3 ppm mean, 15 ppm each symbol). With
+                              SIM=verilator, whose noise differs, 150.43 and
+                              2.89 ppm
 Router drift rotation         score 1.0000, half-band angles within 0.00001
                               turn (make test TEST=router_drift)
 Arctangent error              1 LSB of a turn (2^-16) at every width
 ============================= =================================================
+
+At the top level, make test TEST=dropout SEED=3 runs the requirements'
+command conditions with branch 1 dead for symbols 26 to 35. The receiver
+locks at symbol 19, the clock offset stays within 2.7 ppm of 150 ppm from
+symbol 19 on, no LOSS follows, and the combined MER is 11.91 dB over 28
+locked symbols. Before this change the same run lost lock at symbol 47, with
+the clock offset near the clamp. In make test TEST=mer_8k_4b the clock offset
+now moves by at most 0.7 ppm on a channel without clock offset, where the
+scattered-pilot detector's noise moved it by about 9 ppm, and every symbol
+after LOCK reads 27.12 to 27.43 dB.
+
+tracking_realistic_cp fails: the carrier loops end 0.0028 to 0.0051 carrier
+from their offsets after 1,400 symbols (limit 0.002). The drift left after the
+applied rotation turns the whole continual-pilot sum by its phase at the
+table's mean carrier, which lies 168 carriers above the centre in 8K and 58 in
+2K. During the 8K pull-in this reads as a carrier error of up to 0.03 carrier,
+the carrier loops take it, and in this case every branch then fails its
+check for 1,000 symbols, so the loops hold the error and work it off only at
+the register's KI. The tracking test therefore gives the whole sum its ideal
+angle.
 
 The 2K fading case was also run with the scattered-pilot detector driving the
 loop in 2K, as before the half-band detector. The clock offset then reached
