@@ -104,8 +104,10 @@ them, or three power windows in a row that each hold at least 4 clipped samples
 (an overloaded input). An input 12 dB over the target therefore loses most of
 its excess within a few windows, and the rest follows at one step per symbol
 period.
-Samples flagged by the impulse detector are excluded from the AGC's power and
-clip measurements.
+Samples flagged by the impulse detector are excluded from the AGC's power
+measurement, and clipped samples inside a predicted burst window from its clip
+counts. Every clipped sample is flagged as an impulse, because at the target level
+a clip is the only sign of an impulse.
 
 Output stream
 -------------
