@@ -410,6 +410,7 @@ module ool_chan_est #(
   wire [2*CELL_W:0] doppler_im;
   wire [2*CELL_W:0] doppler_energy;
   wire time_valid;
+  wire time_pair;
   wire [BRANCH_W-1:0] time_branch;
   wire [CELL_W+1:0] time_i;
   wire [CELL_W+1:0] time_q;
@@ -450,6 +451,7 @@ module ool_chan_est #(
       .m_doppler_im(doppler_im),
       .m_doppler_energy(doppler_energy),
       .m_time_valid(time_valid),
+      .m_time_pair(time_pair),
       .m_time_branch(time_branch),
       .m_time_i(time_i),
       .m_time_q(time_q),
@@ -531,6 +533,7 @@ module ool_chan_est #(
       .s_centre_i     (fir_centre_i),
       .s_centre_q     (fir_centre_q),
       .s_time_valid   (time_valid),
+      .s_time_pair    (time_pair),
       .s_time_branch  (time_branch),
       .s_time_i       (time_i),
       .s_time_q       (time_q),

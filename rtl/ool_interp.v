@@ -24,6 +24,7 @@ module ool_interp #(
     m_doppler_im,
     m_doppler_energy,
     m_time_valid,
+    m_time_pair,
     m_time_branch,
     m_time_i,
     m_time_q,
@@ -57,7 +58,7 @@ module ool_interp #(
   localparam integer INDEX_W = (NUM_BRANCHES > 1) ? $clog2(NUM_BRANCHES) : 1;
   localparam integer PLAN_W = NODES * WEIGHT_W9 + 1;
   localparam integer DOPPLER_W = 2 * CELL_W + 1;
-  localparam integer ROTATE_TAG_W = 1 + 1 + 1 + 1 + BRANCH_W + COLUMN_W + FREQ_W + NODES * WEIGHT_W9 + TAG_W;
+  localparam integer ROTATE_TAG_W = 1 + 1 + 1 + 1 + 1 + BRANCH_W + COLUMN_W + FREQ_W + NODES * WEIGHT_W9 + TAG_W;
   localparam integer TIME_W = CELL_W + 2;
   localparam integer HALF_SPAN = 8;
   localparam integer COLUMNS_2K = (CARRIERS_2K + 2) / 3;
@@ -84,6 +85,7 @@ module ool_interp #(
   output wire [DOPPLER_W-1:0] m_doppler_im;
   output wire [DOPPLER_W-1:0] m_doppler_energy;
   output wire m_time_valid;
+  output wire m_time_pair;
   output wire [BRANCH_W-1:0] m_time_branch;
   output wire [TIME_W-1:0] m_time_i;
   output wire [TIME_W-1:0] m_time_q;
@@ -243,6 +245,7 @@ module ool_interp #(
   reg c1_ok_reg;
   reg c1_doppler_reg;
   reg c1_time_reg;
+  reg c1_pair_reg;
   reg [BRANCH_W-1:0] c1_branch_reg;
   reg [COLUMN_W-1:0] c1_column_reg;
   reg [NODE_W-1:0] c1_node_reg[0:NODES-1];
@@ -263,8 +266,9 @@ module ool_interp #(
     c1_fetch_reg   <= s_fetch;
     c1_ok_reg      <= in_plan[PLAN_W-1];
     c1_doppler_reg <= s_fetch && plan_exact_reg[in_phase] && in_usable[0] && in_usable[1];
-    c1_time_reg    <= s_fetch && plan_exact_reg[in_phase] && in_inner && in_usable[0] && in_usable[1]
-        && in_usable[2];
+    c1_time_reg    <= s_fetch && plan_exact_reg[in_phase] && in_inner && in_usable[1]
+        && (in_usable[0] || in_usable[2]);
+    c1_pair_reg    <= in_usable[0] && in_usable[2];
     c1_branch_reg  <= s_branch;
     c1_column_reg  <= s_column;
     c1_freq_reg    <= $signed(in_carrier - in_centre);
@@ -287,6 +291,7 @@ module ool_interp #(
   reg c2_ok_reg;
   reg c2_doppler_reg;
   reg c2_time_reg;
+  reg c2_pair_reg;
   reg [BRANCH_W-1:0] c2_branch_reg;
   reg [COLUMN_W-1:0] c2_column_reg;
   reg [NODE_W-1:0] c2_node_reg[0:NODES-1];
@@ -312,6 +317,7 @@ module ool_interp #(
     c2_ok_reg      <= c1_ok_reg;
     c2_doppler_reg <= c1_doppler_reg;
     c2_time_reg    <= c1_time_reg;
+    c2_pair_reg    <= c1_pair_reg;
     c2_branch_reg  <= c1_branch_reg;
     c2_column_reg  <= c1_column_reg;
     c2_freq_reg    <= c1_freq_reg;
@@ -349,6 +355,7 @@ module ool_interp #(
           .s_q(c2_node_reg[node][0+:CELL_W]),
           .s_phase(phase),
           .s_tag({
+            c2_pair_reg,
             c2_time_reg,
             c2_doppler_reg,
             c2_fetch_reg,
@@ -369,12 +376,13 @@ module ool_interp #(
 
   wire [ROTATE_TAG_W-1:0] rot_tag = rot_tag_out[0];
 
-  wire rot_time = rot_tag[ROTATE_TAG_W-1];
-  wire rot_doppler = rot_tag[ROTATE_TAG_W-2];
-  wire rot_fetch = rot_tag[ROTATE_TAG_W-3];
-  wire rot_ok = rot_tag[ROTATE_TAG_W-4];
-  wire [BRANCH_W-1:0] rot_branch = rot_tag[ROTATE_TAG_W-5-:BRANCH_W];
-  wire [COLUMN_W-1:0] rot_column = rot_tag[ROTATE_TAG_W-5-BRANCH_W-:COLUMN_W];
+  wire rot_pair = rot_tag[ROTATE_TAG_W-1];
+  wire rot_time = rot_tag[ROTATE_TAG_W-2];
+  wire rot_doppler = rot_tag[ROTATE_TAG_W-3];
+  wire rot_fetch = rot_tag[ROTATE_TAG_W-4];
+  wire rot_ok = rot_tag[ROTATE_TAG_W-5];
+  wire [BRANCH_W-1:0] rot_branch = rot_tag[ROTATE_TAG_W-6-:BRANCH_W];
+  wire [COLUMN_W-1:0] rot_column = rot_tag[ROTATE_TAG_W-6-BRANCH_W-:COLUMN_W];
   wire [FREQ_W-1:0] rot_freq = rot_tag[NODES*WEIGHT_W9+TAG_W+:FREQ_W];
   wire [NODES*WEIGHT_W9-1:0] rot_weights = rot_tag[TAG_W+:NODES*WEIGHT_W9];
   wire [TAG_W-1:0] rot_user_tag = rot_tag[0+:TAG_W];
@@ -463,18 +471,22 @@ module ool_interp #(
   assign m_doppler_energy = d2_energy[DOPPLER_W:1];
 
   // Second difference in time at a pilot of symbol m: 2 P_m - P_(m-4) - P_(m+4),
-  // all in m's window basis. It holds no channel term on a static channel.
+  // all in m's window basis. It holds no channel term on a static channel. With
+  // only one of the outer nodes usable it is the first difference, because an
+  // unusable node reads as zero.
   reg t1_valid_reg;
+  reg t1_pair_reg;
   reg [BRANCH_W-1:0] t1_branch_reg;
   reg signed [TIME_W-1:0] t1_i_reg;
   reg signed [TIME_W-1:0] t1_q_reg;
 
   function signed [TIME_W-1:0] second_difference;
+    input pair;
     input [CELL_W-1:0] early;
     input [CELL_W-1:0] now;
     input [CELL_W-1:0] late;
     begin
-      second_difference = ($signed({{2{now[CELL_W-1]}}, now}) <<< 1)
+      second_difference = ($signed({{2{now[CELL_W-1]}}, now}) <<< pair)
           - $signed({{2{early[CELL_W-1]}}, early}) - $signed({{2{late[CELL_W-1]}}, late});
     end
   endfunction
@@ -489,11 +501,13 @@ module ool_interp #(
 
   always @(posedge clk) begin
     t1_branch_reg <= rot_branch;
-    t1_i_reg      <= second_difference(rot_i[0], rot_i[1], rot_i[2]);
-    t1_q_reg      <= second_difference(rot_q[0], rot_q[1], rot_q[2]);
+    t1_pair_reg   <= rot_pair;
+    t1_i_reg      <= second_difference(rot_pair, rot_i[0], rot_i[1], rot_i[2]);
+    t1_q_reg      <= second_difference(rot_pair, rot_q[0], rot_q[1], rot_q[2]);
   end
 
   assign m_time_valid  = t1_valid_reg;
+  assign m_time_pair   = t1_pair_reg;
   assign m_time_branch = t1_branch_reg;
   assign m_time_i      = t1_i_reg;
   assign m_time_q      = t1_q_reg;

@@ -20,6 +20,7 @@ module ool_noise_est #(
     s_centre_i,
     s_centre_q,
     s_time_valid,
+    s_time_pair,
     s_time_branch,
     s_time_i,
     s_time_q,
@@ -46,9 +47,12 @@ module ool_noise_est #(
   localparam [WEIGHT_EXP_W-1:0] DEFAULT_EXP = 5'd23;
 
   // Second-difference factor 256 / (54 count) in Q.22: the difference carries six
-  // times the pilot noise, and data cells carry 16/9 of the pilot noise
+  // times the pilot noise, and data cells carry 16/9 of the pilot noise. The
+  // first difference carries twice the pilot noise.
   localparam [FACTOR_W-1:0] TIME_FACTOR_2K = 26'd144088;
   localparam [FACTOR_W-1:0] TIME_FACTOR_8K = 26'd35256;
+  localparam [FACTOR_W-1:0] STEP_FACTOR_2K = 26'd432263;
+  localparam [FACTOR_W-1:0] STEP_FACTOR_8K = 26'd105767;
 
   input wire clk;
   input wire rst;
@@ -67,6 +71,7 @@ module ool_noise_est #(
   input wire [CELL_W-1:0] s_centre_i;
   input wire [CELL_W-1:0] s_centre_q;
   input wire s_time_valid;
+  input wire s_time_pair;
   input wire [BRANCH_W-1:0] s_time_branch;
   input wire [TIME_W-1:0] s_time_i;
   input wire [TIME_W-1:0] s_time_q;
@@ -165,10 +170,12 @@ module ool_noise_est #(
 
   // Squares of the second difference in time
   reg t1_valid_reg;
+  reg t1_pair_reg;
   reg [BRANCH_W-1:0] t1_branch_reg;
   reg [2*TIME_W-1:0] t1_ii_reg;
   reg [2*TIME_W-1:0] t1_qq_reg;
   reg t2_valid_reg;
+  reg t2_pair_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BRANCH_W-1:0] t2_branch_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -186,6 +193,8 @@ module ool_noise_est #(
 
   always @(posedge clk) begin
     t1_branch_reg <= s_time_branch;
+    t1_pair_reg   <= s_time_pair;
+    t2_pair_reg   <= t1_pair_reg;
     t1_ii_reg     <= $signed(s_time_i) * $signed(s_time_i);
     t1_qq_reg     <= $signed(s_time_q) * $signed(s_time_q);
     t2_branch_reg <= t1_branch_reg;
@@ -204,6 +213,7 @@ module ool_noise_est #(
   wire [ACC_WIDE_W-1:0] power_acc_reg[0:NUM_BRANCHES-1];
   wire [ACC_WIDE_W-1:0] time_acc_reg[0:NUM_BRANCHES-1];
   reg [NUM_BRANCHES-1:0] time_seen_reg;
+  reg [NUM_BRANCHES-1:0] time_pair_reg;
 
   integer index;
 
@@ -240,11 +250,15 @@ module ool_noise_est #(
           .sum    (time_acc_reg[branch])
       );
 
+      // Every term of a branch in one pass has the same kind, because node
+      // usability belongs to the symbol
       always @(posedge clk) begin
         if (rst || pass_start) begin
           time_seen_reg[branch] <= 1'b0;
+          time_pair_reg[branch] <= 1'b0;
         end else if (time_hit) begin
           time_seen_reg[branch] <= 1'b1;
+          time_pair_reg[branch] <= t2_pair_reg;
         end
       end
 
@@ -287,6 +301,8 @@ module ool_noise_est #(
   reg [MAX_BRANCHES-1:0] up_mask_reg;
   reg [FACTOR_W-1:0] up_factor_reg;
   reg [FACTOR_W-1:0] up_time_factor_reg;
+  reg [FACTOR_W-1:0] up_step_factor_reg;
+  reg [NUM_BRANCHES-1:0] up_pair_mask_reg;
   reg [7:0] up_offset_reg;
   reg [NUM_BRANCHES-1:0] up_time_mask_reg;
   reg [FACTOR_W-1:0] up_mean_factor_reg;
@@ -312,6 +328,8 @@ module ool_noise_est #(
   reg [5:0] up_exp_reg;
 
   reg [FACTOR_W-1:0] pending_time_factor_reg;
+  reg [FACTOR_W-1:0] pending_step_factor_reg;
+  reg [NUM_BRANCHES-1:0] time_hold_pair_reg;
   reg [FACTOR_W-1:0] pending_mean_factor_reg;
   reg [MAX_BRANCHES-1:0] pending_mask_reg;
   reg [NUM_BRANCHES-1:0] time_hold_mask_reg;
@@ -340,10 +358,12 @@ module ool_noise_est #(
   always @(posedge clk) begin
     if (rst) begin
       pending_time_factor_reg <= {FACTOR_W{1'b0}};
+      pending_step_factor_reg <= {FACTOR_W{1'b0}};
       pending_mean_factor_reg <= {FACTOR_W{1'b0}};
       pending_mask_reg        <= {MAX_BRANCHES{1'b0}};
     end else if (pass_start) begin
       pending_time_factor_reg <= pass_mode ? TIME_FACTOR_8K : TIME_FACTOR_2K;
+      pending_step_factor_reg <= pass_mode ? STEP_FACTOR_8K : STEP_FACTOR_2K;
       pending_mean_factor_reg <= pass_mode ? 26'd29747 : 26'd121574;
       pending_mask_reg        <= pass_node_mask;
     end
@@ -352,8 +372,10 @@ module ool_noise_est #(
   always @(posedge clk) begin
     if (rst) begin
       time_hold_mask_reg <= {NUM_BRANCHES{1'b0}};
+      time_hold_pair_reg <= {NUM_BRANCHES{1'b0}};
     end else if (pass_ended) begin
       time_hold_mask_reg <= time_seen_reg;
+      time_hold_pair_reg <= time_pair_reg;
     end
   end
 
@@ -373,6 +395,7 @@ module ool_noise_est #(
   reg [NUM_BRANCHES-1:0] sigma_known_reg;
   reg [SIGMA_W-1:0] sigma_time_reg[0:NUM_BRANCHES-1];
   reg [NUM_BRANCHES-1:0] sigma_time_known_reg;
+  reg [NUM_BRANCHES-1:0] sigma_time_pair_reg;
   reg [WEIGHT_MANT_W-1:0] weight_mant_reg[0:NUM_BRANCHES-1];
   reg [WEIGHT_EXP_W-1:0] weight_exp_reg[0:NUM_BRANCHES-1];
   reg [NOISE_W-1:0] mer_reg[0:NUM_BRANCHES-1];
@@ -411,11 +434,14 @@ module ool_noise_est #(
   wire [SIGMA_W-1:0] sigma_time_now = sigma_time_reg[up_index];
   wire [SIGMA_W-1:0] sigma_next = sigma_known_reg[up_index] ? sigma_now + up_step_reg[SIGMA_W-1:0] :
       up_measured_reg;
-  wire time_measured = up_time_mask_reg[up_index];
-  wire [SIGMA_W-1:0] sigma_time_next = !time_measured ? sigma_time_now :
-      sigma_time_known_reg[up_index] ? sigma_time_now + up_step_time_reg[SIGMA_W-1:0] :
-      up_measured_time_reg;
-  wire sigma_time_valid = time_measured || sigma_time_known_reg[up_index];
+  // A first difference only stands in until the first second difference, which
+  // restarts the estimate, because in fading the first difference reads high
+  wire time_pair = up_pair_mask_reg[up_index];
+  wire time_use = up_time_mask_reg[up_index] && (time_pair || !sigma_time_pair_reg[up_index]);
+  wire time_restart = !sigma_time_known_reg[up_index] || (time_pair && !sigma_time_pair_reg[up_index]);
+  wire [SIGMA_W-1:0] sigma_time_next = !time_use ? sigma_time_now :
+      time_restart ? up_measured_time_reg : sigma_time_now + up_step_time_reg[SIGMA_W-1:0];
+  wire sigma_time_valid = time_use || sigma_time_known_reg[up_index];
   wire [PRODUCT_W:0] sigma_scaled = up_product >> FACTOR_FRAC;
   wire [DIVIDEND_BITS:0] remainder_shifted = {
     up_remainder_reg[DIVIDEND_BITS-1:0], up_count_reg == 6'd0
@@ -434,6 +460,8 @@ module ool_noise_est #(
       up_mask_reg        <= {MAX_BRANCHES{1'b0}};
       up_factor_reg      <= {FACTOR_W{1'b0}};
       up_time_factor_reg <= {FACTOR_W{1'b0}};
+      up_step_factor_reg <= {FACTOR_W{1'b0}};
+      up_pair_mask_reg   <= {NUM_BRANCHES{1'b0}};
       up_offset_reg      <= 8'd0;
       up_time_mask_reg   <= {NUM_BRANCHES{1'b0}};
       up_mean_factor_reg <= {FACTOR_W{1'b0}};
@@ -441,6 +469,7 @@ module ool_noise_est #(
       up_half_reg        <= 1'b0;
       sigma_known_reg    <= {NUM_BRANCHES{1'b0}};
       sigma_time_known_reg <= {NUM_BRANCHES{1'b0}};
+      sigma_time_pair_reg <= {NUM_BRANCHES{1'b0}};
       for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
         sigma_reg[index]       <= {SIGMA_W{1'b0}};
         sigma_time_reg[index]  <= {SIGMA_W{1'b0}};
@@ -456,6 +485,8 @@ module ool_noise_est #(
             up_offset_reg      <= mer_offset;
             up_time_factor_reg <= pending_time_factor_reg;
             up_time_mask_reg   <= pass_ended ? time_seen_reg : time_hold_mask_reg;
+            up_pair_mask_reg   <= pass_ended ? time_pair_reg : time_hold_pair_reg;
+            up_step_factor_reg <= pending_step_factor_reg;
             up_mean_factor_reg <= pending_mean_factor_reg;
             up_mask_reg        <= pending_mask_reg;
             up_branch_reg      <= {BRANCH_W{1'b0}};
@@ -499,7 +530,8 @@ module ool_noise_est #(
           if (up_count_reg == 6'd0) begin
             up_multiplicand_reg <= time_hold_reg[up_index];
             up_high_reg         <= {(ACC_WIDE_W + 1) {1'b0}};
-            up_low_reg          <= up_time_factor_reg;
+            up_low_reg          <= up_pair_mask_reg[up_index] ? up_time_factor_reg :
+                up_step_factor_reg;
             up_count_reg        <= 6'd1;
             up_half_reg         <= 1'b0;
           end else begin
@@ -531,6 +563,7 @@ module ool_noise_est #(
           if (!up_mask_reg[up_branch_reg]) begin
             sigma_known_reg[up_index] <= 1'b0;
             sigma_time_known_reg[up_index] <= 1'b0;
+            sigma_time_pair_reg[up_index] <= 1'b0;
             up_state_reg <= UP_NEXT;
           end else begin
             up_state_reg <= UP_SMOOTH;
@@ -542,6 +575,7 @@ module ool_noise_est #(
           sigma_known_reg[up_index] <= 1'b1;
           sigma_reg[up_index] <= sigma_next;
           sigma_time_known_reg[up_index] <= sigma_time_valid;
+          sigma_time_pair_reg[up_index] <= sigma_time_pair_reg[up_index] || (time_use && time_pair);
           sigma_time_reg[up_index] <= sigma_time_next;
           if (sigma_time_valid && (sigma_time_next < sigma_next)) begin
             up_divisor_reg <= sigma_time_next;

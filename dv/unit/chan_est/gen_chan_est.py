@@ -313,10 +313,12 @@ def main():
     doppler_cubic = False
     mean_factor = {11: int(round(16.0 / 138 * (1 << 20))), 13: int(round(16.0 / 564 * (1 << 20)))}
     time_factor = {11: TIME_FACTOR_2K, 13: TIME_FACTOR_8K}
+    step_factor = {11: 432263, 13: 105767}
     sigma = [0] * branches
     known = [False] * branches
     sigma_time = [0] * branches
     known_time = [False] * branches
+    pair_time = [False] * branches
     weight = [DEFAULT_WEIGHT] * branches
     last_cir = 0
     passes = list(range(0, symbols - 7))
@@ -339,6 +341,7 @@ def main():
         col_ok = np.zeros((branches, columns), dtype=bool)
         time_acc = [0] * branches
         time_seen = [False] * branches
+        time_pair = [False] * branches
         for c in range(columns):
             back = (m - c) % 4
             l0 = m - back
@@ -375,13 +378,16 @@ def main():
                 ests[b, c] = value
                 ests_centred[b, c] = rotate_round(value, centre_phase[c])
 
-                # Second difference in time at the pass's own inner pilots
-                if back == 0 and ok[0] and ok[1] and ok[2] and HALF_SPAN <= c < columns - HALF_SPAN:
-                    terms = [rotate_round(pilot[n, b, 3 * c], phase_of(f, offsets[m] - offsets[n]))
-                             for n in nodes[:3]]
-                    second = 2 * terms[1] - terms[0] - terms[2]
-                    time_acc[b] += int(second.real) ** 2 + int(second.imag) ** 2
+                # Second difference in time at the pass's own inner pilots, or the
+                # first difference when only one outer node is usable
+                if back == 0 and ok[1] and (ok[0] or ok[2]) and HALF_SPAN <= c < columns - HALF_SPAN:
+                    terms = [rotate_round(pilot[n, b, 3 * c], phase_of(f, offsets[m] - offsets[n])) if ok[i]
+                             else 0 for i, n in enumerate(nodes[:3])]
+                    pair = ok[0] and ok[2]
+                    second = (2 if pair else 1) * terms[1] - terms[0] - terms[2]
+                    time_acc[b] += int(np.real(second)) ** 2 + int(np.imag(second)) ** 2
                     time_seen[b] = True
+                    time_pair[b] = pair
 
                 # Doppler products of the pass, counted once per fetch of the column
                 if back == 0 and ok[0] and ok[1]:
@@ -445,15 +451,20 @@ def main():
             if not node_m[b]:
                 known[b] = False
                 known_time[b] = False
+                pair_time[b] = False
                 weight[b] = DEFAULT_WEIGHT
                 continue
             measured = min((int(resid_acc[b]) * factor) >> 22, (1 << 32) - 1)
             sigma[b] = measured if not known[b] else sigma[b] + ((measured - sigma[b]) >> 3)
             known[b] = True
-            if time_seen[b]:
-                measured = min((time_acc[b] * time_factor[log2n]) >> 22, (1 << 32) - 1)
-                sigma_time[b] = measured if not known_time[b] else sigma_time[b] + ((measured - sigma_time[b]) >> 3)
+            # A first difference stands in only until the first second difference
+            if time_seen[b] and (time_pair[b] or not pair_time[b]):
+                scale = time_factor[log2n] if time_pair[b] else step_factor[log2n]
+                measured = min((time_acc[b] * scale) >> 22, (1 << 32) - 1)
+                restart = not known_time[b] or (time_pair[b] and not pair_time[b])
+                sigma_time[b] = measured if restart else sigma_time[b] + ((measured - sigma_time[b]) >> 3)
                 known_time[b] = True
+                pair_time[b] = pair_time[b] or time_pair[b]
             x = sigma_time[b] if known_time[b] and sigma_time[b] < sigma[b] else sigma[b]
             if x == 0:
                 mant, exp_value = 0xFFFF, 12
