@@ -168,8 +168,10 @@ returns to the Hold step, which after an ADC reset waits for capture_cfg_ack.
 A pass request in DRAIN that has not been accepted after DRAIN_TIMEOUT clk
 cycles is withdrawn. That symbol and every later symbol still to drain are not
 sent, DRAIN_DONE is logged with the index of the withdrawn symbol, and the
-supervisor returns to the Hold step at once. The default is more than three
-times the longest symbol period, so the estimator is then known to be stuck.
+supervisor returns to the Hold step at once. A pass in progress never takes
+longer than one symbol period, and the default (2.9 ms) is longer than any
+symbol period at elementary rates from 3.6 MS/s, so the estimator is then known
+to be stuck.
 
 ABORT returns to IDLE in the next cycle from any state, clears LIVE in every
 metadata entry and withdraws a pass request that has not been accepted.
