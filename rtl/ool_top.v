@@ -309,6 +309,7 @@ module ool_top #(
   wire                      casc_irq_drop;
   wire                      casc_tx_overflow;
   wire                      casc_tx_phase;
+  wire [              23:0] casc_period;
 
   // Combiner outputs
   wire                      cell_valid;
@@ -566,6 +567,7 @@ module ool_top #(
       .mode            (rx_mode),
       .guard           (rx_guard),
       .load            (trk_load),
+      .restart         (acq_start),
       .enable          (trk_enable),
       .det_cfo         (acq_det_cfo),
       .int_valid       (acq_int_valid),
@@ -812,6 +814,7 @@ module ool_top #(
       .slave          (cfg_slave),
       .casc_en        (cfg_casc_en),
       .mode           (rx_mode),
+      .period         (casc_period),
       .query_symbol   (casc_query_symbol),
       .window         (casc_window),
       .have           (casc_have),
@@ -927,7 +930,15 @@ module ool_top #(
       .phase  (casc_tx_phase)
   );
 
-  // The supervisor paces drain passes, so the transmitter's own pacing stays off
+  // Symbol period for cascade pacing and candidate age
+  ool_casc_period u_casc_period (
+      .clk          (clk),
+      .rst          (rst),
+      .routed_valid (routed_valid),
+      .routed_symbol(routed_symbol),
+      .period       (casc_period)
+  );
+
   ool_casc_tx #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_casc_tx (
@@ -936,7 +947,7 @@ module ool_top #(
       .slave        (cfg_slave),
       .casc_en      (cfg_casc_en),
       .mode         (rx_mode),
-      .period       (24'd0),
+      .period       (casc_period),
       .phase        (casc_tx_phase),
       .s_sum_valid  (sum_valid),
       .s_sum_num_i  (sum_num_i),
@@ -979,7 +990,6 @@ module ool_top #(
 
   assign count_events = sup_count
       | casc_count
-      | ({15'd0, casc_tx_overflow} << CNT_OUT_DROPPED)
       | ({15'd0, out_dropped} << CNT_OUT_DROPPED)
       | ({15'd0, out_overflow} << CNT_OUT_OVERFLOW)
       | ({15'd0, dl_corrected} << CNT_SECDED_CORRECTED)
@@ -1008,6 +1018,7 @@ module ool_top #(
       .irq                (irq),
       .irq_sources        (irq_sources),
       .count_events       (count_events),
+      .casc_tx_overflow   (casc_tx_overflow),
       .go                 (cfg_go),
       .abort              (cfg_abort),
       .slave              (cfg_slave),
