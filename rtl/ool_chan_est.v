@@ -42,6 +42,11 @@ module ool_chan_est #(
     m_cp_sum_i,
     m_cp_sum_q,
     m_cp_energy,
+    m_cp_upper_i,
+    m_cp_upper_q,
+    m_cp_lower_i,
+    m_cp_lower_q,
+    m_cp_drift,
     m_tps_valid,
     m_tps_branch,
     m_tps_symbol,
@@ -84,7 +89,8 @@ module ool_chan_est #(
     m_inv_tag,
     m_inv_log2n,
     branch_mer,
-    interp_cubic
+    interp_cubic,
+    doppler_metric
 );
 
   `include "ool_defs.vh"
@@ -150,6 +156,11 @@ module ool_chan_est #(
   output wire [ACC_W-1:0] m_cp_sum_i;
   output wire [ACC_W-1:0] m_cp_sum_q;
   output wire [ACC_W-1:0] m_cp_energy;
+  output wire [ACC_W-1:0] m_cp_upper_i;
+  output wire [ACC_W-1:0] m_cp_upper_q;
+  output wire [ACC_W-1:0] m_cp_lower_i;
+  output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
   output wire [SYM_W-1:0] m_tps_symbol;
@@ -193,6 +204,7 @@ module ool_chan_est #(
   output wire [LOG2N_W-1:0] m_inv_log2n;
   output wire [NB*NOISE_W-1:0] branch_mer;
   output wire interp_cubic;
+  output wire [15:0] doppler_metric;
 
 
   // Cell router
@@ -240,6 +252,11 @@ module ool_chan_est #(
       .m_cp_sum_i      (m_cp_sum_i),
       .m_cp_sum_q      (m_cp_sum_q),
       .m_cp_energy     (m_cp_energy),
+      .m_cp_upper_i    (m_cp_upper_i),
+      .m_cp_upper_q    (m_cp_upper_q),
+      .m_cp_lower_i    (m_cp_lower_i),
+      .m_cp_lower_q    (m_cp_lower_q),
+      .m_cp_drift      (m_cp_drift),
       .m_tps_valid     (m_tps_valid),
       .m_tps_branch    (m_tps_branch),
       .m_tps_symbol    (m_tps_symbol),
@@ -719,7 +736,8 @@ module ool_chan_est #(
       .s_re       (doppler_re),
       .s_im       (doppler_im),
       .s_energy   (doppler_energy),
-      .cubic      (doppler_cubic)
+      .cubic      (doppler_cubic),
+      .metric     (doppler_metric)
   );
 
   // CIR staging, one valid branch per symbol in turn
