@@ -514,13 +514,15 @@ correlation (mode, guard, symbol start, fractional carrier offset), then the
 continual-pilot integer search, then the scattered-pilot phase. TRACK settles
 the loops. LOCKED is entered after the loops settle, and from then every symbol
 is sent. Global loss (no valid branch and no accepted cascade for L consecutive
-symbols, where each accepted cascade symbol restarts the count as it is combined, a sample FIFO overflow or break, or another mode seen by the background
+symbols, a sample FIFO overflow or break, or another mode seen by the background
 guard correlator) leads to DRAIN: every symbol already captured while LOCKED is
 combined and sent, paced at one symbol per symbol period counted in clk cycles,
-and acquisition restarts. A drain pass that the channel estimator has not taken
-within 1,048,576 clk cycles is withdrawn: that symbol and every later one still
-to drain are not sent, and the drain ends at once with DRAIN_DONE. After relock the symbol index continues above the last
-index sent, aligned so that index mod 4 equals the pilot phase.
+and acquisition restarts. Each accepted cascade symbol restarts the count of L
+as it is combined. A drain pass that the channel estimator has not taken within
+1,048,576 clk cycles is withdrawn: that symbol and every later one still to
+drain are not sent, and the drain ends at once with DRAIN_DONE. After relock the
+symbol index continues above the last index sent, aligned so that index mod 4
+equals the pilot phase.
 
 Each enabled branch is VALID, LOST or RECOVERING. A VALID branch that fails a
 symbol is not used for that symbol and becomes LOST. A LOST branch that passes R
