@@ -31,6 +31,7 @@ package ool_tb_pkg;
   localparam int RegSymbol = 'h068;
   localparam int RegDetect = 'h06C;
   localparam int RegClockOffset = 'h070;
+  localparam int RegDopplerEst = 'h078;
   localparam int RegBranchBase = 'h080;
   localparam int RegCountBase = 'h0C0;
   localparam int RegHistory = 'h100;
@@ -231,6 +232,7 @@ package ool_tb_pkg;
     add_register(regs, RegIrqStatus, "IRQ_STATUS", 0, 32'h0, 32'h0000_01FF);
     add_register(regs, RegIrqEnable, "IRQ_ENABLE", 1, 32'h0, 32'h0000_01FF);
     add_register(regs, RegSymbol, "SYMBOL", 0, 32'h0, 32'h0000_FFFF);
+    add_register(regs, RegDopplerEst, "DOPPLER_EST", 0, 32'h0, 32'h0000_FFFF);
     add_register(regs, RegHistory, "HISTORY", 0, 32'h0, 32'hFFFF_FFFF);
     add_register(regs, RegHistoryLevel, "HISTORY_LEVEL", 0, 32'h0, 32'h0000_003F);
     add_register(regs, RegTps, "TPS", 0, 32'h0, 32'hFFFF_FFFF);
@@ -239,7 +241,7 @@ package ool_tb_pkg;
 
   // Read-only registers that a write must refuse
   function automatic void read_only_addresses(int branches, ref int addrs[$]);
-    addrs = '{RegId, RegStatus, RegSymbol, RegDetect, RegClockOffset, RegHistory,
+    addrs = '{RegId, RegStatus, RegSymbol, RegDetect, RegClockOffset, RegDopplerEst, RegHistory,
               RegHistoryLevel, RegTps, RegTpsLevel};
     for (int b = 0; b < branches; b++)
       for (int r = 0; r < 4; r++) addrs.push_back(RegBranchBase + 16 * b + 4 * r);

@@ -56,7 +56,7 @@
 
     // Unmapped addresses
     $display("apb_regs: unmapped and read-only");
-    unmapped = '{'h05C, 'h074, 'h078, 'h07C, 'h114, 'h200, 'h3FC, 'hAC4, 'hAFC, 'hDC4,
+    unmapped = '{'h05C, 'h074, 'h07C, 'h114, 'h200, 'h3FC, 'hAC4, 'hAFC, 'hDC4,
                  'hE00, 'h1000, 'h8000, 'hFFFC};
     foreach (unmapped[i]) begin
       host.read(unmapped[i], value, 1);

@@ -75,9 +75,7 @@
                          expected));
   endtask
 
-  // Doppler estimate and interpolation choice over some symbols after lock. The interface
-  // specification gives no register for the estimate itself; DOPPLER[31:16] is read as the
-  // last pass's D, the field proposed for it.
+  // Doppler estimate (DOPPLER_EST) and interpolation choice over some symbols after lock
   int doppler_index[$];
   int doppler_read[$];
 
@@ -96,29 +94,37 @@
       wait_symbols(1, ok);
       if (!ok) return;
       read_status(state, is_8k, guard, cubic);
-      host.read(RegDoppler, value);
+      host.read(RegDopplerEst, value);
       cubic_count += cubic;
       samples++;
       doppler_index.push_back(sb.last_index);
-      doppler_read.push_back(int'(value[31:16]));
+      doppler_read.push_back(int'(value[15:0]));
       $display("doppler: symbol %0d, INTERP %s, D %0d", sb.last_index,
-               cubic ? "four-pilot" : "linear", value[31:16]);
+               cubic ? "four-pilot" : "linear", value[15:0]);
     end
   endtask
 
-  // Each reading against the truth of the symbol whose pass it follows, once the scoreboard
-  // has aligned the output to the transmitted symbols
+  // Each reading against the truth of the symbol whose pass it follows, within 16 plus a
+  // quarter of the truth's median over these symbols (interface specification,
+  // DOPPLER_EST), once the scoreboard has aligned the output to the transmitted symbols
   task automatic check_doppler_estimate();
     int tx;
     int compared = 0;
     int wrong = 0;
     real truth;
     real tolerance;
+    real truths[$];
+    foreach (doppler_index[i]) begin
+      tx = sb.to_tx(doppler_index[i]);
+      if (tc.has_figure($sformatf("doppler_%0d", tx)))
+        truths.push_back(tc.figure($sformatf("doppler_%0d", tx)));
+    end
+    truths.sort();
+    tolerance = 16.0 + 0.25 * (truths.size() ? truths[truths.size() / 2] : 0.0);
     foreach (doppler_index[i]) begin
       tx = sb.to_tx(doppler_index[i]);
       if (!tc.has_figure($sformatf("doppler_%0d", tx))) continue;
       truth = tc.figure($sformatf("doppler_%0d", tx));
-      tolerance = 16.0 + 0.25 * truth;
       compared++;
       if (doppler_read[i] > truth + tolerance || doppler_read[i] < truth - tolerance) wrong++;
       $display("doppler: symbol %0d (tx %0d) D %0d, truth %.1f, limit +/- %.1f%s", doppler_index[i],
