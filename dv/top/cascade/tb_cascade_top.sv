@@ -680,6 +680,7 @@ module tb_cascade_top;
     int count = 20;
     int deadline = 200000;
     int measured;
+    int by_tx[int];
     real mer;
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
@@ -695,6 +696,7 @@ module tb_cascade_top;
       if (sb.done_cascade[d] != sb.done_count[d])
         tb_error($sformatf("symbol %0d: CASCADE on %0d of %0d cells", sb.done_index[d],
                            sb.done_cascade[d], sb.done_count[d]));
+    map_slave(by_tx, 1);
     read_history();
     if (count_events(EventLoss) != 0) tb_error("LOSS during the 8K cascade run");
     check_counter(host, RegCountBase + 4 * CountCascCrc, 0, "cascade CRC error");
