@@ -40,6 +40,40 @@ Host               ool_host*.v, ool_cmap*.v     APB registers, tables, carrier m
 TPS                ool_tps.v                    DBPSK decisions and TPS FIFO
 ================== ============================ =========================================
 
+Cells per unit
+--------------
+
+The table gives the cells of each unit in the full build (NUM_BRANCHES = 4,
+FFT_LOG2_MAX = 13) as ``make synth`` counts them at the slow corner. A RAM
+macro counts as one cell. Synthesis optimizes across unit borders and then
+groups the cells by module, so a unit's count holds whatever logic moved into
+it from its neighbours.
+
+======================== ========== ==========================================
+Unit                     Cells      Instance
+======================== ========== ==========================================
+Capture (four channels)  9,750      u_capture in each g_capture
+ADC bridge               5,133      u_adc_bridge
+Resampler                47,492     u_resampler
+Symbol buffer            6,445      u_symbol_buffer
+FFT                      46,158     u_fft
+Acquisition              39,433     u_acquisition
+Tracking                 27,399     u_tracking
+Supervisor               13,312     u_supervisor
+Channel estimator        108,409    u_chan_est
+Delay line               4,128      u_delay_line
+Cascade receiver         6,978      u_casc_rx
+Cascade gate             159        u_casc_gate
+Cascade transmitter      4,253      u_casc_tx, u_casc_clk_div
+Combiner                 20,807     u_combiner
+Output                   833        u_output
+TPS                      7,660      u_tps
+Host                     63,347     u_host
+Reset synchronizers      9          u_rst_core, u_rst_adc, u_rst_casc
+Top level                2,977      glue logic in ool_top
+Total                    414,682
+======================== ========== ==========================================
+
 Symbol flow
 -----------
 
@@ -120,10 +154,10 @@ weight             w = 1/sigma^2 in the cell scale: [15:0] mantissa M, [20:16] e
 cp, sp, tps sums   Signed sums of products of cells, each product shifted right by 8,
                    saturating at 32 bits. Energy sums use the same scale. Consumers use
                    only angles and ratios
-timing_drift       Signed, 1.0 = 256 samples: the timing change from one symbol to the next
-                   that the sample-clock loop has not yet removed. The cell router adds it
-                   to the window-offset difference when it rotates the older cell of a
-                   product across symbols
+timing_drift       Signed, in 1/256 sample: the timing change from one symbol to the next
+                   that the sample-clock loop has not yet removed, positive when the signal
+                   arrives later. The cell router subtracts it from the window-offset
+                   difference when it rotates the older cell of a product across symbols
 cell out           16-bit signed, 1.0 = 4096; CSI unsigned, 1.0 = 16
 ================== =========================================================================
 

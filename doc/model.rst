@@ -233,8 +233,25 @@ the lower half band, d = -angle(U conj(L)) N / (2 pi S) per symbol, where S is
 the distance between the mean carriers of the two halves. The continual pilots
 sit at irregular carriers, so the echo ripple averages out. On the command case
 it settles at -146 ppm without a loss, and every sent symbol is within 0.6 dB of
-the same symbol with genie timing. Static and AWGN channels give the same
-result with either detector. The older cell of a product across symbols is
+the same symbol with genie timing.
+
+The specified detector is also noisy in 8K. On the mer_8k_4b case its drift
+reads +/-0.03 to 0.1 samples per symbol, so the settle test (four drifts in a
+row below 1/32 sample) fails for about ten symbols, and the pull-in shifts let
+the rate jitter by about 3 ppm. The band-edge carriers then turn by 0.05 rad
+from symbol to symbol, and the symbols after lock read 24.9 to 26.7 dB before
+the loop settles at 27.1 to 27.5 dB. The design shows the same shape.
+
+========== ================ ================
+Test       ``halves``       ``spec``
+========== ================ ================
+mer_2k     20.83 dB         20.58 dB
+mer_8k     21.44 dB         21.30 dB
+mer_8k_4b  27.34 dB         26.46 dB
+mrc_gain   19.27 dB         19.27 dB
+========== ================ ================
+
+Float figures over the symbols that each test measures. The older cell of a product across symbols is
 turned by exp(+j 2 pi f (dOFFSET - d) / N), where d is the mean of the last two
 drifts (positive when the signal arrives later).
 
@@ -279,7 +296,7 @@ branches, AWGN at 15 dB).
 Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
 mer_2k     20.83 dB 20.82 dB 20.77 dB make test TEST=mer_2k
-mer_8k     21.44 dB 21.42 dB 21.30 dB make test TEST=mer_8k
+mer_8k     21.44 dB 21.41 dB 21.30 dB make test TEST=mer_8k
 mer_8k_4b  27.34 dB 27.32 dB 26.99 dB make test TEST=mer_8k_4b
 mrc_gain   19.27 dB 19.26 dB 19.06 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
@@ -316,8 +333,11 @@ their MRC sum says little there.
 
 ``--budget`` on the mer_8k_4b case (genie timing) gives these errors on the
 output cells, relative to their power: mixer, NCO and elementary sample
--65.8 dB, FFT -52.2 dB, cell -62.8 dB, channel estimate -57.1 dB, weights and
-combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.7 dB.
+-65.8 dB, FFT -52.2 dB, cell -62.8 dB, channel estimate -55.1 dB, weights and
+combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.2 dB.
+Each is below its share in the fixed-point specification, whose front-end
+share also covers the Farrow and half-band kernels that the model does not
+apply.
 
 Limits
 ------
@@ -329,7 +349,9 @@ ideal 64-tap interpolator in both receivers, so the Farrow and half-band
 kernels and their share of the budget are not modeled. The FFT of ``--fixed``
 is a radix-2^2 decimation-in-frequency model of the specified rounding (input
 halved, every butterfly halved with round-half-even, twiddle products rounded
-half up), and the rotations are exact rotations rounded to 16 bits, not CORDIC.
+half up). Rotations in ``--fixed`` run 14 CORDIC steps with two guard bits and
+the gain correction of 19898/2^15 on the exact angle, whose own format the
+channel estimator note does not state.
 The background mode monitor is replaced by the loss rule, so a mode switch is
 found only after L symbols without a valid branch. A train whose period
 jitters by more than 8 samples (0.4 us) is never learned, so only the detected

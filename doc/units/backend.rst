@@ -52,12 +52,25 @@ not erased. For each admitted beat it adds w conj(H) Y to num and w |H|^2 to
 den, where w = M 2^-E. A carrier's B beats arrive one per cycle at most, so
 the accumulator takes a new term every cycle.
 
-The pipeline stages are: align with the read data, six 16 x 16 products,
-conj(H) Y and |H|^2, the weight mantissa in two 17 x 16 halves, joining the
-halves, the 2^-E shift with saturation, the cascade entry added to the
-carrier's first term, and accumulation. A cell then takes eight more cycles:
-leading-one detection, normalization, a four-stage reciprocal, the multiply
-by the reciprocal and rounding.
+The combiner is split into four modules. ool_combiner aligns the beat with its
+read data, admits it, adds the cascade entry and accumulates.
+ool_combiner_terms forms the weighted terms, ool_combiner_block converts
+between the sum format and the cascade block format, and ool_combiner_cell
+divides num by den.
+
+Every multiply is taken in parts whose second operand is one byte wide, and
+the parts are joined by an add in the next stage. Each multiplier also gets
+its own copy of its operands, because a shared operand register drives too
+many cell inputs to meet the clock. A term takes eight stages after admission:
+operand copies, the byte products of H and Y, their join, conj(H) Y and
+|H|^2, the byte products of these with the weight mantissa, the join of the
+mantissa bytes, the join of the two halves, and the 2^-E shift with
+saturation. The cascade entry is expanded over the same eight stages and added
+to the carrier's first term, and the accumulator then takes one new term
+every cycle. A cell then takes twelve more cycles: leading-one detection,
+normalization, a six-stage reciprocal, a copy of the reciprocal bytes, the
+byte products of the numerators, their join with the rounding constant, and
+saturation.
 
 Sum formats
 ~~~~~~~~~~~
@@ -103,8 +116,9 @@ cycle, and samples casc_rd_ok and casc_rd_data DL_READ_LATENCY cycles after
 the carrier's first beat. An accepted entry is expanded to the sum format and
 added. It counts as a contribution when its den mantissa is not zero. In
 slave mode the cascade input is ignored, no cells leave, and m_sum_valid
-pulses once per carrier, 13 cycles after the carrier's last beat. In master
-mode the cell leaves 19 cycles after it.
+pulses once per carrier, 17 cycles after the carrier's last beat. The block
+format has its own leading-one, exponent, shift and saturation stages. In
+master mode the cell leaves 25 cycles after the carrier's last beat.
 
 Cell and flags
 ~~~~~~~~~~~~~~
@@ -122,6 +136,11 @@ IMPULSE An admitted branch has its IMPULSE bit set in the symbol's metadata
 ERASURE Nothing contributed, so I, Q and CSI are zero
 CASCADE The cascade entry was added (casc_rd_ok in master mode)
 ======= =====================================================================
+
+The cascade receiver raises casc_rd_ok only for the symbol that the cascade
+gate accepted, so CASCADE is set on every cell of a symbol combined with an
+accepted cascade symbol and on no other cell, also where the entry is empty
+and the cell is erased.
 
 m_cell_first marks the first cell after reset or after a cell with
 m_cell_last, which the combiner copies from s_pass_last.
@@ -174,10 +193,12 @@ Test             What it shows
 delay_line       20,000 cycles of random writes and reads over all 32 RAMs against a
                  model, 20 single and 20 double bit errors flipped in the RAM models,
                  a reset in mid-traffic and a read in the first cycle after reset
-combiner         448 cells of seven symbols (random H, Y, weights, use bits and
-                 valid masks, erasures, an all-invalid symbol, extreme values and
-                 cascade entries) against the numpy model in gen_combiner.py:
-                 flags and CSI exact, I and Q within 1 LSB, MER of the cells
+combiner         576 cells of nine symbols (random H, Y, weights, use bits and
+                 valid masks, erasures, an all-invalid symbol, extreme values,
+                 cascade entries, a symbol from the cascade alone with some empty
+                 entries, and one with the cascade on every carrier) against the
+                 numpy model in gen_combiner.py: flags and CSI exact, I and Q
+                 within 1 LSB, MER of the cells
 combiner_slave   The same vectors in slave mode, block sums exact
 combiner_recip   Every normalized mantissa through the reciprocal, within 2 LSB
 output           A sink ready one cycle in 23 with the pass held by pause loses
@@ -200,3 +221,66 @@ Cascade path
 The cascade read port is driven by the cascade receiver (doc/units/cascade.rst).
 The combiner's own test drives it from a model, and the cascade tests check the
 receiver's side of the same timing. No top-level test runs a second chip yet.
+
+Host registers and tables
+-------------------------
+
+ool_host decodes APB4 and holds the registers, the counters and the interrupt
+status. ool_host_tables holds the shadowed tables and ool_cmap builds the
+carrier map from them.
+
+The FIR sets and TABLE_COUNT are registers. The CP and TPS lists share 256
+words of 26 bits, the CP entry in [12:0] and the TPS entry in [25:13]: CP 2K at
+words 0 to 63 and CP 8K at 64 to 255, TPS 2K at words 0 to 31 and TPS 8K at 32
+to 127. Three RAMs (ool_ram_sp) hold them.
+
+=========== ============ =======================================================
+RAM         Words x bits Use
+=========== ============ =======================================================
+u_shadow    256 x 26     Shadow lists, read and written by the APB and read by
+                         the copy
+u_active    256 x 26     Active lists for the carrier-map builder
+u_search    256 x 13     Active CP list for acquisition (cp_rd_index)
+=========== ============ =======================================================
+
+An APB access reads the shadow word in its setup cycle, so a read returns it
+at decode and a write merges its byte strobes into it and writes it back in
+the completing cycle. GO and COMMIT switch the FIR sets at once and start the
+list copy, one word per cycle, which yields the shadow RAM to the APB. The
+counts switch when the copy ends, and the copy's end starts the map build
+(deferred or not, as the activation was). A list write that arrives before
+the copy has read its word first copies the old word into the active RAMs and
+marks it, so that the copy skips it. Acquisition reads that meet a copy write
+return the previous word.
+
+The map builder holds the next entry of each list in a register and fetches
+the following one after a hit, one read in flight at a time, and waits while
+the copy writes the active RAM. Each hit costs two cycles, so an 8K map takes
+about 7,300 cycles (host_cmap).
+
+COUNT0 to COUNT15 count the bits of count_events. COUNT16 counts
+casc_tx_overflow on its own input, so an overflow and a dropped output cell in
+one cycle both count.
+
+Synthesized alone at the slow corner for 360 MHz before placement (the
+synthesis script of make synth with ool_host as top; no make target runs
+this), ool_host has 43,138 cells and 11,304 registers and the worst slack is
+378 ps, in the rate divider. With the lists in flops it had 67,306 cells and
+17,554 registers.
+
+================== =============================================================
+Test               What it shows
+================== =============================================================
+host_regs          Reset values, read-only and unmapped addresses, byte
+                   strobes, all seventeen counters under random simultaneous
+                   events, saturation, a clear in the cycle of an event
+host_tables        Shadow and active banks through GO and COMMIT in every
+                   state, a refused write while a COMMIT is pending, and full
+                   and strobed list writes while the list copy runs, which
+                   reach the shadow bank only
+host_cmap          The carrier map built from the team's tables in 2K and 8K,
+                   across a mode change and a COMMIT
+host_steps         The rate divider's steps and search ranges
+host_regs_random   host_regs from a random start state
+host_tables_random host_tables from a random start state
+================== =============================================================

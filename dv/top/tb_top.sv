@@ -358,7 +358,7 @@ module tb_top;
 
   task automatic check_counter(int index, int expected, string what);
     logic [31:0] value;
-    host.read(RegCountBase + 4 * index, value);
+    host.read(counter_address(index), value);
     $display("counter %0d (%s): %0d", index, what, value[15:0]);
     if (expected >= 0 && value[15:0] != expected)
       tb_error($sformatf("counter %0d (%s) is %0d, expected %0d", index, what, value[15:0],
@@ -468,9 +468,10 @@ module tb_top;
     int ready_permille;
     dump = "out_cells.txt";
     ready_permille = 1000;
+    void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("root=%s", root));
-    case_name = test_name;
+    case_name = (seed == 1) ? test_name : $sformatf("%s_s%0d", test_name, seed);
     void'($value$plusargs("case=%s", case_name));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("ready_permille=%d", ready_permille));

@@ -9,6 +9,8 @@ module tb_host;
   localparam int WatchdogCycles = 3000000;
   localparam int StepsTimeout = 20000;
   localparam int MapTimeout = 200000;
+  // The lists and counts take effect once the 256-word list copy has run
+  localparam int ListCopyCycles = 300;
 
   // Register offsets
   localparam logic [15:0] RegId = 16'h000;
@@ -39,6 +41,7 @@ module tb_host;
   localparam logic [15:0] RegSymbol = 16'h068;
   localparam logic [15:0] RegDetect = 16'h06C;
   localparam logic [15:0] RegClockOffset = 16'h070;
+  localparam logic [15:0] RegDopplerEst = 16'h078;
   localparam logic [15:0] RegBranchBase = 16'h080;
   localparam logic [15:0] RegCountBase = 16'h0C0;
   localparam logic [15:0] RegHistory = 16'h100;
@@ -142,6 +145,7 @@ module tb_host;
   logic [10:0] det_offset = '0;
   logic [1:0] det_phase = '0;
   logic interp_cubic = 1'b0;
+  logic [15:0] doppler_metric = '0;
   logic [Branches*16-1:0] branch_mer = '0;
   logic [Branches*32-1:0] cfo = '0;
   logic [31:0] clock_offset = '0;
@@ -235,6 +239,7 @@ module tb_host;
       .det_offset      (det_offset),
       .det_phase       (det_phase),
       .interp_cubic    (interp_cubic),
+      .doppler_metric  (doppler_metric),
       .branch_mer      (branch_mer),
       .cfo             (cfo),
       .clock_offset    (clock_offset),
@@ -621,6 +626,7 @@ module tb_host;
         RegSymbol,
         RegDetect,
         RegClockOffset,
+        RegDopplerEst,
         RegHistory,
         RegHistoryLevel,
         RegTps,
@@ -646,7 +652,6 @@ module tb_host;
     unmapped = {
       16'h05C,
       16'h074,
-      16'h078,
       16'h07C,
       16'h114,
       16'h1FC,
@@ -687,6 +692,7 @@ module tb_host;
       det_offset = 11'($urandom());
       det_phase = 2'($urandom());
       clock_offset = $urandom();
+      doppler_metric = 16'($urandom());
       for (int b = 0; b < Branches; b++) begin
         branch_mer[16*b+:16] = 16'($urandom());
         cfo[32*b+:32] = $urandom();
@@ -699,6 +705,7 @@ module tb_host;
         fail($sformatf("STATUS 0x%08h, expected 0x%08h outside bits 4:3", status, expected));
       check_read(RegDetect, {14'd0, det_phase, 5'd0, det_offset}, "DETECT");
       check_read(RegClockOffset, clock_offset, "CLOCK_OFFSET");
+      check_read(RegDopplerEst, {16'd0, doppler_metric}, "DOPPLER_EST");
       for (int b = 0; b < Branches; b++) begin
         logic [CAPSTAT_W-1:0] capture;
         capture = capture_status[CAPSTAT_W*b+:CAPSTAT_W];
@@ -1163,7 +1170,7 @@ module tb_host;
     wait_go(seen);
     if (!seen) fail("no go pulse after GO in IDLE with SP_CFG 12/3");
     gstate = GST_ACQUIRE;
-    idle(4);
+    idle(ListCopyCycles);
     active = model_bank();
     check_active(active, "after GO", mismatches);
 
@@ -1175,8 +1182,28 @@ module tb_host;
     idle(4);
     apb_read(RegStatus, status);
     if (status[StatusCommitPending]) fail("COMMIT_PENDING set after COMMIT in ACQUIRE");
+    idle(ListCopyCycles);
     active = model_bank();
     check_active(active, "after COMMIT in ACQUIRE", mismatches);
+
+    // CP_8K[191] sits in the last list word, so the copy has not reached it
+    // yet when the write completes
+    note("a list write during the copy reaches only the shadow bank");
+    change_some_tables();
+    apb_write(RegCtrl, CtrlCommit);
+    active = model_bank();
+    cp8k_model[191] = ~active.cp8k[191];
+    apb_write(RegCp8k + 16'(4 * 191), {19'd0, cp8k_model[191]}, 4'b0011);
+    cp8k_model[190] = {5'h15, active.cp8k[190][7:0]};
+    apb_write(RegCp8k + 16'(4 * 190), {16'h0000, 8'h15, 8'hFF}, 4'b0010);
+    check_read(RegCp8k + 16'(4 * 191), {19'd0, cp8k_model[191]}, "CP_8K[191] written during the copy");
+    check_read(RegCp8k + 16'(4 * 190), {19'd0, cp8k_model[190]}, "CP_8K[190] merged during the copy");
+    idle(ListCopyCycles);
+    check_active(active, "after writes during the copy", mismatches);
+    apb_write(RegCtrl, CtrlCommit);
+    idle(ListCopyCycles);
+    active = model_bank();
+    check_active(active, "after the COMMIT that follows", mismatches);
 
     for (int round = 0; round < 2; round++) begin
       logic [ 2:0] state;
@@ -1223,6 +1250,7 @@ module tb_host;
       idle(4);
       apb_read(RegStatus, status);
       if (status[StatusCommitPending]) fail("COMMIT_PENDING still set after the symbol boundary");
+      idle(ListCopyCycles);
       check_active(pending, "after the symbol boundary", mismatches);
       if (mismatches != 0) begin
         pass_start = 1'b1;
@@ -1243,6 +1271,7 @@ module tb_host;
       idle(4);
       apb_read(RegStatus, status);
       if (status[StatusCommitPending]) fail("COMMIT_PENDING set outside TRACK/LOCKED");
+      idle(ListCopyCycles);
       active = model_bank();
       check_active(active, round == 0 ? "after COMMIT in DRAIN" : "after COMMIT in IDLE",
                    mismatches);
@@ -1253,7 +1282,7 @@ module tb_host;
     apb_write(RegCtrl, CtrlGo);
     wait_go(seen);
     if (!seen) fail("no go pulse on the second GO");
-    idle(4);
+    idle(ListCopyCycles);
     active = model_bank();
     check_active(active, "after the second GO", mismatches);
     gstate = GST_IDLE;
