@@ -20,7 +20,7 @@ ADC sample          s12                          After DC removal, blanked sampl
 NCO                 32-bit phase, 16-bit sin/cos One word per branch, ADC_RATE / 2^32 Hz per LSB
 Elementary sample   s12 + s12                    Unity gain on the complex envelope, saturating
 FFT input           s18 mantissa, s6 exponent    Scaled so the window's peak uses the range
-FFT internal        s18, twiddles s16            Fixed shift schedule, rounding
+FFT internal        s18 to s21, twiddles s16     Fixed shift schedule, forward grows last 3
 Cell                s16 + s16                    Cell scale: DFT x 2^-6 (2K) or x 2^-7 (8K)
 Pilot node, H       s16 + s16                    Cell scale, reference value divided out
 FIR coefficient     s16, 1.0 = 16384             Three phases of 17, 16 and 16 taps

@@ -54,6 +54,19 @@ module ool_fft #(
   localparam [EXP_W-1:0] SHIFT_LONG = SHIFT_LONG_VALUE[EXP_W-1:0];
   localparam [EXP_W-1:0] SHIFT_SHORT = SHIFT_SHORT_VALUE[EXP_W-1:0];
 
+  // The last pair and the last stage keep their sums in forward transforms,
+  // one bit wider each. By then the bins of a window sit far below full
+  // range, so halving there would only add rounding noise. The output
+  // saturates to FFT_DW bits.
+  localparam integer GROW_STAGES = 3;
+  localparam integer TAIL_W = FFT_DW + GROW_STAGES;
+  localparam integer SHIFT_LONG_FWD_VALUE = SHIFT_LONG_VALUE - GROW_STAGES;
+  localparam integer SHIFT_SHORT_FWD_VALUE = SHIFT_SHORT_VALUE - GROW_STAGES;
+  localparam [EXP_W-1:0] SHIFT_LONG_FWD = SHIFT_LONG_FWD_VALUE[EXP_W-1:0];
+  localparam [EXP_W-1:0] SHIFT_SHORT_FWD = SHIFT_SHORT_FWD_VALUE[EXP_W-1:0];
+  localparam signed [TAIL_W-1:0] OUT_MAX = (1 <<< (FFT_DW - 1)) - 1;
+  localparam signed [TAIL_W-1:0] OUT_MIN = -(1 <<< (FFT_DW - 1));
+
   input wire clk;
   input wire rst;
 
@@ -144,16 +157,18 @@ module ool_fft #(
   wire link_first[0:PAIRS];
   wire link_inverse[0:PAIRS];
   wire link_long[0:PAIRS];
-  wire [FFT_DW-1:0] link_i[0:PAIRS];
-  wire [FFT_DW-1:0] link_q[0:PAIRS];
+  wire [FFT_DW-1:0] link_i[0:PAIRS-1];
+  wire [FFT_DW-1:0] link_q[0:PAIRS-1];
+  wire [TAIL_W-2:0] tail_i;
+  wire [TAIL_W-2:0] tail_q;
   wire last_valid;
   wire last_first;
   // Nothing after the last stage depends on the direction
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ATTR_W-1:0] last_attr;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FFT_DW-1:0] last_i;
-  wire [FFT_DW-1:0] last_q;
+  wire [TAIL_W-1:0] last_i;
+  wire [TAIL_W-1:0] last_q;
 
   wire [POINT_W-1:0] out_point;
   wire [SLOTS_LOG2-1:0] out_slot;
@@ -161,6 +176,20 @@ module ool_fft #(
   wire out_end;
   reg [BIN_W-1:0] out_bin;
   integer bit_index;
+
+  // Saturate the output to FFT_DW bits
+  function [FFT_DW-1:0] saturate;
+    input signed [TAIL_W-1:0] value;
+    begin
+      if (value > OUT_MAX) begin
+        saturate = OUT_MAX[FFT_DW-1:0];
+      end else if (value < OUT_MIN) begin
+        saturate = OUT_MIN[FFT_DW-1:0];
+      end else begin
+        saturate = value[FFT_DW-1:0];
+      end
+    end
+  endfunction
 
   // Halve with round-half-even
   function [FFT_DW-1:0] guard;
@@ -221,6 +250,17 @@ module ool_fft #(
   end
 
   // Describe each transform as it starts
+  reg [EXP_W-1:0] shift;
+
+  always @(*) begin
+    case ({grant_inv_reg, in_long})
+      2'b00:   shift = SHIFT_SHORT_FWD;
+      2'b01:   shift = SHIFT_LONG_FWD;
+      2'b10:   shift = SHIFT_SHORT;
+      default: shift = SHIFT_LONG;
+    endcase
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       write_slot_reg <= {SLOTS_LOG2{1'b0}};
@@ -236,7 +276,7 @@ module ool_fft #(
   always @(posedge clk) begin
     if (start) begin
       desc_tag_reg[write_slot_reg] <= sel_tag;
-      desc_exp_reg[write_slot_reg] <= sel_exp + (in_long ? SHIFT_LONG : SHIFT_SHORT);
+      desc_exp_reg[write_slot_reg] <= sel_exp + shift;
     end
   end
 
@@ -278,24 +318,31 @@ module ool_fft #(
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
       localparam integer SPAN_LOG2 = FFT_LOG2_MAX - 2 * pair;
       localparam integer BYPASS = (pair == 0 && FFT_LOG2_MAX > LOG2N_2K) ? 1 : 0;
+      localparam integer GROW = (pair == PAIRS - 1) ? 1 : 0;
+      localparam integer MID_W = FFT_DW + GROW;
+      localparam integer ROT_W = MID_W + GROW;
       wire mid_valid;
       wire mid_first;
       wire mid_inverse;
       wire mid_long;
-      wire [FFT_DW-1:0] mid_i;
-      wire [FFT_DW-1:0] mid_q;
+      wire [MID_W-1:0] mid_i;
+      wire [MID_W-1:0] mid_q;
       wire rot_valid;
       wire rot_first;
       wire rot_inverse;
       wire rot_long;
-      wire [FFT_DW-1:0] rot_i;
-      wire [FFT_DW-1:0] rot_q;
+      wire [ROT_W-1:0] rot_i;
+      wire [ROT_W-1:0] rot_q;
+      wire [ROT_W-1:0] turned_i;
+      wire [ROT_W-1:0] turned_q;
 
       ool_fft_bf #(
           .DELAY_LOG2(SPAN_LOG2 - 1),
           .ROTATE    (0),
           .BYPASS    (BYPASS),
-          .SLOTS_LOG2(SLOTS_LOG2)
+          .SLOTS_LOG2(SLOTS_LOG2),
+          .IN_W      (FFT_DW),
+          .GROW      (GROW)
       ) u_bf_outer (
           .clk         (clk),
           .rst         (rst),
@@ -319,7 +366,9 @@ module ool_fft #(
           .DELAY_LOG2(SPAN_LOG2 - 2),
           .ROTATE    (1),
           .BYPASS    (BYPASS),
-          .SLOTS_LOG2(SLOTS_LOG2)
+          .SLOTS_LOG2(SLOTS_LOG2),
+          .IN_W      (MID_W),
+          .GROW      (GROW)
       ) u_bf_inner (
           .clk         (clk),
           .rst         (rst),
@@ -340,7 +389,8 @@ module ool_fft #(
       );
 
       ool_fft_twiddle #(
-          .SPAN_LOG2(SPAN_LOG2)
+          .SPAN_LOG2(SPAN_LOG2),
+          .DATA_W   (ROT_W)
       ) u_twiddle (
           .clk      (clk),
           .rst      (rst),
@@ -354,9 +404,17 @@ module ool_fft #(
           .m_first  (link_first[pair+1]),
           .m_inverse(link_inverse[pair+1]),
           .m_long   (link_long[pair+1]),
-          .m_i      (link_i[pair+1]),
-          .m_q      (link_q[pair+1])
+          .m_i      (turned_i),
+          .m_q      (turned_q)
       );
+
+      if (GROW != 0) begin : g_tail
+        assign tail_i = turned_i;
+        assign tail_q = turned_q;
+      end else begin : g_link
+        assign link_i[pair+1] = turned_i;
+        assign link_q[pair+1] = turned_q;
+      end
     end
   endgenerate
 
@@ -364,7 +422,9 @@ module ool_fft #(
       .DELAY_LOG2(0),
       .ROTATE    (0),
       .BYPASS    (0),
-      .SLOTS_LOG2(SLOTS_LOG2)
+      .SLOTS_LOG2(SLOTS_LOG2),
+      .IN_W      (TAIL_W - 1),
+      .GROW      (1)
   ) u_bf_last (
       .clk         (clk),
       .rst         (rst),
@@ -374,8 +434,8 @@ module ool_fft #(
       .s_first     (link_first[PAIRS]),
       .s_inverse   (link_inverse[PAIRS]),
       .s_long      (link_long[PAIRS]),
-      .s_i         (link_i[PAIRS]),
-      .s_q         (link_q[PAIRS]),
+      .s_i         (tail_i),
+      .s_q         (tail_q),
       .m_valid     (last_valid),
       .m_first     (last_first),
       .m_inverse   (last_attr[ATTR_INVERSE]),
@@ -419,8 +479,8 @@ module ool_fft #(
 
   always @(posedge clk) begin
     m_bin_reg <= out_bin;
-    m_i_reg <= last_i;
-    m_q_reg <= last_q;
+    m_i_reg <= saturate(last_i);
+    m_q_reg <= saturate(last_q);
     m_exp_reg <= desc_exp_reg[out_slot];
     m_tag_reg <= desc_tag_reg[out_slot];
     m_log2n_reg <= out_long ? LOG2N_LONG : LOG2N_SHORT;

@@ -4,7 +4,9 @@ module ool_fft_bf #(
     parameter integer DELAY_LOG2 = 0,
     parameter integer ROTATE     = 0,
     parameter integer BYPASS     = 0,
-    parameter integer SLOTS_LOG2 = 3
+    parameter integer SLOTS_LOG2 = 3,
+    parameter integer IN_W       = 18,
+    parameter integer GROW       = 0
 ) (
     clk,
     rst,
@@ -28,7 +30,8 @@ module ool_fft_bf #(
 
   localparam integer SLOT_COUNT = 1 << SLOTS_LOG2;
   localparam integer COUNT_W = DELAY_LOG2 + 1 + ROTATE;
-  localparam integer SUM_W = FFT_DW + 1;
+  localparam integer OUT_W = IN_W + GROW;
+  localparam integer SUM_W = OUT_W + 1;
 
   input wire clk;
   input wire rst;
@@ -38,14 +41,14 @@ module ool_fft_bf #(
   input wire s_first;
   input wire s_inverse;
   input wire s_long;
-  input wire [FFT_DW-1:0] s_i;
-  input wire [FFT_DW-1:0] s_q;
+  input wire [IN_W-1:0] s_i;
+  input wire [IN_W-1:0] s_q;
   output wire m_valid;
   output wire m_first;
   output wire m_inverse;
   output wire m_long;
-  output wire [FFT_DW-1:0] m_i;
-  output wire [FFT_DW-1:0] m_q;
+  output wire [OUT_W-1:0] m_i;
+  output wire [OUT_W-1:0] m_q;
 
   reg [COUNT_W-1:0] count_reg;
   reg [SLOTS_LOG2-1:0] slot_reg;
@@ -53,37 +56,50 @@ module ool_fft_bf #(
   reg m_first_reg;
   reg m_inverse_reg;
   reg m_long_reg;
-  reg [FFT_DW-1:0] m_i_reg;
-  reg [FFT_DW-1:0] m_q_reg;
+  reg [OUT_W-1:0] m_i_reg;
+  reg [OUT_W-1:0] m_q_reg;
 
   wire [COUNT_W-1:0] index;
   wire [SLOTS_LOG2-1:0] slot;
   wire pass;
   wire second_half;
   wire rotate;
-  wire [FFT_DW-1:0] operand_i;
-  wire [FFT_DW-1:0] operand_q;
+  wire [OUT_W-1:0] wide_i;
+  wire [OUT_W-1:0] wide_q;
+  wire [OUT_W-1:0] operand_i;
+  wire [OUT_W-1:0] operand_q;
   wire negate_i;
   wire negate_q;
+  wire keep;
   wire [SUM_W-1:0] add_i;
   wire [SUM_W-1:0] sub_i;
   wire [SUM_W-1:0] add_q;
   wire [SUM_W-1:0] sub_q;
-  wire [FFT_DW-1:0] upper_i;
-  wire [FFT_DW-1:0] upper_q;
-  wire [FFT_DW-1:0] lower_i;
-  wire [FFT_DW-1:0] lower_q;
+  wire [OUT_W-1:0] upper_i;
+  wire [OUT_W-1:0] upper_q;
+  wire [OUT_W-1:0] lower_i;
+  wire [OUT_W-1:0] lower_q;
   wire [1:0] head_flags;
-  wire [2*FFT_DW-1:0] head_data;
-  wire [FFT_DW-1:0] head_i;
-  wire [FFT_DW-1:0] head_q;
-  wire [2*FFT_DW-1:0] push_data;
+  wire [2*OUT_W-1:0] head_data;
+  wire [OUT_W-1:0] head_i;
+  wire [OUT_W-1:0] head_q;
+  wire [2*OUT_W-1:0] push_data;
 
   // Halve with round-half-even
-  function [FFT_DW-1:0] halve;
+  function [OUT_W-1:0] halve;
     input [SUM_W-1:0] value;
     begin
-      halve = value[SUM_W-1:1] + {{(FFT_DW - 1) {1'b0}}, value[0] && value[1]};
+      halve = value[SUM_W-1:1] + {{(OUT_W - 1) {1'b0}}, value[0] && value[1]};
+    end
+  endfunction
+
+  // Keep the full sum of a growing stage in forward transforms. Both operands
+  // lie in the input range, so the sum fits the output width.
+  function [OUT_W-1:0] scale;
+    input [SUM_W-1:0] value;
+    input full;
+    begin
+      scale = full ? value[OUT_W-1:0] : halve(value);
     end
   endfunction
 
@@ -103,27 +119,30 @@ module ool_fft_bf #(
   assign rotate = (ROTATE != 0) && index[COUNT_W-1];
 
   // Fold the -j (or +j when inverse) of the second half into the adders
-  assign operand_i = rotate ? s_q : s_i;
-  assign operand_q = rotate ? s_i : s_q;
+  assign wide_i = {{(GROW + 1) {s_i[IN_W-1]}}, s_i[IN_W-2:0]};
+  assign wide_q = {{(GROW + 1) {s_q[IN_W-1]}}, s_q[IN_W-2:0]};
+  assign operand_i = rotate ? wide_q : wide_i;
+  assign operand_q = rotate ? wide_i : wide_q;
   assign negate_i = rotate && s_inverse;
   assign negate_q = rotate && !s_inverse;
+  assign keep = (GROW != 0) && !s_inverse;
 
-  assign add_i = {head_i[FFT_DW-1], head_i} + {operand_i[FFT_DW-1], operand_i};
-  assign sub_i = {head_i[FFT_DW-1], head_i} - {operand_i[FFT_DW-1], operand_i};
-  assign add_q = {head_q[FFT_DW-1], head_q} + {operand_q[FFT_DW-1], operand_q};
-  assign sub_q = {head_q[FFT_DW-1], head_q} - {operand_q[FFT_DW-1], operand_q};
+  assign add_i = {head_i[OUT_W-1], head_i} + {operand_i[OUT_W-1], operand_i};
+  assign sub_i = {head_i[OUT_W-1], head_i} - {operand_i[OUT_W-1], operand_i};
+  assign add_q = {head_q[OUT_W-1], head_q} + {operand_q[OUT_W-1], operand_q};
+  assign sub_q = {head_q[OUT_W-1], head_q} - {operand_q[OUT_W-1], operand_q};
 
-  assign upper_i = halve(negate_i ? sub_i : add_i);
-  assign lower_i = halve(negate_i ? add_i : sub_i);
-  assign upper_q = halve(negate_q ? sub_q : add_q);
-  assign lower_q = halve(negate_q ? add_q : sub_q);
+  assign upper_i = scale(negate_i ? sub_i : add_i, keep);
+  assign lower_i = scale(negate_i ? add_i : sub_i, keep);
+  assign upper_q = scale(negate_q ? sub_q : add_q, keep);
+  assign lower_q = scale(negate_q ? add_q : sub_q, keep);
 
   // Feedback delay
-  assign push_data = second_half ? {lower_i, lower_q} : {s_i, s_q};
+  assign push_data = second_half ? {lower_i, lower_q} : {wide_i, wide_q};
 
   ool_fft_delay #(
       .DELAY (1 << DELAY_LOG2),
-      .DATA_W(2 * FFT_DW),
+      .DATA_W(2 * OUT_W),
       .FLAG_W(2)
   ) u_delay (
       .clk    (clk),
@@ -134,8 +153,8 @@ module ool_fft_bf #(
       .m_data (head_data)
   );
 
-  assign head_i = head_data[2*FFT_DW-1:FFT_DW];
-  assign head_q = head_data[FFT_DW-1:0];
+  assign head_i = head_data[2*OUT_W-1:OUT_W];
+  assign head_q = head_data[OUT_W-1:0];
 
   // Look up the transform of the output point, so the next stage gets its
   // direction and size from a register

@@ -1,7 +1,8 @@
 // FFT twiddle multiplier
 
 module ool_fft_twiddle #(
-    parameter integer SPAN_LOG2 = 13
+    parameter integer SPAN_LOG2 = 13,
+    parameter integer DATA_W    = 18
 ) (
     clk,
     rst,
@@ -25,14 +26,14 @@ module ool_fft_twiddle #(
   localparam integer ADDRESS_W = TABLE_LOG2 - 2;
   localparam integer ANGLE_W = TABLE_LOG2 - 2;
   localparam integer COLUMN_W = SPAN_LOG2 - 2;
-  localparam integer PRODUCT_W = FFT_DW + FFT_TW_W;
+  localparam integer PRODUCT_W = DATA_W + FFT_TW_W;
   localparam integer ACC_SUM_W = PRODUCT_W + 1;
   localparam integer FRAC = FFT_TW_W - 1;
   localparam integer DATA_DELAY = 4;
   localparam integer LATENCY = DATA_DELAY + 3;
   localparam integer HALF_W = FFT_TW_W / 2;
-  localparam integer HIGH_W = FFT_DW + HALF_W;
-  localparam integer LOW_W = FFT_DW + HALF_W + 1;
+  localparam integer HIGH_W = DATA_W + HALF_W;
+  localparam integer LOW_W = DATA_W + HALF_W + 1;
   localparam signed [HALF_W:0] UNITY_HIGH = 1 << (FRAC - HALF_W);
   localparam [ANGLE_W-1:0] OCTANT = 1 << (ANGLE_W - 1);
   localparam signed [ACC_SUM_W-1:0] ROUND_HALF = {
@@ -45,21 +46,21 @@ module ool_fft_twiddle #(
   input wire s_first;
   input wire s_inverse;
   input wire s_long;
-  input wire [FFT_DW-1:0] s_i;
-  input wire [FFT_DW-1:0] s_q;
+  input wire [DATA_W-1:0] s_i;
+  input wire [DATA_W-1:0] s_q;
   output wire m_valid;
   output wire m_first;
   output wire m_inverse;
   output wire m_long;
-  output wire [FFT_DW-1:0] m_i;
-  output wire [FFT_DW-1:0] m_q;
+  output wire [DATA_W-1:0] m_i;
+  output wire [DATA_W-1:0] m_q;
 
   reg [SPAN_LOG2-1:0] count_reg;
   reg [LATENCY-1:0] valid_pipe_reg;
   reg [LATENCY-1:0] first_pipe_reg;
   reg [LATENCY-1:0] inverse_pipe_reg;
   reg [LATENCY-1:0] long_pipe_reg;
-  reg [2*FFT_DW-1:0] data_pipe_reg[0:DATA_DELAY-1];
+  reg [2*DATA_W-1:0] data_pipe_reg[0:DATA_DELAY-1];
 
   // Index stage
   reg [SPAN_LOG2-1:0] power_reg;
@@ -114,12 +115,12 @@ module ool_fft_twiddle #(
   wire [FFT_TW_W-1:0] sin_part;
   reg [FFT_TW_W-1:0] cos_angle;
   reg [FFT_TW_W-1:0] sin_angle;
-  wire signed [FFT_DW-1:0] data_i;
-  wire signed [FFT_DW-1:0] data_q;
-  wire signed [FFT_DW-1:0] coef_i_high;
-  wire signed [FFT_DW-1:0] coef_q_high;
-  wire signed [FFT_DW-1:0] coef_i_low;
-  wire signed [FFT_DW-1:0] coef_q_low;
+  wire signed [DATA_W-1:0] data_i;
+  wire signed [DATA_W-1:0] data_q;
+  wire signed [DATA_W-1:0] coef_i_high;
+  wire signed [DATA_W-1:0] coef_q_high;
+  wire signed [DATA_W-1:0] coef_i_low;
+  wire signed [DATA_W-1:0] coef_q_low;
   wire [FFT_TW_W-1:0] coef_i_full;
   wire [FFT_TW_W-1:0] coef_q_full;
   integer stage;
@@ -245,16 +246,16 @@ module ool_fft_twiddle #(
   end
 
   // Multiply by each coefficient half
-  assign data_i = $signed(data_pipe_reg[DATA_DELAY-1][2*FFT_DW-1:FFT_DW]);
-  assign data_q = $signed(data_pipe_reg[DATA_DELAY-1][FFT_DW-1:0]);
+  assign data_i = $signed(data_pipe_reg[DATA_DELAY-1][2*DATA_W-1:DATA_W]);
+  assign data_q = $signed(data_pipe_reg[DATA_DELAY-1][DATA_W-1:0]);
   assign coef_i_high = $signed(
-      {{(FFT_DW - HALF_W - 1) {coef_i_high_reg[HALF_W]}}, coef_i_high_reg}
+      {{(DATA_W - HALF_W - 1) {coef_i_high_reg[HALF_W]}}, coef_i_high_reg}
   );
   assign coef_q_high = $signed(
-      {{(FFT_DW - HALF_W - 1) {coef_q_high_reg[HALF_W]}}, coef_q_high_reg}
+      {{(DATA_W - HALF_W - 1) {coef_q_high_reg[HALF_W]}}, coef_q_high_reg}
   );
-  assign coef_i_low = $signed({{(FFT_DW - HALF_W - 1) {1'b0}}, coef_i_low_reg});
-  assign coef_q_low = $signed({{(FFT_DW - HALF_W - 1) {1'b0}}, coef_q_low_reg});
+  assign coef_i_low = $signed({{(DATA_W - HALF_W - 1) {1'b0}}, coef_i_low_reg});
+  assign coef_q_low = $signed({{(DATA_W - HALF_W - 1) {1'b0}}, coef_q_low_reg});
 
   always @(posedge clk) begin
     high_ii_reg <= data_i * coef_i_high;
@@ -293,7 +294,7 @@ module ool_fft_twiddle #(
   assign m_first = first_pipe_reg[LATENCY-1];
   assign m_inverse = inverse_pipe_reg[LATENCY-1];
   assign m_long = long_pipe_reg[LATENCY-1];
-  assign m_i = sum_i_reg[FRAC+FFT_DW-1:FRAC];
-  assign m_q = sum_q_reg[FRAC+FFT_DW-1:FRAC];
+  assign m_i = sum_i_reg[FRAC+DATA_W-1:FRAC];
+  assign m_q = sum_q_reg[FRAC+DATA_W-1:FRAC];
 
 endmodule

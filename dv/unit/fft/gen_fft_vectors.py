@@ -17,10 +17,18 @@ DATA_BITS = 18
 FULL = (1 << (DATA_BITS - 1)) - 1
 ACTIVE = {11: 1705, 13: 6817}
 FORWARD, INVERSE = 0, 1
+GROW_STAGES = 3
+
+# Level sweep: the AGC target (360 ADC LSB RMS per part) down to 12 dB below it
+AGC_RMS = 360.0
+SWEEP_DB = range(0, 13)
+SHIFT_MAX = 17
+SWEEP_SQNR_MIN = 50.0
 
 # SQNR floor in dB and bin bound (absolute LSB plus a fraction of |ref|)
 SQNR_MIN = {"random": 50.0, "corners": 50.0, "ofdm": 50.0, "ofdm_half": 43.0, "tone": 50.0, "constant": 50.0,
             "impulse": 20.0}
+# Bound in LSB at the scale 2^-(log2n + 1), the inverse transform's output LSB
 BOUND_LSB = 4.0
 BOUND_REL = 1.0 / 4096
 
@@ -35,6 +43,16 @@ def ofdm(rng, log2n, peak_level=1.0):
     time = np.fft.ifft(carriers)
     peak = max(np.abs(time.real).max(), np.abs(time.imag).max())
     return time * (peak_level * FULL / peak)
+
+
+def buffer_scale(x):
+    """Power-of-two scaling of the symbol buffer: s12 samples, peak moved into the top octave of s18."""
+    re = np.clip(np.round(x.real), -2048, 2047).astype(np.int64)
+    im = np.clip(np.round(x.imag), -2048, 2047).astype(np.int64)
+    redundant = np.bitwise_or.reduce(np.concatenate([re ^ (re >> 63), im ^ (im >> 63)]))
+    top = int(redundant).bit_length() - 1
+    shift = SHIFT_MAX if top < 0 else SHIFT_MAX - 1 - top
+    return (re << shift) + 1j * (im << shift), -shift
 
 
 def make_input(kind, log2n, rng):
@@ -60,6 +78,18 @@ def make_input(kind, log2n, rng):
         x[int(rng.integers(0, n))] = FULL + 1j * (FULL // 3)
         return x
     raise ValueError(kind)
+
+
+def output_shift(port, log2n):
+    """Right shift of the engine: log2n + 1, less the three growing stages of a forward transform."""
+    return log2n + 1 - (GROW_STAGES if port == FORWARD else 0)
+
+
+def reference(x, port, shift):
+    """Double-precision transform at the engine's output scale, saturated to the output width."""
+    n = len(x)
+    exact = (np.fft.fft(x) if port == FORWARD else np.fft.ifft(x) * n) / 2.0 ** shift
+    return np.clip(exact.real, -FULL - 1, FULL) + 1j * np.clip(exact.imag, -FULL - 1, FULL)
 
 
 def quantize(x):
@@ -111,6 +141,13 @@ SCHEDULES = {
 }
 
 
+def sweep_input(window, level_db):
+    """OFDM window at the AGC target less level_db, as the symbol buffer sends it."""
+    rms = np.sqrt(np.mean(window.real ** 2 + window.imag ** 2) / 2)
+    x = window * AGC_RMS * 10 ** (-level_db / 20) / rms
+    return buffer_scale(x)
+
+
 def random_schedule(rng, count, log2n_choices):
     """Random kinds, sizes, ports and short gaps, so the two sources compete."""
     kinds = ["ofdm", "random", "corners", "tone", "constant", "impulse"]
@@ -125,15 +162,41 @@ def random_schedule(rng, count, log2n_choices):
     return schedule
 
 
+def write_sweep(rng, out):
+    """Forward windows in 1 dB steps over the AGC range, both sizes, against the FFT's share."""
+    lines = []
+    tag = 0
+    for log2n in (13, 11):
+        window = ofdm(rng, log2n)
+        for level_db in SWEEP_DB:
+            x, exp = sweep_input(window, level_db)
+            shift = output_shift(FORWARD, log2n)
+            ref = reference(x, FORWARD, shift)
+            np.savetxt(out / f"in_{tag}.txt", np.column_stack([x.real, x.imag]), fmt="%d")
+            np.savetxt(out / f"ref_{tag}.txt", np.column_stack([ref.real, ref.imag]), fmt="%.6f")
+            peak = max(np.abs(x.real).max(), np.abs(x.imag).max()) / FULL
+            name = f"sweep_{'2k' if log2n == 11 else '8k'}_fwd_minus{level_db}dB"
+            bound = BOUND_LSB * 2.0 ** (log2n + 1 - shift)
+            lines.append(f"{tag} {FORWARD} {log2n} {exp} {shift} 0 0 {SWEEP_SQNR_MIN:.1f} "
+                         f"{bound:.1f} {BOUND_REL:.8f} {name}")
+            print(f"vector {tag}: {name}, exp {exp}, peak {peak:.3f} of full range")
+            tag += 1
+    (out / "manifest.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")
+    print(f"wrote {len(lines)} transforms to {out}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--test", required=True, choices=sorted(SCHEDULES) + ["fft_random"])
+    parser.add_argument("--test", required=True, choices=sorted(SCHEDULES) + ["fft_random", "fft_sweep"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     args.out.mkdir(parents=True, exist_ok=True)
+    if args.test == "fft_sweep":
+        return write_sweep(rng, args.out)
     if args.test == "fft_random":
         schedule = random_schedule(rng, 16, [11, 13])
     else:
@@ -143,14 +206,15 @@ def main():
         n = 1 << log2n
         re, im = quantize(make_input(kind, log2n, rng))
         x = re + 1j * im
-        # The engine scales by 2^-(log2n + 1) and the inverse has no 1/N
-        ref = (np.fft.fft(x) if port == FORWARD else np.fft.ifft(x) * n) / (2 * n)
+        shift = output_shift(port, log2n)
+        ref = reference(x, port, shift)
         np.savetxt(args.out / f"in_{tag}.txt", np.column_stack([re, im]), fmt="%d")
         np.savetxt(args.out / f"ref_{tag}.txt", np.column_stack([ref.real, ref.imag]),
                    fmt="%.6f")
         name = f"{kind}_{'2k' if log2n == 11 else '8k'}_{'inv' if port else 'fwd'}"
-        lines.append(f"{tag} {port} {log2n} {exp} {gap} {abort} {SQNR_MIN[kind]:.1f} "
-                     f"{BOUND_LSB:.1f} {BOUND_REL:.8f} {name}")
+        bound = BOUND_LSB * 2.0 ** (log2n + 1 - shift)
+        lines.append(f"{tag} {port} {log2n} {exp} {shift} {gap} {abort} {SQNR_MIN[kind]:.1f} "
+                     f"{bound:.1f} {BOUND_REL:.8f} {name}")
         print(f"vector {tag}: {name}, exp {exp}, gap {gap}"
               + (f", reset after {abort} points" if abort else ""))
     (args.out / "manifest.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")

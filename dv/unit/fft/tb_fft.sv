@@ -78,6 +78,7 @@ module tb_fft #(
   int entry_port[MaxTransforms];
   int entry_log2n[MaxTransforms];
   int entry_exp[MaxTransforms];
+  int entry_shift[MaxTransforms];
   int entry_gap[MaxTransforms];
   int entry_abort[MaxTransforms];
   real entry_sqnr_min[MaxTransforms];
@@ -138,11 +139,12 @@ module tb_fft #(
       int tag;
       status = $fscanf(
           fd,
-          "%d %d %d %d %d %d %f %f %f %s",
+          "%d %d %d %d %d %d %d %f %f %f %s",
           tag,
           entry_port[e],
           entry_log2n[e],
           entry_exp[e],
+          entry_shift[e],
           entry_gap[e],
           entry_abort[e],
           entry_sqnr_min[e],
@@ -150,7 +152,7 @@ module tb_fft #(
           entry_bound_rel[e],
           entry_name[e]
       );
-      if (status != 10 || tag != e) $fatal(1, "FAIL %s: bad manifest line %0d", test_name, e);
+      if (status != 11 || tag != e) $fatal(1, "FAIL %s: bad manifest line %0d", test_name, e);
       entry_offset[e] = total;
       port_list[entry_port[e]].push_back(e);
       total += 1 << entry_log2n[e];
@@ -375,7 +377,7 @@ module tb_fft #(
         n   = 1 << entry_log2n[e];
         bin = int'(m_bin);
         if (int'(m_log2n) != entry_log2n[e]) fail($sformatf("log2n %0d", m_log2n));
-        if (m_exp != EXP_W'(unsigned'(entry_exp[e] + entry_log2n[e] + 1)))
+        if (m_exp != EXP_W'(unsigned'(entry_exp[e] + entry_shift[e])))
           fail($sformatf("exp %0d", m_exp));
         if (bin >= n || out_seen[bin]) fail($sformatf("bin %0d repeated or out of range", bin));
         else begin
