@@ -253,7 +253,9 @@ module ool_fft #(
   reg [EXP_W-1:0] shift;
 
   always @(*) begin
-    case ({grant_inv_reg, in_long})
+    case ({
+      grant_inv_reg, in_long
+    })
       2'b00:   shift = SHIFT_SHORT_FWD;
       2'b01:   shift = SHIFT_LONG_FWD;
       2'b10:   shift = SHIFT_SHORT;

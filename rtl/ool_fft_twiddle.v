@@ -60,7 +60,11 @@ module ool_fft_twiddle #(
   reg [LATENCY-1:0] first_pipe_reg;
   reg [LATENCY-1:0] inverse_pipe_reg;
   reg [LATENCY-1:0] long_pipe_reg;
-  reg [2*DATA_W-1:0] data_pipe_reg[0:DATA_DELAY-1];
+  reg [2*DATA_W-1:0] data_pipe_reg[0:DATA_DELAY-2];
+
+  // Each operand has one copy per product that uses it, to keep fan-out low
+  reg signed [DATA_W-1:0] data_i_reg[0:1];
+  reg signed [DATA_W-1:0] data_q_reg[0:1];
 
   // Index stage
   reg [SPAN_LOG2-1:0] power_reg;
@@ -79,10 +83,10 @@ module ool_fft_twiddle #(
   reg unity_table_reg;
 
   // Coefficient stage
-  reg signed [HALF_W:0] coef_i_high_reg;
-  reg signed [HALF_W:0] coef_q_high_reg;
-  reg signed [HALF_W:0] coef_i_low_reg;
-  reg signed [HALF_W:0] coef_q_low_reg;
+  reg signed [HALF_W:0] coef_i_high_reg[0:1];
+  reg signed [HALF_W:0] coef_q_high_reg[0:1];
+  reg signed [HALF_W:0] coef_i_low_reg[0:1];
+  reg signed [HALF_W:0] coef_q_low_reg[0:1];
 
   // Multiplier stages
   reg signed [HIGH_W-1:0] high_ii_reg;
@@ -115,15 +119,14 @@ module ool_fft_twiddle #(
   wire [FFT_TW_W-1:0] sin_part;
   reg [FFT_TW_W-1:0] cos_angle;
   reg [FFT_TW_W-1:0] sin_angle;
-  wire signed [DATA_W-1:0] data_i;
-  wire signed [DATA_W-1:0] data_q;
-  wire signed [DATA_W-1:0] coef_i_high;
-  wire signed [DATA_W-1:0] coef_q_high;
-  wire signed [DATA_W-1:0] coef_i_low;
-  wire signed [DATA_W-1:0] coef_q_low;
+  wire signed [DATA_W-1:0] coef_i_high[0:1];
+  wire signed [DATA_W-1:0] coef_q_high[0:1];
+  wire signed [DATA_W-1:0] coef_i_low[0:1];
+  wire signed [DATA_W-1:0] coef_q_low[0:1];
   wire [FFT_TW_W-1:0] coef_i_full;
   wire [FFT_TW_W-1:0] coef_q_full;
   integer stage;
+  integer copy;
 
   // Track the point index
   assign index = s_first ? {SPAN_LOG2{1'b0}} : count_reg;
@@ -153,8 +156,12 @@ module ool_fft_twiddle #(
 
   always @(posedge clk) begin
     data_pipe_reg[0] <= {s_i, s_q};
-    for (stage = 1; stage < DATA_DELAY; stage = stage + 1) begin
+    for (stage = 1; stage < DATA_DELAY - 1; stage = stage + 1) begin
       data_pipe_reg[stage] <= data_pipe_reg[stage-1];
+    end
+    for (copy = 0; copy < 2; copy = copy + 1) begin
+      data_i_reg[copy] <= data_pipe_reg[DATA_DELAY-2][2*DATA_W-1:DATA_W];
+      data_q_reg[copy] <= data_pipe_reg[DATA_DELAY-2][DATA_W-1:0];
     end
   end
 
@@ -232,40 +239,46 @@ module ool_fft_twiddle #(
   assign coef_q_full = inverse_pipe_reg[2] ? sin_angle : -sin_angle;
 
   always @(posedge clk) begin
-    if (unity_table_reg) begin
-      coef_i_high_reg <= UNITY_HIGH;
-      coef_q_high_reg <= {(HALF_W + 1) {1'b0}};
-      coef_i_low_reg  <= {(HALF_W + 1) {1'b0}};
-      coef_q_low_reg  <= {(HALF_W + 1) {1'b0}};
-    end else begin
-      coef_i_high_reg <= $signed({coef_i_full[FFT_TW_W-1], coef_i_full[FFT_TW_W-1:HALF_W]});
-      coef_q_high_reg <= $signed({coef_q_full[FFT_TW_W-1], coef_q_full[FFT_TW_W-1:HALF_W]});
-      coef_i_low_reg  <= $signed({1'b0, coef_i_full[HALF_W-1:0]});
-      coef_q_low_reg  <= $signed({1'b0, coef_q_full[HALF_W-1:0]});
+    for (copy = 0; copy < 2; copy = copy + 1) begin
+      if (unity_table_reg) begin
+        coef_i_high_reg[copy] <= UNITY_HIGH;
+        coef_q_high_reg[copy] <= {(HALF_W + 1) {1'b0}};
+        coef_i_low_reg[copy]  <= {(HALF_W + 1) {1'b0}};
+        coef_q_low_reg[copy]  <= {(HALF_W + 1) {1'b0}};
+      end else begin
+        coef_i_high_reg[copy] <= $signed({coef_i_full[FFT_TW_W-1], coef_i_full[FFT_TW_W-1:HALF_W]});
+        coef_q_high_reg[copy] <= $signed({coef_q_full[FFT_TW_W-1], coef_q_full[FFT_TW_W-1:HALF_W]});
+        coef_i_low_reg[copy] <= $signed({1'b0, coef_i_full[HALF_W-1:0]});
+        coef_q_low_reg[copy] <= $signed({1'b0, coef_q_full[HALF_W-1:0]});
+      end
     end
   end
 
   // Multiply by each coefficient half
-  assign data_i = $signed(data_pipe_reg[DATA_DELAY-1][2*DATA_W-1:DATA_W]);
-  assign data_q = $signed(data_pipe_reg[DATA_DELAY-1][DATA_W-1:0]);
-  assign coef_i_high = $signed(
-      {{(DATA_W - HALF_W - 1) {coef_i_high_reg[HALF_W]}}, coef_i_high_reg}
-  );
-  assign coef_q_high = $signed(
-      {{(DATA_W - HALF_W - 1) {coef_q_high_reg[HALF_W]}}, coef_q_high_reg}
-  );
-  assign coef_i_low = $signed({{(DATA_W - HALF_W - 1) {1'b0}}, coef_i_low_reg});
-  assign coef_q_low = $signed({{(DATA_W - HALF_W - 1) {1'b0}}, coef_q_low_reg});
+  genvar part;
+  generate
+    for (part = 0; part < 2; part = part + 1) begin : g_coef
+      assign coef_i_high[part] = $signed(
+          {{(DATA_W - HALF_W - 1) {coef_i_high_reg[part][HALF_W]}}, coef_i_high_reg[part]}
+      );
+      assign coef_q_high[part] = $signed(
+          {{(DATA_W - HALF_W - 1) {coef_q_high_reg[part][HALF_W]}}, coef_q_high_reg[part]}
+      );
+      assign coef_i_low[part] = $signed({{(DATA_W - HALF_W - 1) {1'b0}}, coef_i_low_reg[part]});
+      assign coef_q_low[part] = $signed({{(DATA_W - HALF_W - 1) {1'b0}}, coef_q_low_reg[part]});
+    end
+  endgenerate
 
+  // Copy 0 serves the ii and qq products, copy 1 the iq and qi products
   always @(posedge clk) begin
-    high_ii_reg <= data_i * coef_i_high;
-    high_qq_reg <= data_q * coef_q_high;
-    high_iq_reg <= data_i * coef_q_high;
-    high_qi_reg <= data_q * coef_i_high;
-    low_ii_reg  <= data_i * coef_i_low;
-    low_qq_reg  <= data_q * coef_q_low;
-    low_iq_reg  <= data_i * coef_q_low;
-    low_qi_reg  <= data_q * coef_i_low;
+    high_ii_reg <= data_i_reg[0] * coef_i_high[0];
+    high_qq_reg <= data_q_reg[0] * coef_q_high[0];
+    high_iq_reg <= data_i_reg[1] * coef_q_high[1];
+    high_qi_reg <= data_q_reg[1] * coef_i_high[1];
+    low_ii_reg  <= data_i_reg[0] * coef_i_low[0];
+    low_qq_reg  <= data_q_reg[0] * coef_q_low[0];
+    low_iq_reg  <= data_i_reg[1] * coef_q_low[1];
+    low_qi_reg  <= data_q_reg[1] * coef_i_low[1];
   end
 
   // Join the halves

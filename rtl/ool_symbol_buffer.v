@@ -239,7 +239,8 @@ module ool_symbol_buffer #(
   reg op_old_2k_reg;
   reg op_old_8k_reg;
   reg [FILL_W-1:0] fill_reg[0:NB_SLOTS-1];
-  reg [SAMPLE_CNT_W-1:0] last_count_reg[0:NB_SLOTS-1];
+  reg [FILL_W-1:0] fill_plus_reg[0:NB_SLOTS-1];
+  reg [SAMPLE_CNT_W-1:0] next_count_reg[0:NB_SLOTS-1];
   reg [NB_SLOTS-1:0] seen_reg;
 
   wire [ADDR_W-1:0] op_addr_now = op_count_reg[ADDR_W-1:0];
@@ -260,12 +261,18 @@ module ool_symbol_buffer #(
 
   assign queue_pop = queue_valid && (!op_active_reg || op_final);
 
-  // Count contiguous samples per branch, so that taps reaching before a gap read as zero
+  // Count contiguous samples per branch, so that taps reaching before a gap read as zero.
+  // The expected count and the incremented fill are kept ready, so the head of the
+  // queue needs only a compare and a select.
   wire [BRANCH_W-1:0] load_branch = head_branch;
-  wire load_contiguous = seen_reg[load_branch] &&
-      (head_count == last_count_reg[load_branch] + 1'b1);
-  wire [FILL_W-1:0] load_fill = load_contiguous ? fill_reg[load_branch] : {FILL_W{1'b0}};
+  wire load_contiguous = seen_reg[load_branch] && (head_count == next_count_reg[load_branch]);
+  wire [FILL_W-1:0] branch_fill = fill_reg[load_branch];
+  wire [FILL_W-1:0] branch_fill_plus = fill_plus_reg[load_branch];
   wire [FILL_W-1:0] fill_full = DEPTH[FILL_W-1:0];
+  wire [FILL_W-1:0] fill_one = {{(FILL_W - 1) {1'b0}}, 1'b1};
+  wire [FILL_W-1:0] fill_two = {{(FILL_W - 2) {1'b0}}, 2'b10};
+  wire [FILL_W-1:0] branch_fill_next = (branch_fill_plus == fill_full) ? fill_full :
+      branch_fill_plus + 1'b1;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -274,22 +281,24 @@ module ool_symbol_buffer #(
       seen_reg       <= {NB_SLOTS{1'b0}};
       for (k = 0; k < NB_SLOTS; k = k + 1) begin
         fill_reg[k]       <= {FILL_W{1'b0}};
-        last_count_reg[k] <= {SAMPLE_CNT_W{1'b0}};
+        fill_plus_reg[k]  <= fill_one;
+        next_count_reg[k] <= {SAMPLE_CNT_W{1'b0}};
       end
     end else begin
       if (queue_pop) begin
-        op_active_reg               <= 1'b1;
-        op_pending_reg              <= {HAS_8K != 0, 2'b11};
-        op_branch_reg               <= head_branch;
-        op_count_reg                <= head_count;
-        op_i_reg                    <= head_i;
-        op_q_reg                    <= head_q;
-        op_blank_reg                <= head_blank;
-        op_old_2k_reg               <= load_fill < LAG_2K[FILL_W-1:0];
-        op_old_8k_reg               <= (HAS_8K == 0) || (load_fill < LAG_8K[FILL_W-1:0]);
-        seen_reg[load_branch]       <= 1'b1;
-        last_count_reg[load_branch] <= head_count;
-        fill_reg[load_branch]       <= (load_fill == fill_full) ? fill_full : load_fill + 1'b1;
+        op_active_reg <= 1'b1;
+        op_pending_reg <= {HAS_8K != 0, 2'b11};
+        op_branch_reg <= head_branch;
+        op_count_reg <= head_count;
+        op_i_reg <= head_i;
+        op_q_reg <= head_q;
+        op_blank_reg <= head_blank;
+        op_old_2k_reg <= !load_contiguous || (branch_fill < LAG_2K[FILL_W-1:0]);
+        op_old_8k_reg <= (HAS_8K == 0) || !load_contiguous || (branch_fill < LAG_8K[FILL_W-1:0]);
+        seen_reg[load_branch] <= 1'b1;
+        next_count_reg[load_branch] <= head_count + 1'b1;
+        fill_reg[load_branch] <= load_contiguous ? branch_fill_plus : fill_one;
+        fill_plus_reg[load_branch] <= load_contiguous ? branch_fill_next : fill_two;
       end else if (op_final) begin
         op_active_reg  <= 1'b0;
         op_pending_reg <= 3'b000;
