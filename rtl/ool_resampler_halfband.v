@@ -1,0 +1,336 @@
+// Resampler half-band decimator
+
+module ool_resampler_halfband #(
+    parameter integer NUM_BRANCHES = 4
+) (
+    clk,
+    rst,
+    s_valid,
+    s_push,
+    s_emit,
+    s_branch,
+    s_blank,
+    s_i,
+    s_q,
+    m_valid,
+    m_branch,
+    m_i,
+    m_q,
+    m_blank,
+    m_count
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer COEF_W = 18;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ool_resampler_coefs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NB_SLOTS = 1 << BRANCH_W;
+  localparam integer LAST_INDEX = NUM_BRANCHES - 1;
+  localparam [BRANCH_W-1:0] LAST_BRANCH = LAST_INDEX[BRANCH_W-1:0];
+  localparam integer DATA_W = 18;
+  localparam integer DATA_FRAC = 4;
+  localparam integer PAIR_W = DATA_W + 1;
+  localparam integer PRODUCT_W = PAIR_W + COEF_W;
+  localparam integer HB_TAPS = 39;
+  localparam integer HB_CENTRE = 19;
+  localparam integer HB_SUM_W = PRODUCT_W + 4;
+
+  input wire clk;
+  input wire rst;
+
+  // Interpolated samples at twice the elementary rate
+  input wire s_valid;
+  input wire s_push;
+  input wire s_emit;
+  input wire [BRANCH_W-1:0] s_branch;
+  input wire s_blank;
+  input wire [DATA_W-1:0] s_i;
+  input wire [DATA_W-1:0] s_q;
+
+  // Elementary samples
+  output wire m_valid;
+  output wire [BRANCH_W-1:0] m_branch;
+  output wire [SAMPLE_W-1:0] m_i;
+  output wire [SAMPLE_W-1:0] m_q;
+  output wire m_blank;
+  output wire [SAMPLE_CNT_W-1:0] m_count;
+
+  integer k;
+
+  function signed [PAIR_W-1:0] widen;
+    input [DATA_W-1:0] value;
+    begin
+      widen = {value[DATA_W-1], value};
+    end
+  endfunction
+
+  reg [HB_TAPS*DATA_W-1:0] hb_i_reg[0:NB_SLOTS-1];
+  reg [HB_TAPS*DATA_W-1:0] hb_q_reg[0:NB_SLOTS-1];
+  reg [HB_TAPS-1:0] hb_blank_reg[0:NB_SLOTS-1];
+
+  wire [HB_TAPS*DATA_W-1:0] hb_window_i = {hb_i_reg[s_branch][(HB_TAPS-1)*DATA_W-1:0], s_i};
+  wire [HB_TAPS*DATA_W-1:0] hb_window_q = {hb_q_reg[s_branch][(HB_TAPS-1)*DATA_W-1:0], s_q};
+  wire [HB_TAPS-1:0] hb_window_blank = {hb_blank_reg[s_branch][HB_TAPS-2:0], s_blank};
+
+  always @(posedge clk) begin
+    if (s_valid && s_push) begin
+      hb_i_reg[s_branch]     <= hb_window_i;
+      hb_q_reg[s_branch]     <= hb_window_q;
+      hb_blank_reg[s_branch] <= hb_window_blank;
+    end
+  end
+
+  wire signed [COEF_W-1:0] hb_coef[0:HB_PAIRS-1];
+  assign hb_coef[0] = HB_0;
+  assign hb_coef[1] = HB_1;
+  assign hb_coef[2] = HB_2;
+  assign hb_coef[3] = HB_3;
+  assign hb_coef[4] = HB_4;
+  assign hb_coef[5] = HB_5;
+  assign hb_coef[6] = HB_6;
+  assign hb_coef[7] = HB_7;
+  assign hb_coef[8] = HB_8;
+  assign hb_coef[9] = HB_9;
+
+  // Pre-add the symmetric taps
+  reg d1_valid_reg;
+  reg [BRANCH_W-1:0] d1_branch_reg;
+  reg d1_blank_reg;
+  reg signed [PAIR_W-1:0] d1_pair_i_reg[0:HB_PAIRS-1];
+  reg signed [PAIR_W-1:0] d1_pair_q_reg[0:HB_PAIRS-1];
+  reg signed [DATA_W-1:0] d1_centre_i_reg;
+  reg signed [DATA_W-1:0] d1_centre_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d1_valid_reg <= 1'b0;
+    end else begin
+      d1_valid_reg <= s_valid && s_emit;
+    end
+  end
+
+  always @(posedge clk) begin
+    d1_branch_reg   <= s_branch;
+    d1_blank_reg    <= |hb_window_blank;
+    d1_centre_i_reg <= hb_window_i[HB_CENTRE*DATA_W+:DATA_W];
+    d1_centre_q_reg <= hb_window_q[HB_CENTRE*DATA_W+:DATA_W];
+    for (k = 0; k < HB_PAIRS; k = k + 1) begin
+      d1_pair_i_reg[k] <= widen(
+          hb_window_i[(HB_CENTRE+2*k+1)*DATA_W+:DATA_W]
+      ) + widen(
+          hb_window_i[(HB_CENTRE-2*k-1)*DATA_W+:DATA_W]
+      );
+      d1_pair_q_reg[k] <= widen(
+          hb_window_q[(HB_CENTRE+2*k+1)*DATA_W+:DATA_W]
+      ) + widen(
+          hb_window_q[(HB_CENTRE-2*k-1)*DATA_W+:DATA_W]
+      );
+    end
+  end
+
+  // Multiply
+  reg d2_valid_reg;
+  reg [BRANCH_W-1:0] d2_branch_reg;
+  reg d2_blank_reg;
+  reg signed [PRODUCT_W-1:0] d2_product_i_reg[0:HB_PAIRS-1];
+  reg signed [PRODUCT_W-1:0] d2_product_q_reg[0:HB_PAIRS-1];
+  reg signed [DATA_W-1:0] d2_centre_i_reg;
+  reg signed [DATA_W-1:0] d2_centre_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d2_valid_reg <= 1'b0;
+    end else begin
+      d2_valid_reg <= d1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d2_branch_reg   <= d1_branch_reg;
+    d2_blank_reg    <= d1_blank_reg;
+    d2_centre_i_reg <= d1_centre_i_reg;
+    d2_centre_q_reg <= d1_centre_q_reg;
+    for (k = 0; k < HB_PAIRS; k = k + 1) begin
+      d2_product_i_reg[k] <= d1_pair_i_reg[k] * hb_coef[k];
+      d2_product_q_reg[k] <= d1_pair_q_reg[k] * hb_coef[k];
+    end
+  end
+
+  // Add in two levels; the centre tap is one half
+  reg d3_valid_reg;
+  reg [BRANCH_W-1:0] d3_branch_reg;
+  reg d3_blank_reg;
+  reg signed [HB_SUM_W-1:0] d3_partial_i_reg[0:3];
+  reg signed [HB_SUM_W-1:0] d3_partial_q_reg[0:3];
+
+  function signed [HB_SUM_W-1:0] extend_product;
+    input signed [PRODUCT_W-1:0] value;
+    begin
+      extend_product = {{(HB_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [HB_SUM_W-1:0] half_centre;
+    input signed [DATA_W-1:0] value;
+    begin
+      half_centre = {
+        {(HB_SUM_W - DATA_W - HB_FRAC + 1) {value[DATA_W-1]}}, value, {(HB_FRAC - 1) {1'b0}}
+      };
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d3_valid_reg <= 1'b0;
+    end else begin
+      d3_valid_reg <= d2_valid_reg;
+    end
+  end
+
+  wire signed [HB_SUM_W-1:0] hb_round = 1 <<< (HB_FRAC + DATA_FRAC - 1);
+
+  always @(posedge clk) begin
+    d3_branch_reg <= d2_branch_reg;
+    d3_blank_reg <= d2_blank_reg;
+    d3_partial_i_reg[0] <= extend_product(
+        d2_product_i_reg[0]
+    ) + extend_product(
+        d2_product_i_reg[1]
+    ) + extend_product(
+        d2_product_i_reg[2]
+    );
+    d3_partial_i_reg[1] <= extend_product(
+        d2_product_i_reg[3]
+    ) + extend_product(
+        d2_product_i_reg[4]
+    ) + extend_product(
+        d2_product_i_reg[5]
+    );
+    d3_partial_i_reg[2] <= extend_product(
+        d2_product_i_reg[6]
+    ) + extend_product(
+        d2_product_i_reg[7]
+    ) + extend_product(
+        d2_product_i_reg[8]
+    );
+    d3_partial_i_reg[3] <= extend_product(
+        d2_product_i_reg[9]
+    ) + half_centre(
+        d2_centre_i_reg
+    ) + hb_round;
+    d3_partial_q_reg[0] <= extend_product(
+        d2_product_q_reg[0]
+    ) + extend_product(
+        d2_product_q_reg[1]
+    ) + extend_product(
+        d2_product_q_reg[2]
+    );
+    d3_partial_q_reg[1] <= extend_product(
+        d2_product_q_reg[3]
+    ) + extend_product(
+        d2_product_q_reg[4]
+    ) + extend_product(
+        d2_product_q_reg[5]
+    );
+    d3_partial_q_reg[2] <= extend_product(
+        d2_product_q_reg[6]
+    ) + extend_product(
+        d2_product_q_reg[7]
+    ) + extend_product(
+        d2_product_q_reg[8]
+    );
+    d3_partial_q_reg[3] <= extend_product(
+        d2_product_q_reg[9]
+    ) + half_centre(
+        d2_centre_q_reg
+    ) + hb_round;
+  end
+
+  reg d4_valid_reg;
+  reg [BRANCH_W-1:0] d4_branch_reg;
+  reg d4_blank_reg;
+  reg signed [HB_SUM_W-1:0] d4_sum_i_reg;
+  reg signed [HB_SUM_W-1:0] d4_sum_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d4_valid_reg <= 1'b0;
+    end else begin
+      d4_valid_reg <= d3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d4_branch_reg <= d3_branch_reg;
+    d4_blank_reg <= d3_blank_reg;
+    d4_sum_i_reg  <= d3_partial_i_reg[0] + d3_partial_i_reg[1] + d3_partial_i_reg[2] +
+        d3_partial_i_reg[3];
+    d4_sum_q_reg  <= d3_partial_q_reg[0] + d3_partial_q_reg[1] + d3_partial_q_reg[2] +
+        d3_partial_q_reg[3];
+  end
+
+  // Drop the fraction bits and saturate to the sample width
+  localparam integer OUT_SHIFT = HB_FRAC + DATA_FRAC;
+
+  // Rounding drops the fraction bits of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SAMPLE_W-1:0] saturate_sample;
+    input signed [HB_SUM_W-1:0] value;
+    reg signed [HB_SUM_W-OUT_SHIFT-1:0] whole;
+    begin
+      whole = value[HB_SUM_W-1:OUT_SHIFT];
+      if (whole > $signed(
+              {{(HB_SUM_W - OUT_SHIFT - SAMPLE_W + 1) {1'b0}}, {(SAMPLE_W - 1) {1'b1}}}
+          )) begin
+        saturate_sample = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+      end else if (whole < $signed(
+              {{(HB_SUM_W - OUT_SHIFT - SAMPLE_W + 1) {1'b1}}, {(SAMPLE_W - 1) {1'b0}}}
+          )) begin
+        saturate_sample = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+      end else begin
+        saturate_sample = whole[SAMPLE_W-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg out_valid_reg;
+  reg [BRANCH_W-1:0] out_branch_reg;
+  reg out_blank_reg;
+  reg [SAMPLE_W-1:0] out_i_reg;
+  reg [SAMPLE_W-1:0] out_q_reg;
+  reg [SAMPLE_CNT_W-1:0] out_count_reg;
+  reg [SAMPLE_CNT_W-1:0] count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+      count_reg     <= {SAMPLE_CNT_W{1'b0}};
+    end else begin
+      out_valid_reg <= d4_valid_reg;
+      if (d4_valid_reg && (d4_branch_reg == LAST_BRANCH)) begin
+        count_reg <= count_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    out_branch_reg <= d4_branch_reg;
+    out_blank_reg  <= d4_blank_reg;
+    out_i_reg      <= saturate_sample(d4_sum_i_reg);
+    out_q_reg      <= saturate_sample(d4_sum_q_reg);
+    out_count_reg  <= count_reg;
+  end
+
+  assign m_valid  = out_valid_reg;
+  assign m_branch = out_branch_reg;
+  assign m_i      = out_i_reg;
+  assign m_q      = out_q_reg;
+  assign m_blank  = out_blank_reg;
+  assign m_count  = out_count_reg;
+
+endmodule
