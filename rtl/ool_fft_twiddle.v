@@ -62,9 +62,10 @@ module ool_fft_twiddle #(
   reg [LATENCY-1:0] long_pipe_reg;
   reg [2*DATA_W-1:0] data_pipe_reg[0:DATA_DELAY-2];
 
-  // Each operand has one copy per product that uses it, to keep fan-out low
-  reg signed [DATA_W-1:0] data_i_reg[0:1];
-  reg signed [DATA_W-1:0] data_q_reg[0:1];
+  // Each operand has one copy per product that uses it, to keep fan-out low.
+  // Synthesis would merge the equal registers, so the copies are kept.
+  (* keep *) reg signed [DATA_W-1:0] data_i_reg[0:1];
+  (* keep *) reg signed [DATA_W-1:0] data_q_reg[0:1];
 
   // Index stage
   reg [SPAN_LOG2-1:0] power_reg;
@@ -83,10 +84,10 @@ module ool_fft_twiddle #(
   reg unity_table_reg;
 
   // Coefficient stage
-  reg signed [HALF_W:0] coef_i_high_reg[0:1];
-  reg signed [HALF_W:0] coef_q_high_reg[0:1];
-  reg signed [HALF_W:0] coef_i_low_reg[0:1];
-  reg signed [HALF_W:0] coef_q_low_reg[0:1];
+  (* keep *) reg signed [HALF_W:0] coef_i_high_reg[0:1];
+  (* keep *) reg signed [HALF_W:0] coef_q_high_reg[0:1];
+  (* keep *) reg signed [HALF_W:0] coef_i_low_reg[0:1];
+  (* keep *) reg signed [HALF_W:0] coef_q_low_reg[0:1];
 
   // Multiplier stages
   reg signed [HIGH_W-1:0] high_ii_reg;

@@ -388,12 +388,13 @@ module ool_resampler_farrow (
   reg h_blank_reg[0:HORNER_STAGES-1];
   reg signed [MU_W-1:0] h_mu_reg[0:HORNER_STAGES-1];
 
-  // Each step's four multipliers get their own copy of mu, to keep fan-out low
+  // Each step's four multipliers get their own copy of mu, to keep fan-out low.
+  // Synthesis would merge the equal registers, so the copies are kept.
   localparam integer COPY_LOW_I = 0;
   localparam integer COPY_LOW_Q = 1;
   localparam integer COPY_HIGH_I = 2;
   localparam integer COPY_HIGH_Q = 3;
-  reg signed [MU_W-1:0] h_mu_copy_reg[0:HORNER_STEPS-1][0:3];
+  (* keep *) reg signed [MU_W-1:0] h_mu_copy_reg[0:HORNER_STEPS-1][0:3];
   reg signed [HORNER_W-1:0] h_acc_i_reg[0:HORNER_STEPS-1];
   reg signed [HORNER_W-1:0] h_acc_q_reg[0:HORNER_STEPS-1];
   reg signed [TERM_W-1:0] h_term_i_reg[0:HORNER_STAGES-1][0:FARROW_TERMS-2];
