@@ -388,15 +388,16 @@ module ool_resampler_farrow (
   reg h_blank_reg[0:HORNER_STAGES-1];
   reg signed [MU_W-1:0] h_mu_reg[0:HORNER_STAGES-1];
 
-  // Each step's four multipliers get their own copy of mu, to keep fan-out low.
+  // Each step's four multipliers get their own copy of mu, and each half product
+  // its own copy of the accumulator, to keep fan-out low.
   // Synthesis would merge the equal registers, so the copies are kept.
   localparam integer COPY_LOW_I = 0;
   localparam integer COPY_LOW_Q = 1;
   localparam integer COPY_HIGH_I = 2;
   localparam integer COPY_HIGH_Q = 3;
   (* keep *) reg signed [MU_W-1:0] h_mu_copy_reg[0:HORNER_STEPS-1][0:3];
-  reg signed [HORNER_W-1:0] h_acc_i_reg[0:HORNER_STEPS-1];
-  reg signed [HORNER_W-1:0] h_acc_q_reg[0:HORNER_STEPS-1];
+  (* keep *) reg signed [HORNER_W-1:0] h_acc_i_reg[0:HORNER_STEPS-1][0:1];
+  (* keep *) reg signed [HORNER_W-1:0] h_acc_q_reg[0:HORNER_STEPS-1][0:1];
   reg signed [TERM_W-1:0] h_term_i_reg[0:HORNER_STAGES-1][0:FARROW_TERMS-2];
   reg signed [TERM_W-1:0] h_term_q_reg[0:HORNER_STAGES-1][0:FARROW_TERMS-2];
   reg signed [PARTIAL_W-1:0] h_low_i_reg[0:HORNER_STEPS-1];
@@ -446,12 +447,16 @@ module ool_resampler_farrow (
         h_mu_copy_reg[term][copy] <= h_mu_reg[STEP_STAGES*term-1];
       end
     end
-    h_acc_i_reg[0] <= {
-      {(HORNER_W - TERM_W) {f4_term_i_reg[FARROW_TERMS-1][TERM_W-1]}}, f4_term_i_reg[FARROW_TERMS-1]
-    };
-    h_acc_q_reg[0] <= {
-      {(HORNER_W - TERM_W) {f4_term_q_reg[FARROW_TERMS-1][TERM_W-1]}}, f4_term_q_reg[FARROW_TERMS-1]
-    };
+    for (copy = 0; copy < 2; copy = copy + 1) begin
+      h_acc_i_reg[0][copy] <= {
+        {(HORNER_W - TERM_W) {f4_term_i_reg[FARROW_TERMS-1][TERM_W-1]}},
+        f4_term_i_reg[FARROW_TERMS-1]
+      };
+      h_acc_q_reg[0][copy] <= {
+        {(HORNER_W - TERM_W) {f4_term_q_reg[FARROW_TERMS-1][TERM_W-1]}},
+        f4_term_q_reg[FARROW_TERMS-1]
+      };
+    end
     for (term = 0; term < FARROW_TERMS - 1; term = term + 1) begin
       h_term_i_reg[0][term] <= f4_term_i_reg[term];
       h_term_q_reg[0][term] <= f4_term_q_reg[term];
@@ -472,16 +477,16 @@ module ool_resampler_farrow (
     // Each step takes the partial products, then their sum, then adds the next lower term.
     // The low half of mu is unsigned, so it gets a zero sign bit.
     for (term = 0; term < HORNER_STEPS; term = term + 1) begin
-      h_low_i_reg[term] <= h_acc_i_reg[term] * $signed(
+      h_low_i_reg[term] <= h_acc_i_reg[term][0] * $signed(
           {1'b0, h_mu_copy_reg[term][COPY_LOW_I][MU_LOW_W-1:0]}
       );
-      h_low_q_reg[term] <= h_acc_q_reg[term] * $signed(
+      h_low_q_reg[term] <= h_acc_q_reg[term][0] * $signed(
           {1'b0, h_mu_copy_reg[term][COPY_LOW_Q][MU_LOW_W-1:0]}
       );
-      h_high_i_reg[term] <= h_acc_i_reg[term] * $signed(
+      h_high_i_reg[term] <= h_acc_i_reg[term][1] * $signed(
           h_mu_copy_reg[term][COPY_HIGH_I][MU_W-1:MU_LOW_W]
       );
-      h_high_q_reg[term] <= h_acc_q_reg[term] * $signed(
+      h_high_q_reg[term] <= h_acc_q_reg[term][1] * $signed(
           h_mu_copy_reg[term][COPY_HIGH_Q][MU_W-1:MU_LOW_W]
       );
 
@@ -489,12 +494,14 @@ module ool_resampler_farrow (
       h_product_q_reg[term] <= join_partials(h_low_q_reg[term], h_high_q_reg[term]);
 
       if (term + 1 < HORNER_STEPS) begin
-        h_acc_i_reg[term+1] <= horner_add(
-            h_product_i_reg[term], h_term_i_reg[STEP_STAGES*term+2][FARROW_TERMS-2-term]
-        );
-        h_acc_q_reg[term+1] <= horner_add(
-            h_product_q_reg[term], h_term_q_reg[STEP_STAGES*term+2][FARROW_TERMS-2-term]
-        );
+        for (copy = 0; copy < 2; copy = copy + 1) begin
+          h_acc_i_reg[term+1][copy] <= horner_add(
+              h_product_i_reg[term], h_term_i_reg[STEP_STAGES*term+2][FARROW_TERMS-2-term]
+          );
+          h_acc_q_reg[term+1][copy] <= horner_add(
+              h_product_q_reg[term], h_term_q_reg[STEP_STAGES*term+2][FARROW_TERMS-2-term]
+          );
+        end
       end
     end
   end

@@ -118,7 +118,7 @@ Output       Rounded to 12 bits, saturating, unity gain
 
 The kernel is a least-squares design over 8 to 10 MS/s and +/-200 ppm,
 reweighted towards the worst rate. scripts/gen_resampler_tables.py designs it
-and writes the coefficient header and the sine table. The design weights the
+and writes the coefficient header and the two banks of the sine table. The design weights the
 passband error and every input frequency that the resampler folds onto the
 band, from the wanted signal and from the mirror that the real ADC input leaves
 at -2 IF after the mixer. At low elementary rates a full-strength mirror image
@@ -129,11 +129,33 @@ same 38 Farrow multipliers. The script predicts -54.5 dB at the worst rate with
 the quantized coefficients.
 
 The pipeline uses 60 multipliers (2 in the mixer, 38 in the Farrow, 20 in the
-half-band) and serves one branch per cycle. Each Horner step of the Farrow
-takes three stages: two 22 x 9 partial products of the accumulator and the
-fractional position, their sum, then the addition of the next coefficient, so
-no stage holds more than a half-width multiply. The 4.4 cycles per
-branch-sample that are available would allow a folded version with about 15.
+half-band) and serves one branch per cycle. The 4.4 cycles per branch-sample
+that are available would allow a folded version with about 15, which is not
+built yet.
+
+Every stage holds at most one half-width multiply or one wide add. Each branch
+has its own NCO phase adder, so the branch select does not sit ahead of the
+carry chain. The Farrow products take two stages, the products of the pair sums
+with the high and low halves of each coefficient, then their sum. Each Horner
+step takes three stages: two 22 x 9 partial products of the accumulator and the
+fractional position, their sum, then the addition of the next coefficient. Each
+of the four multipliers of a Horner step has its own copy of the fractional
+position, kept through synthesis, to hold the fan-out down.
+
+================================ =============================================
+File                             Contents
+================================ =============================================
+rtl/ool_resampler.v              Beat capture, common fractional-phase
+                                 accumulator, NCO and mixer
+rtl/ool_resampler_farrow.v       Farrow window per branch, products, Horner
+                                 evaluation
+rtl/ool_resampler_halfband.v     Half-band window per branch, products, output
+                                 rounding and sample count
+rtl/ool_resampler_sine.v         Quarter-wave lookup over two table banks
+rtl/ool_resampler_sine_low.v,    Table banks for the low and high half of the
+rtl/ool_resampler_sine_high.v    quarter wave, generated
+rtl/ool_resampler_coefs.vh       Farrow and half-band coefficients, generated
+================================ =============================================
 
 s_first restarts the fill counts of both filters, so outputs resume only when
 every tap holds a sample from after the break. m_count counts elementary samples
@@ -162,6 +184,10 @@ reader, which walks sequential addresses, takes one bank per cycle. The writer
 and both tap reads of a sample issue together unless the reader holds their
 bank, so a sample takes one or two cycles. Taps reaching before the start of a
 branch's unbroken run of counts read as zero.
+
+Each branch keeps its next expected count and its fill count plus one ready in
+registers, so a sample at the head of the write queue needs only a compare and
+a select to update them.
 
 A window request is scanned once (2^log2n cycles) and then streamed. The scan
 gives the blank count, the energy and the headroom. The stream shift is the
