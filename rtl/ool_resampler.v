@@ -52,6 +52,7 @@ module ool_resampler #(
   localparam integer NB_SLOTS = 1 << BRANCH_W;
   localparam integer LAST_INDEX = NB - 1;
   localparam [BRANCH_W:0] LAST_SLOT = LAST_INDEX[BRANCH_W:0];
+  localparam [NB-1:0] FIRST_BRANCH = 1;
   localparam integer DATA_W = 18;
   localparam integer DATA_FRAC = 4;
   localparam integer SINE_ADDR_W = 10;
@@ -76,6 +77,7 @@ module ool_resampler #(
   reg [NB-1:0] beat_blank_reg;
   reg [BRANCH_W:0] slot_reg;
   reg slot_active_reg;
+  reg [NB-1:0] phase_enable_reg;
   reg beat_farrow_reg;
   reg beat_hb_push_reg;
   reg beat_hb_emit_reg;
@@ -107,23 +109,26 @@ module ool_resampler #(
 
   always @(posedge clk) begin
     if (rst) begin
-      slot_active_reg <= 1'b0;
-      slot_reg        <= {(BRANCH_W + 1) {1'b0}};
-      time_reg        <= ONE;
-      farrow_fill_reg <= {FARROW_FILL_W{1'b0}};
-      hb_fill_reg     <= {FILL_W{1'b0}};
-      hb_phase_reg    <= 1'b0;
+      slot_active_reg  <= 1'b0;
+      slot_reg         <= {(BRANCH_W + 1) {1'b0}};
+      phase_enable_reg <= {NB{1'b0}};
+      time_reg         <= ONE;
+      farrow_fill_reg  <= {FARROW_FILL_W{1'b0}};
+      hb_fill_reg      <= {FILL_W{1'b0}};
+      hb_phase_reg     <= 1'b0;
     end else begin
       if (s_valid) begin
-        slot_active_reg <= 1'b1;
-        slot_reg        <= {(BRANCH_W + 1) {1'b0}};
-        time_reg        <= time_next;
-        farrow_fill_reg <= farrow_fill_next;
-        hb_fill_reg     <= hb_fill_next;
-        hb_phase_reg    <= farrow_emit ? !hb_phase_base : hb_phase_base;
+        slot_active_reg  <= 1'b1;
+        slot_reg         <= {(BRANCH_W + 1) {1'b0}};
+        phase_enable_reg <= FIRST_BRANCH;
+        time_reg         <= time_next;
+        farrow_fill_reg  <= farrow_fill_next;
+        hb_fill_reg      <= hb_fill_next;
+        hb_phase_reg     <= farrow_emit ? !hb_phase_base : hb_phase_base;
       end else if (slot_active_reg) begin
-        slot_reg        <= slot_reg + 1'b1;
-        slot_active_reg <= slot_reg != LAST_SLOT;
+        slot_reg         <= slot_reg + 1'b1;
+        slot_active_reg  <= slot_reg != LAST_SLOT;
+        phase_enable_reg <= phase_enable_reg << 1;
       end
     end
   end
@@ -154,7 +159,8 @@ module ool_resampler #(
   reg n1_sin_negative_reg;
   reg n1_cos_negative_reg;
 
-  // Give every branch its own phase adder, so no branch select sits ahead of the carry chain
+  // Give every branch its own phase adder, enabled by a one-hot register that
+  // follows the slot, so no branch select sits ahead of the carry chain
   wire [NCO_W-1:0] phase_next[0:NB-1];
 
   genvar branch;
@@ -195,7 +201,7 @@ module ool_resampler #(
     end else begin
       n1_valid_reg <= slot_active_reg;
       for (k = 0; k < NB; k = k + 1) begin
-        if (slot_active_reg && (slot_branch == k[BRANCH_W-1:0])) begin
+        if (phase_enable_reg[k]) begin
           phase_reg[k] <= phase_next[k];
         end
       end
