@@ -143,7 +143,8 @@ of the four multipliers of a Horner step has its own copy of the fractional
 position, kept through synthesis, to hold the fan-out down.
 
 Synthesized alone on the slow corner at the core period (make synth-unit
-SYNTH_UNIT=ool_resampler SYNTH_UNIT_LIST="rtl/lib.f rtl/frontend.f"), the
+SYNTH_UNIT=ool_resampler SYNTH_UNIT_LIST="rtl/lib.f rtl/frontend.f"
+BUILD_FULL=NUM_BRANCHES=4), the
 resampler meets timing with 22 ps to spare on its worst path, a Horner partial
 product, and 179 ps by the layout estimate.
 
@@ -193,7 +194,8 @@ branch's unbroken run of counts read as zero.
 Each branch keeps its next expected count and its fill count plus one ready in
 registers, so a sample at the head of the write queue needs only a compare and
 a select to update them. Synthesized alone on the slow corner at the core period
-(make synth-unit SYNTH_UNIT=ool_symbol_buffer), the unit meets timing with 182
+(make synth-unit SYNTH_UNIT=ool_symbol_buffer SYNTH_UNIT_LIST="rtl/lib.f
+rtl/frontend.f"), the unit meets timing with 182
 ps to spare on its worst path and 472 ps by the layout estimate.
 
 A window request is scanned once (2^log2n cycles) and then streamed. The scan
