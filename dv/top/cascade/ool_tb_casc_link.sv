@@ -54,7 +54,6 @@ module ool_tb_casc_link #(
   shortint payload_den[longint];
   int last_index = -1;
   int segments_seen;
-  int errors_seen;
 
   // Output queue
   word_t queue[$];

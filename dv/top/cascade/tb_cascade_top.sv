@@ -603,7 +603,6 @@ module tb_cascade_top;
     real expected = 10.0 * $log10(8.0);
     longint quiet;
     int by_tx[int];
-    int without = 0;
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
 
@@ -647,11 +646,9 @@ module tb_cascade_top;
 
     // Every measured cell carries the slave's sums
     for (int d = skip; d < sb.done_index.size() && d < skip + count; d++)
-      if (sb.done_cascade[d] != sb.done_count[d]) begin
-        without++;
+      if (sb.done_cascade[d] != sb.done_count[d])
         tb_error($sformatf("symbol %0d: CASCADE on %0d of %0d cells", sb.done_index[d],
                            sb.done_cascade[d], sb.done_count[d]));
-      end
     map_slave(by_tx, 1);
     read_history();
     if (count_events(EventLoss) != 0) tb_error("LOSS during the eight-branch run");
