@@ -3,6 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later by a reader of the plan (rows PR-n).
+Rows PR-7 to PR-10 were found later against the reference model and the tests.
+Two changes to the architecture were reviewed the same way, each by a reviewer
+who had only the requirements and the changed plan: the clock-offset lags of the
+guard correlator (rows AR-n) and the half-band clock detector (rows CR-n).
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -11,16 +15,17 @@ Finding  Severity Failing case                                 Fix              
 ======== ======== ============================================ ============================================ ====================================
 DR-1     high     A one-sample window move in 2K turns carrier Every product across symbols first rotates   chan_est (product rotation with a
                   k by 2 pi k/2048. Continual-pilot products   the older cell into the newer symbol's       window move and a drift step),
-                  fall to 0.19 of the pilot energy and every   window basis from the metadata offsets. The  tracking
+                  fall to 0.19 of the pilot energy and every   window basis from the metadata offsets. The  tracking, router_drift
                   branch fails together, TPS bits flip and the clock loop subtracts the move, and the
                   clock loop reads 391 ppm.                    window target uses the offset of the symbol
                                                                whose CIR it came from.
 DR-2     high     2K, guard 1/4: a moving sum of N/32 products One moving sum per candidate guard length    acq tests (all eight mode and guard
-                  over a 512-sample guard has a 449-sample     from one delay store read at four depths.    pairs), acquire_cold
-                  flat top, so peak spacing scatters and guard The largest normalized peak that repeats at
-                  detection fails.                             its own spacing gives mode, guard and start.
-DR-3     high     The bring-up order has no COMMIT and no FIR  GO activates every table written so far,     host_tables, host_steps, apb_regs,
-                  load, so tables stay in shadow banks, the    N COMMIT outside TRACK and LOCKED acts at    acquire_cold (the required bring-up
+                  over a 512-sample guard has a 449-sample     from one delay store read at four depths.    pairs), acquire_cold, acq (five lags
+                  flat top, so peak spacing scatters and guard The largest normalized peak that repeats at  at -200, 0 and +200 ppm and at the
+                  detection fails.                             its own spacing gives mode, guard and start. lag boundaries), acquire_8k,
+                                                                                                            acquire_8k_neg
+DR-3     high     The bring-up order has no COMMIT and no FIR  GO activates every table written so far, a   host_tables, host_steps, apb_regs,
+                  load, so tables stay in shadow banks, the    COMMIT outside TRACK and LOCKED acts at      acquire_cold (the required bring-up
                   integer search never decides and an empty    once, FIR sets reset to built-in values per  order)
                   FIR gives H=0. One range register cannot     guard, and a serial divider at GO derives
                   serve both modes.                            the steps and each mode's search range from
@@ -33,17 +38,23 @@ DR-5     high     A short ADC-only reset leaves the sample     The synchronized 
                   FIFO empty like a normal gap. Windows are    first word after it and a starvation timeout
                   spliced across the break with normal CSI.    in core cycles each force global loss and a
                                                                restart.
-DR-6     high     A slave that drains early overwrites a       Segments are staged and copied only after    cascade
-                  complete, unused cascade slot, and a flipped their CRC checks. A complete unused slot is
-                  header bit does the same because headers are never written. A slave sends at most one
-                  trusted before the CRC.                      symbol per symbol period.
+DR-6     high     A slave that drains early overwrites a       Segments are staged and copied only after    cascade (early drain, resend after
+                  complete, unused cascade slot, and a flipped their CRC checks. A complete unused slot is  use, candidates kept, replaced and
+                  header bit does the same because headers are never written. A slave sends at most one     expired), cascade_loop (pacing under
+                  trusted before the CRC.                      symbol per symbol period.                    a burst), formal casc_tx_buffer,
+                                                                                                            cascade_faults (corrupt, late,
+                                                                                                            dropped, resent and misindexed
+                                                                                                            symbols through two chips)
 DR-7     high     With the cascade absent and all branches     Every wait counts core cycles. DRAIN uses    cascade (cascade absent, drain),
-                  lost, DRAIN waits on deadlines counted in    only cascade symbols already complete and    supervisor (drain), reset_adc
-                  samples that never come, so DRAIN never      waits for nothing.
-                  ends.
-DR-8     medium   A 0.5 dB AGC step between two symbols gives  In TRACK and LOCKED the AGC holds its code   capture
-                  a -27.6 dB interpolation error for three     in a dead band and moves one step per symbol
-                  symbols.                                     period at most, except on clipping.
+                  lost, DRAIN waits on deadlines counted in    only cascade symbols already complete and    supervisor (drain), reset_adc,
+                  samples that never come, so DRAIN never      waits for nothing.                           supervisor (drain pass never
+                  ends.                                                                                     accepted, withdrawn after the drain
+                                                                                                            timeout), cascade_absent (slave held
+                                                                                                            in reset, DRAIN ends within ten
+                                                                                                            symbol periods)
+DR-8     medium   A 0.5 dB AGC step between two symbols gives  In TRACK and LOCKED the AGC holds its code   capture (input 12 dB over target
+                  a -27.6 dB interpolation error for three     in a dead band and moves one step per symbol while tracking), impulse (AGC code
+                  symbols.                                     period at most, except on clipping.          steady on the pulses)
 DR-9     medium   The integer-search accumulator needs a read  Two banks on the bin's top bit, which        acq tests (integer search)
                   and a write per output point on a single-    alternates in bit-reversed order.
                   port RAM.
@@ -51,9 +62,9 @@ DR-10    medium   An 8K pass at full rate with a 512-entry     The pass pauses a
                   FIFO loses about 2,130 cells per symbol to a within its slack. The interface states the   output_closing
                   sink ready one cycle in eight.               lowest sink rate that never overflows.
 DR-11    low      The first clean symbol after a return fails  Readmission budget corrected to r+4 (r+5 in  supervisor (excluded at r, admitted
-                  its product with the dead symbol, so         mid-symbol). Events carry the index of the   at r+4), dropout
-                  readmission comes at r+4. Event stamps were  first data symbol they apply to.
-                  undefined.
+                  its product with the dead symbol, so         mid-symbol). Events carry the index of the   at r+4), dropout, supervisor (node
+                  readmission comes at r+4. Event stamps were  first data symbol they apply to.             bits from r+1), chan_est
+                  undefined.                                                                                (readmission from passing nodes)
 DR-12    low      A 49-tap prototype does not split into three Phases of 17, 16 and 16 taps.                chan_est (default sets from
                   phases of 16.                                                                             scripts/gen_fir_default.py)
 PR-1     high     8K at 150 ppm: before the clock loop settles The clock loop runs over all enabled         tracking (8K, 150 ppm), mer_2k and
@@ -67,8 +78,8 @@ PR-2     high     The real input's mirror image folds through  The mirror is rem
                   MS/s). A float model with the same kernel
                   shows the same error.
 PR-3     medium   Clipping impulses trigger the AGC's fast     Blanked samples are kept out of the AGC's    capture (clipping impulse train
-                  attack, and each gain step spoils the        power and clip measurements, and the fast    while tracking)
-                  channel estimate (about -14 dB midway        attack in TRACK and LOCKED needs clipping
+                  attack, and each gain step spoils the        power and clip measurements, and the fast    while tracking), capture (overload
+                  channel estimate (about -14 dB midway        attack in TRACK and LOCKED needs clipping    step needs three clipping windows)
                   between nodes).                              longer than an impulse.
 PR-4     medium   The window follows one branch's first path   The window is placed from the earliest first tracking (window loop with a fading
                   at a time. A faded first path on one branch  path over the valid branches, each kept on   first path)
@@ -81,4 +92,55 @@ PR-5     medium   DRAIN either sends passes back to back and   Drain passes are 
 PR-6     medium   An ADC-only reset returns capture to its     When the ADC reset ends the complete capture adc_bridge (resend after an ADC
                   default thresholds while APB reads back the  configuration is sent again, and acquisition reset), supervisor, reset_adc
                   written values.                              restarts only after it is acknowledged.
+PR-7     medium   A new search reloads tracking by a load      Tracking has a restart input, driven by the  tracking (restart in mid-track with
+                  pulse while acquisition clears its           start of every acquisition, that clears      work in flight, then a fresh load),
+                  detection, so the cleared offset is taken    every correction without reading the         reset_adc
+                  only because tracking reads the detection    detection and wins over a load in the same
+                  one cycle after the load.                    cycle.
+PR-8     high     The requirements' command case (2K, guard    The clock loop measures drift from the upper tracking (2K fading case), dropout
+                  1/4, four branches, two-path fading at 80    and lower half-band sums of the              with SEED=3
+                  Hz, 12 dB, +150 ppm). The scattered-pilot    continual-pilot products in 2K, and in 8K
+                  slope follows the fading channel's mean      once pulled in. The scattered-pilot detector
+                  delay, the clock loop runs into its clamp    only pulls in an 8K clock.
+                  and lock is lost at symbol 29 (47 with the
+                  dropout).
+PR-9     high     The cell router added the timing drift to    The drift is subtracted, taken once per      router_drift
+                  the window move. At 0.375 samples of drift   symbol and returned with the sums so that
+                  per symbol the continual-pilot score fell to every branch of a symbol uses one value.
+                  0.41 during pull-in.
+PR-10    medium   A readmitted branch started with the default The noise estimate follows a usable-node bit chan_est (readmission from passing
+                  weight (sigma^2 = 256, about 28 dB). At 10   beside VALID, so the passing symbols before  nodes), supervisor (node bits from
+                  dB it outweighed the others about 30 times   admission build the branch's own estimate    r+1, VALID from r+4), dropout
+                  and that symbol's combined MER fell from 13  and weight.
+                  to -0.5 dB in the reference model.
+CR-1     high     8K at +150 ppm on a fading two-path channel  Not fixed. A continual-pilot detector of     tracking_fading_8k (fails, listed)
+                  (80 Hz). The drift of 1.54 samples per       four quarter sums (range 2.24 samples per
+                  symbol lies beyond the half-band detector's  symbol) would cover the 8K range. Listed in
+                  range of 1.11, and the scattered-pilot       the known issues.
+                  pull-in compares symbols 4.48 ms apart,
+                  where the channel correlation is 0.08. The
+                  loop never settles.
+CR-2     high     8K, static channel, 10 to 12 dB. The         The hand-over now takes two drift values in  mer_8k_4b (hands over after two
+                  scattered-pilot drift noise of 0.16 to 0.19  a row below 0.25 sample.                     updates)
+                  samples per symbol rarely gives four values
+                  in a row below 1/32, so the hand-over to the
+                  half-band detector waits about 1,000 symbols
+                  while the clock jitters by 9.6 ppm.
+CR-3     medium   Leaving the settled state was not defined.   The settled state is left only at a drift of tracking
+                  Read as the opposite of entry, 2.6 % to 17 % 0.5 sample or more, so entry and exit have
+                  of symbols would end it, and 8K would hand   hysteresis.
+                  back to a detector that fails.
+CR-4     medium   With no branch selected (a master held by    With no selected branch the loop is not      tracking (1,000 symbols without a
+                  cascade symbols alone) the half-band sums    updated and the drift holds. Before the loop valid branch)
+                  are zero, the detector returns the applied   settles a dead branch can still feed it
+                  drift and the loop integrates a constant     (listed).
+                  until the timing leaves the guard after
+                  about 4,150 symbols.
+CR-5     low      The requirements name a sample-clock loop    Recorded as a deviation with its reason in   tracking (2K fading case)
+                  from the scattered-pilot phase slope. In 2K  the control unit note: the slope fails on
+                  the slope is no longer used.                 the requirements' own fading case.
+CR-6     low      Cold acquisition in 2K at +150 ppm settles   No change. Measured margin: first cells at   acquire_cold (seeds 1 to 10)
+                  the loop about 12 symbols after tracking     26.1 symbols at seed 11, and every seed from
+                  starts, which leaves little margin on the    1 to 10 is listed in the test plan.
+                  30-symbol limit.
 ======== ======== ============================================ ============================================ ====================================

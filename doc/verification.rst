@@ -53,8 +53,10 @@ APB host       One setup cycle, then the access phase until PREADY, with PSTRB z
                is off only across a core reset)
 FEC sink       Ready on a given fraction of cycles (``+ready_permille``, 1000 by
                default), or starved
-Cascade        casc_rx_valid low, apart from the sync word that the reset tests
-               send in the first cycle after a reset
+Cascade        One-chip tests: casc_rx_valid low, apart from the sync word that
+               the reset tests send in the first cycle after a reset. Two-chip
+               tests: a second ool_top as slave on the case's branches 4 to 7
+               (Two-chip tests below)
 ============== ===================================================================
 
 The bring-up task writes, in this order: the CP tables and their counts,
@@ -85,11 +87,13 @@ Symbol index          Increases by one from symbol to symbol. A larger step is a
 Lost cells            A symbol may miss cells only when its TLAST beat has OVERFLOW,
                       and OVERFLOW is never set on a complete symbol
 CSI and flags         CSI is zero exactly on beats with ERASURE. CASCADE is never set
+                      in the one-chip tests
 AXI4-Stream           TVALID is held until TREADY, and TDATA, TLAST and TUSER are
                       stable while stalled. No unknown bits on a valid beat
 Reset                 PREADY and TVALID are low from the first cycle the core reset is
                       seen, and PREADY stays low in the cycle after it is released
-Cascade transmitter   casc_tx_valid stays low, because every test runs the master
+Cascade transmitter   casc_tx_valid stays low in the one-chip tests, which run the
+                      master
 Watchdog              A test that is still running after ``+watchdog`` clk cycles
                       fails, and so does one whose output stops for four symbol
                       periods after lock
@@ -155,19 +159,63 @@ out_overflow     Sink starved until OUT_OVERFLOW    Flow control, DR-10   Cells 
                  (at most two symbols), then ready                        counters 8 and 14 equal to what the
                  on 1 cycle in 16                                         sink saw, OUT_OVERFLOW raised, no loss
                                                                           from two symbols after recovery
-dropout          Four branches, 2K, static two-path Target 3, DR-11       Branch excluded from the first or
-                 at 15 dB, +250 kHz, +150 ppm,                            second dead symbol, readmitted within
-                 branch 1 dead for ten symbols                            eight symbols of its return, no
-                                                                          missing or repeated cell, no LOSS
+dropout          Four branches, 2K guard 1/4,       Target 3, DR-11, PR-8 Branch excluded from the first or
+                 two-path fading at 80 Hz, 12 dB,                         second dead symbol, readmitted within
+                 +250 kHz, +150 ppm, branch 1 zero                        eight symbols of its return, no
+                 for symbols 26 to 35 (the                                missing or repeated cell, no LOSS,
+                 requirements' command case, make                         combined MER over 24 symbols after two
+                 test TEST=dropout SEED=3)                                skipped no more than 1.0 dB below the
+                                                                          fixed-point model's own run
+acquire_8k       One branch, 8K guard 1/32, mode    Target 4 in 8K,       STATUS mode and guard right and DETECT
+                 unknown, +280 kHz, +200 ppm, 10 dB integer offset at its = +251 when the first cells leave,
+                 AWGN                               search limit, DR-2    LOCK, no LOSS, MER above 4 dB
+acquire_8k_neg   Four branches, 8K guard 1/4, -280  As acquire_8k         As acquire_8k, with DETECT = -251
+                 kHz, -200 ppm, 10 dB AWGN
+branch_dies      Four branches, 2K, static two-path Branch dying          Excluded from symbol 28 or 29, symbol
+                 at 15 dB, branch 2 zero from       mid-symbol            28 complete, no LOSS
+                 symbol 28.5 on
+mode_switch      One branch, 8K guard 1/8 switching Switch from 8K to 2K  MODE_CHANGE and one LOSS, no 8K cell
+                 to 2K at symbol 34                                       after DRAIN_DONE, first 2K cells
+                                                                          within 30 2K symbols of the restart,
+                                                                          2K MER above 10 dB
+echo_guard_edge  One branch, 2K guard 1/4, static   Echo at the guard     No symbol missing or repeated, no
+                 echo 3 dB above the first path at  edge moving the       LOSS, MER within 1.5 dB of the settled
+                 0.9 G                              window                MER from the ceil(8 d / G) + 8-th
+                                                                          symbol sent
+impulse          One branch, 8K guard 1/8, 20 dB, 1 Impulse blanking,     IMPULSE interrupt, IMPULSE exactly on
+                 us clipping bursts every 10 ms     DR-8, PR-3            symbols whose window holds a burst, no
+                 while locked                                             erasure, MER loss within the stated
+                                                                          bound, no gain step within 1,000 ADC
+                                                                          samples of a burst
+impulse_straddle One branch, 2K guard 1/32, one 20  Impulse across a      Both symbols complete and flagged
+                 us burst across a symbol boundary  symbol boundary       IMPULSE
+doppler_static   One branch, 2K guard 1/8, static   Interpolation choice  Linear on every symbol, DOPPLER_EST
+                 two-path, 25 dB                                          within its stated tolerance of the
+                                                                          truth
+doppler_fading   Two branches, 8K guard 1/8,        Interpolation choice  Four-pilot on every symbol,
+                 two-path at 80 Hz, 25 dB, then the                       DOPPLER_EST within tolerance,
+                 same case with linear forced                             four-pilot MER gain no more than 1 dB
+                                                                          below the model's, no LOSS
+firmware         Four branches, 2K guard 1/8, 20    Status registers,     Per-branch MER within its stated
+                 dB, +150 kHz, +100 ppm, the        lock history, TPS     tolerance, carrier offset within 0.02
+                 requirements' bring-up order       FIFO                  carrier spacings, clock offset within
+                                                                          5 ppm, LOCK carries the first symbol
+                                                                          sent, every TPS bit of a frame right
+secded           One branch, 2K, three single and   SECDED                COUNT9 = 3, COUNT10 = 2, SECDED
+                 two double bit flips in delay-line                       interrupt, exactly the double-error
+                 words                                                    cells erased with CSI 0
+mrc_unequal      Four branches at 20, 14, 8 and 2   Unequal-SNR           Combined MER within 0.5 dB of the
+                 dB, 2K guard 1/8, AWGN             combining, noise      model's ideal MRC, every BRANCHn_MER
+                                                    estimate              within its stated tolerance
 ================ ================================== ===================== ======================================
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
 
-The dropout case uses a static channel because the floating-point model's
-window and clock loops do not hold in the faded two-path channel at 12 dB. On
-the static case the model excludes the branch from its first dead symbol and
-readmits it four symbols after its return.
+dropout compares the combined MER of the symbols it measures (two skipped after
+lock, then 24) with the fixed-point model's own run on the same case and
+symbols (``make_case.py --fixed`` writes ``model_fixed_mer.txt``), and fails
+more than 1.0 dB below it. The model runs its own loops, not the design's.
 
 The mer_2k and mer_8k tests compare one branch against the model. Target 1 is
 stated for four branches, so their one-branch figures are informational, but
@@ -182,6 +230,56 @@ One-branch tests enable branch 0 alone (BRANCH_EN = 1) in the full
 four-branch build, so every test compiles the same design. A separate
 one-branch build would save little, because the shared datapath dominates the
 simulation time.
+
+Two-chip tests
+--------------
+
+The tests in ``dv/top/cascade/`` run two ool_top instances. The slave
+(CTRL.SLAVE and CASC_EN) replays the case's branches 4 to 7 from
+``adc_slave.hex`` on its own core clock, about 360 ppm fast, and shares
+adc_clk with the master. A link model between the slave's transmitter and the
+master's receiver forwards the clock with a 1.7 ns skew and can flip bits in a
+chosen segment, delay a symbol past the deadline, drop a symbol, resend a
+segment or a whole symbol after use, rewrite the index (early or misindexed,
+with a fresh CRC) and cut a segment at a slave reset. It also checks the
+slave's own stream: sync word, header, length, CRC-32, carrier coverage and
+word timing against the forwarded edge. Each slave symbol is matched to its
+transmitted symbol from its sums, so the CASCADE expectation comes from the
+generator's truth. Every test checks that the slave sends no cell.
+
+=================== ================================== ===================== ====================================
+Test                What it shows                      Covers                Pass criterion
+=================== ================================== ===================== ====================================
+cascade_8           Two chips, eight branches, 2K      Target 2 over the     Eight-branch MER within 0.5 dB of
+                    guard 1/4, AWGN 15 dB each. Master cascade, cascade link the one-branch MER plus 10·log10(8)
+                    alone on branch 0, ABORT, then                           and at most 0.3 dB below the model's
+                    both chips on all branches                               eight-branch MER, CASCADE on every
+                                                                             measured cell, COUNT16 zero, slave
+                                                                             sends no cell
+cascade_8k          Eight branches, 8K guard 1/8,      Target 1 over the     At most 0.3 dB below the model,
+                    static two-path 25 dB,             cascade, 8K link      CASCADE on every cell, no CRC error
+                    CASC_DEADLINE 200,000
+cascade_faults      Link model: header and payload bit Cascade faults, DR-6  Counters equal the injected faults
+                    flips, delay past the deadline,                          exactly, CASCADE clear on exactly
+                    drop, resent segment, symbol                             the faulted symbols, no missing or
+                    resent after use, index two ahead,                       repeated cell, the draining slave
+                    misindexed, four drops in a row,                         starts symbols at least 15/16 of a
+                    then the slave loses its branches                        period apart
+cascade_rx_reset    casc_rx_rst_n in mid-segment       Clocks and resets     Symbol in flight without the
+                                                                             cascade, back within three symbols,
+                                                                             late plus incomplete equal to the
+                                                                             symbols without, no LOSS
+cascade_slave_reset Slave core reset in mid-segment,   Clocks and resets     CRC count 1, late plus incomplete
+                    slave brought up again                                   equal to the symbols without, no
+                                                                             LOSS
+cascade_absent      CASC_EN with the slave in reset,   DR-7                  One late count per pass, no CASCADE,
+                    all branches zeroed, then the ADC                        DRAIN ends within 10 symbol periods
+                    held in reset                                            of LOSS, three locks
+cascade_carry       All master branches dead for eight Loss rule, DR-7       No LOSS, CASCADE on every cell,
+                    symbols while the slave sends,                           output equal to the slave's sums
+                    then a master ADC reset                                  within 0.3 dB, branches readmitted,
+                                                                             drain ends in bound
+=================== ================================== ===================== ====================================
 
 Run time
 --------
@@ -233,20 +331,29 @@ following.
 Not yet tested
 --------------
 
-* The cascade link with a second chip (corrupt, late, dropped and duplicated
-  symbols), because the second-chip model is not written yet. Every test runs
-  the block as master with CASC_EN clear.
-* Target 2 (combined gain over one branch) and four-branch MER against the
-  model under the exact conditions of target 1.
-* Impulse blanking, TPS FIFO overflow, the AGC dead band while locked, SECDED
-  errors in the delay line and forced modes.
-* The corner cases of the requirements: an echo moving the window, an impulse
-  across a symbol boundary, the integer offset at its search limit, a switch
-  from 8K to 2K and a branch dying mid-symbol.
-* A write to IRQ_STATUS or a counter in the same cycle as its event.
+* A write to IRQ_STATUS or a counter in the same cycle as its event, at the top
+  level (host_regs covers it at the unit).
+* TPS FIFO overflow and forced modes at the top level (tps and acq_2k_forced
+  cover them at the unit).
+* An erased contribution of one branch among several: secded flips words of a
+  one-branch run, and an erased contribution beside valid ones sets no ERASURE
+  flag.
+* The cascade port timing windows, which the link model samples exactly half
+  way between forwarded edges, and two chips on separate ADC clocks.
+* Seeds other than 1 for the 8K tests and the two-chip tests, except
+  cascade_faults at seed 2.
+* Every top-level test in Verilator; they run in the simulator named in
+  tools/README.rst only.
 
-Some of these are exercised by unit tests instead: impulse blanking and the AGC
-dead band (capture), TPS FIFO overflow (tps), SECDED errors (delay_line), an
-IRQ_STATUS or counter write in the cycle of its event (host_regs), the integer
-offset at the search limit (acq tests), forced modes (acq_2k_forced) and the
-cascade faults with a second-chip model (cascade).
+Unit tests also cover the following: the guard correlator's five 8K lags at
+-200, 0 and +200 ppm and at the lag boundaries (acq), the MER estimate against
+truth for every guard's set, static and at 20 Hz (chan_est_g32, chan_est_g16,
+chan_est_g4, the faded variants and chan_est_g4_snr2), readmission from passing
+nodes (chan_est, supervisor), the AGC overload step (capture), the drain pass
+timeout and a lock held by the cascade alone (supervisor), the 2K clock loop on
+a fading two-path channel and the restart input (tracking), the drift sign of
+the cell router (router_drift), the FFT's SQNR over the AGC range (fft_sweep),
+the cascade offset learned from a symbol completed before its pass, resends
+after use, expired candidates and slave pacing under a burst (cascade,
+cascade_loop), COUNT16 and DOPPLER_EST (host_regs) and list writes during the
+list copy (host_tables).
