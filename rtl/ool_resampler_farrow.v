@@ -407,7 +407,7 @@ module ool_resampler_farrow (
   reg signed [HORNER_W+MU_W-1:0] h_product_i_reg[0:HORNER_STEPS-1];
   reg signed [HORNER_W+MU_W-1:0] h_product_q_reg[0:HORNER_STEPS-1];
 
-  wire signed [HORNER_W+MU_W-1:0] horner_round = 1 <<< (MU_FRAC - 1);
+  localparam signed [HORNER_W+MU_W-1:0] HORNER_ROUND = 1 <<< (MU_FRAC - 1);
 
   // Shift the high partial product past the low half of mu and add
   function signed [HORNER_W+MU_W-1:0] join_partials;
@@ -513,7 +513,7 @@ module ool_resampler_farrow (
     input signed [TERM_W-1:0] lower;
     reg signed [HORNER_W+MU_W-1:0] total;
     begin
-      total = product + horner_round + ($signed({lower, {MU_FRAC{1'b0}}}));
+      total = product + HORNER_ROUND + ($signed({lower, {MU_FRAC{1'b0}}}));
       horner_add = total[MU_FRAC+HORNER_W-1:MU_FRAC];
     end
   endfunction
