@@ -143,4 +143,36 @@ CR-6     low      Cold acquisition in 2K at +150 ppm settles   No change. Measur
                   the loop about 12 symbols after tracking     26.1 symbols at seed 11, and every seed from
                   starts, which leaves little margin on the    1 to 10 is listed in the test plan.
                   30-symbol limit.
+PR-11    high     8K at 150 to 200 ppm: the guard copy lies    The 8K guard correlator runs five lags, N -  acq (every 8K pair at -200, 0 and
+                  1.2 to 1.64 samples off lag 8,192, the outer 2 to N + 2, in its existing engine and keeps +200 ppm), acquire_8k and
+                  carriers turn by up to 4.3 rad and the guard the best per slot. The worst loss is 0.74 of acquire_8k_neg (detection)
+                  correlation cancels, so 8K was declared late the correlation (-2.6 dB) at +/-61 and
+                  or never.                                    +/-183 ppm.
+PR-12    high     8K integer search at +/-200 ppm: the clock   At an off-centre lag the search takes four   acq_8k_g8_b1_lag1,
+                  offset moves the outer carriers by up to     transforms and reads the far carriers one    acq_8k_g16_b2_lag_edge (first
+                  0.68 bins, so two transforms pass the margin bin out or in.                               attempt required)
+                  in only 4 to 11 of 24 cases and pick a wrong
+                  shift in up to 10.
+AR-1     medium   The 20-bit search accumulator overflows with The accumulator is 21 bits, which cannot     acq_8k_g8_b4_plus_s
+                  four branches and four transforms (16 x      overflow.
+                  131,071 = 2,097,136), for example on a
+                  narrowband spur at -20 dBc.
+AR-2     medium   The unit's synthesis figures predated the    Re-synthesized with the change: 44,400 um^2, unit synthesis
+                  change (six macros, not the ten that a       ten 2,048 x 39 and four 256 x 32 macros, 64
+                  199-bit product store and the accumulator    ps slack.
+                  banks need).
+AR-3     low      The clock-offset sign was defined one way in Defined once: e > 0 when the receiver is     lag check in every 8K acq case
+                  the plan and the other in the test check, so fast, det_lag = 2 + round(N e).
+                  a verifier would expect the opposite lag.
+AR-4     low      At an outer lag |S| can exceed half the      The 16-bit sums saturate, and the bound is   acq 8K cases
+                  energy of lag N, so the 16-bit normalized    stated for lag N only.
+                  sum could wrap and turn the peak's phase by
+                  about pi.
+AR-5     low      The leftover carrier turn was stated as 0.41 Figure corrected. Nothing fails at 0.48 rad. none needed
+                  rad per 8K symbol; it is 0.48 rad at guard
+                  1/4.
+AR-6     low      Lags N +/- 1 and the boundary between N +/-  Two tests at +/-61, +/-120 and +/-183 ppm    acq_8k_g8_b1_lag1,
+                  1 and N +/- 2 were never tested, so a fault  that require the integer search to pass at   acq_8k_g16_b2_lag_edge
+                  confined to them would pass.                 its first attempt. The far-carrier move also
+                                                               applies at N +/- 1.
 ======== ======== ============================================ ============================================ ====================================
