@@ -43,6 +43,7 @@ module ool_acquisition #(
     det_guard,
     det_start,
     det_cfo,
+    det_lag,
     search_start,
     int_valid,
     int_fail,
@@ -113,6 +114,7 @@ module ool_acquisition #(
   output wire [1:0] det_guard;
   output wire [SAMPLE_CNT_W-1:0] det_start;
   output wire [CFO_W-1:0] det_cfo;
+  output wire [2:0] det_lag;
 
   // Integer search
   input wire search_start;
@@ -155,7 +157,6 @@ module ool_acquisition #(
   wire [METRIC_W-1:0] metric_i;
   wire [METRIC_W-1:0] metric_q;
   wire [2:0] metric_lag;
-  wire [2:0] det_lag;
 
   ool_acq_guard #(
       .NUM_BRANCHES(NUM_BRANCHES),

@@ -206,6 +206,7 @@ module ool_top #(
   wire [               1:0] acq_det_guard;
   wire [  SAMPLE_CNT_W-1:0] acq_det_start;
   wire [              15:0] acq_det_cfo;
+  wire [               2:0] acq_det_lag;
   wire                      acq_search_start;
   wire                      acq_int_valid;
   wire                      acq_int_fail;
@@ -545,6 +546,7 @@ module ool_top #(
       .det_guard        (acq_det_guard),
       .det_start        (acq_det_start),
       .det_cfo          (acq_det_cfo),
+      .det_lag          (acq_det_lag),
       .search_start     (acq_search_start),
       .int_valid        (acq_int_valid),
       .int_fail         (acq_int_fail),
@@ -576,6 +578,7 @@ module ool_top #(
       .restart         (acq_start),
       .enable          (trk_enable),
       .det_cfo         (acq_det_cfo),
+      .det_lag         (acq_det_lag),
       .int_valid       (acq_int_valid),
       .int_offset      (acq_int_offset),
       .meta_table      (meta_table),

@@ -13,6 +13,7 @@ module ool_tracking_filter #(
     input  wire [               15:0] loop_clock,
     input  wire                       long_symbol,
     input  wire                       settled,
+    input  wire [                2:0] det_lag,
     // Multiplier results
     input  wire                       s_load_valid,
     input  wire                       s_int_valid,
@@ -45,6 +46,10 @@ module ool_tracking_filter #(
   localparam integer GEAR_COUNT_W = 4;
   localparam [GEAR_COUNT_W-1:0] GEAR_UPDATES_LAST = 4'd15;
 
+  // Each step of the acquisition lag away from its centre is one sample in
+  // 8192, the rate_nominal >> 13 that seeds the clock loop
+  localparam [2:0] LAG_CENTRE = 3'd2;
+
   // Frequency state
   reg     [            31:0] cfo_word_reg;
   reg     [            31:0] integ_reg          [0:NB-1];
@@ -54,6 +59,12 @@ module ool_tracking_filter #(
   reg     [            31:0] rate_limit_a_reg;
   reg     [            31:0] rate_limit_reg;
   reg     [            31:0] rate_neg_limit_reg;
+  reg     [            31:0] rate_unit_reg;
+  reg                        seed_negative_reg;
+  reg     [             2:0] seed_steps_reg;
+  reg     [            33:0] seed_product_reg;
+  reg                        seed_sign_reg;
+  reg     [            31:0] seed_reg;
   reg     [            31:0] nco_base_reg;
   reg     [            31:0] nco_reg            [0:NB-1];
   reg     [            31:0] cfo_reg            [0:NB-1];
@@ -80,6 +91,9 @@ module ool_tracking_filter #(
   reg     [            31:0] rate_out_reg;
 
   wire    [            31:0] clock_error;
+  wire    [             2:0] lag_below;
+  wire    [             2:0] lag_above;
+  wire    [            31:0] seed_magnitude;
   integer                    b;
   genvar g;
 
@@ -89,10 +103,33 @@ module ool_tracking_filter #(
       rate_limit_a_reg   <= 32'd0;
       rate_limit_reg     <= 32'd0;
       rate_neg_limit_reg <= 32'd0;
+      rate_unit_reg      <= 32'd0;
     end else begin
       rate_limit_a_reg   <= (rate_nominal >> 13) + (rate_nominal >> 14);
       rate_limit_reg     <= rate_limit_a_reg + (rate_nominal >> 16) + (rate_nominal >> 18);
       rate_neg_limit_reg <= ~rate_limit_reg + 1'b1;
+      rate_unit_reg      <= rate_nominal >> 13;
+    end
+  end
+
+  // Seed from the acquisition lag, clamped to the limit
+  assign lag_below = LAG_CENTRE - det_lag;
+  assign lag_above = det_lag - LAG_CENTRE;
+  assign seed_magnitude = (seed_product_reg > {2'b00, rate_limit_reg}) ? rate_limit_reg : seed_product_reg[31:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seed_negative_reg <= 1'b0;
+      seed_steps_reg    <= 3'd0;
+      seed_product_reg  <= 34'd0;
+      seed_sign_reg     <= 1'b0;
+      seed_reg          <= 32'd0;
+    end else begin
+      seed_negative_reg <= det_lag > LAG_CENTRE;
+      seed_steps_reg    <= (det_lag > LAG_CENTRE) ? lag_above : lag_below;
+      seed_product_reg  <= {2'b00, rate_unit_reg} * seed_steps_reg;
+      seed_sign_reg     <= seed_negative_reg;
+      seed_reg          <= seed_sign_reg ? (~seed_magnitude + 1'b1) : seed_magnitude;
     end
   end
 
@@ -229,6 +266,12 @@ module ool_tracking_filter #(
       end
       if (pi_valid_reg[3] && pi4_clock_reg) begin
         rate_offset_reg <= clamp(rate_out_reg, rate_limit_reg, rate_neg_limit_reg);
+      end
+
+      // Seed the clock loop with the detection
+      if (s_load_valid) begin
+        rate_integ_reg  <= seed_reg;
+        rate_offset_reg <= seed_reg;
       end
     end
   end

@@ -130,6 +130,7 @@ module tb_acq;
       .det_guard      (det_guard),
       .det_start      (det_start),
       .det_cfo        (det_cfo),
+      .det_lag        (),
       .search_start   (search_start),
       .int_valid      (int_valid),
       .int_fail       (int_fail),

@@ -26,6 +26,7 @@ module tb_tracking;
   logic [7:0] path_fraction = 8'd32;
   logic enable = 1'b0;
   logic [15:0] det_cfo = 16'd0;
+  logic [2:0] det_lag = 3'd2;
   logic int_valid = 1'b0;
   logic [10:0] int_offset = 11'd0;
   logic [16*META_W-1:0] meta_table = '0;
@@ -65,6 +66,7 @@ module tb_tracking;
       .restart       (restart),
       .enable        (enable),
       .det_cfo       (det_cfo),
+      .det_lag       (det_lag),
       .int_valid     (int_valid),
       .int_offset    (int_offset),
       .meta_table    (meta_table),
@@ -516,6 +518,124 @@ module tb_tracking;
     repeat (4) @(posedge clk);
   endtask
 
+  // Clock loop in 8K, guard 1/4, seeded from the acquisition lag. Lag 0 is
+  // two steps of 1/8192 fast, clamped to the loop's limit of 202 ppm.
+  localparam int SEED_SYMBOLS = 120;
+  localparam int SEED_SETTLE = 40;
+
+  function automatic longint seed_word(input int lag);
+    longint unit, limit, value;
+    unit  = longint'(RATE_NOMINAL >> 13);
+    limit = longint'((RATE_NOMINAL >> 13) + (RATE_NOMINAL >> 14) + (RATE_NOMINAL >> 16)
+                     + (RATE_NOMINAL >> 18));
+    value = (2 - lag) * unit;
+    if (value > limit) value = limit;
+    if (value < -limit) value = -limit;
+    return value;
+  endfunction
+
+  task automatic run_seed_words();
+    // Check the seed of every lag right after the load
+    for (int lag = 0; lag < 5; lag++) begin
+      det_lag <= lag[2:0];
+      pulse_load(1'b1, 2'd3, 0.0);
+      $display("tracking: lag %0d seeds the clock offset at %0d (%.1f ppm)", lag,
+               $signed(clock_offset), 1.0e6 * real'($signed(clock_offset)) / real'(RATE_NOMINAL));
+      if (longint'($signed(clock_offset)) != seed_word(lag))
+        fail($sformatf("lag %0d seed %0d, expected %0d", lag, $signed(clock_offset), seed_word(lag)));
+      if (rate_step != RATE_NOMINAL + clock_offset) fail("seeded rate word is not nominal plus offset");
+    end
+
+    // A restart clears the seed
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    repeat (10) @(posedge clk);
+    check_cleared("restart after a seeded load");
+    det_lag <= 3'd2;
+  endtask
+
+  // Pull in from the seed of a lag at 10 dB
+  task automatic run_seeded_clock(input int lag, input real eps_ppm);
+    int n, g, index, window_move;
+    real eps_true, tau, corr, drift_model, applied, ppm, worst, mean_ppm;
+    int mean_count;
+    logic [15:0] drift_bits;
+
+    n = 8192;
+    g = n / 4;
+    eps_true = eps_ppm * 1.0e-6;
+    doppler_hz = 0.0;
+    noise_sigma = 2000.0 * $sqrt(1.0 / $pow(10.0, 1.0) / 2.0);
+    $display("tracking: %.0f ppm in 8K, guard 1/4, 10 dB, seeded from lag %0d", eps_ppm, lag);
+    det_lag <= lag[2:0];
+    pulse_load(1'b1, 2'd3, 0.0);
+    offset_now = 0;
+    tau = 0.0;
+    worst = 0.0;
+    mean_ppm = 0.0;
+    mean_count = 0;
+    for (int b = 0; b < NB; b++)
+    for (int c = 0; c < 256; c++) begin
+      old_re[b][c] = 0.0;
+      old_im[b][c] = 0.0;
+    end
+    enable <= 1'b1;
+    for (index = 0; index < SEED_SYMBOLS; index++) begin
+      corr = real'($signed(clock_offset)) / real'(RATE_NOMINAL);
+      drift_model = (eps_true - corr) * (n + g);
+      tau = tau + drift_model;
+      window_move = 0;
+      if (tau > 24.0 || tau < -24.0) begin
+        window_move = $rtoi(tau);
+        offset_now = offset_now + window_move;
+        tau = tau - window_move;
+      end
+      write_meta(index, 4'b1111, offset_now);
+      @(posedge clk);
+
+      drift_bits = timing_drift;
+      applied = real'($signed(drift_bits)) / 256.0;
+      for (int b = 0; b < NB; b++) begin
+        router_sums(b, index, 1'b1, tau, 0.0, window_move, applied, 1'b1);
+        send_cp(b, index, drift_bits);
+        @(posedge clk);
+        s_cp_valid  <= 1'b0;
+        repeat (CP_TO_SP) @(posedge clk);
+        s_sp_valid  <= 1'b1;
+        s_sp_branch <= b[1:0];
+        s_sp_symbol <= index[15:0];
+        s_sp_sum_i  <= to_fixed(sp_re);
+        s_sp_sum_q  <= to_fixed(sp_im);
+        @(posedge clk);
+        s_sp_valid <= 1'b0;
+        repeat (4) @(posedge clk);
+      end
+      repeat (60) @(posedge clk);
+
+      ppm = 1.0e6 * real'($signed(clock_offset)) / real'(RATE_NOMINAL);
+      if (index % 10 == 0)
+        $display("tracking: seeded symbol %0d clock offset %.1f ppm, drift model %.3f estimate %.3f, half-band %0d",
+                 index, ppm, drift_model, real'($signed(timing_drift)) / 256.0, dut.use_halfband);
+      if (index >= SEED_SETTLE) begin
+        if (ppm - eps_ppm > worst) worst = ppm - eps_ppm;
+        if (eps_ppm - ppm > worst) worst = eps_ppm - ppm;
+        mean_ppm += ppm;
+        mean_count++;
+      end
+    end
+    mean_ppm = mean_ppm / mean_count;
+    $display("tracking: seeded clock offset from symbol %0d: mean %.2f ppm, worst error %.2f ppm",
+             SEED_SETTLE, mean_ppm, worst);
+    if (worst > 15.0) fail($sformatf("seeded clock offset %.2f ppm off %.0f", worst, eps_ppm));
+    if (mean_ppm < eps_ppm - 4.0 || mean_ppm > eps_ppm + 4.0)
+      fail($sformatf("seeded mean clock offset %.2f ppm", mean_ppm));
+    enable <= 1'b0;
+    noise_sigma = 0.0;
+    det_lag <= 3'd2;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Window loop on synthetic impulse responses
   int first_path[NB];
   int late_path[NB];
@@ -752,6 +872,10 @@ module tb_tracking;
     run_restart();
     run_window();
     run_fading_clock(1'b0);
+    run_seed_words();
+    run_seeded_clock(0, 200.0);
+    run_seeded_clock(1, 180.0);
+    run_seeded_clock(3, -180.0);
     if ($test$plusargs("fading_8k")) run_fading_clock(1'b1);
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
