@@ -47,7 +47,7 @@ module ool_tracking_filter #(
   localparam [GEAR_COUNT_W-1:0] GEAR_UPDATES_LAST = 4'd15;
 
   // Each step of the acquisition lag away from its centre is one sample in
-  // 8192, the rate_nominal >> 13 that seeds the clock loop
+  // 8192, so it seeds the clock loop with rate_nominal >> 13
   localparam [2:0] LAG_CENTRE = 3'd2;
 
   // Frequency state
@@ -112,7 +112,9 @@ module ool_tracking_filter #(
     end
   end
 
-  // Seed from the acquisition lag, clamped to the limit
+  // Seed from the acquisition lag, clamped to the limit. A lag below the
+  // centre means a fast ADC clock, which the loop corrects with a negative
+  // offset.
   assign lag_below = LAG_CENTRE - det_lag;
   assign lag_above = det_lag - LAG_CENTRE;
   assign seed_magnitude = (seed_product_reg > {2'b00, rate_limit_reg}) ? rate_limit_reg : seed_product_reg[31:0];
@@ -125,8 +127,8 @@ module ool_tracking_filter #(
       seed_sign_reg     <= 1'b0;
       seed_reg          <= 32'd0;
     end else begin
-      seed_negative_reg <= det_lag > LAG_CENTRE;
-      seed_steps_reg    <= (det_lag > LAG_CENTRE) ? lag_above : lag_below;
+      seed_negative_reg <= det_lag < LAG_CENTRE;
+      seed_steps_reg    <= (det_lag < LAG_CENTRE) ? lag_below : lag_above;
       seed_product_reg  <= {2'b00, rate_unit_reg} * seed_steps_reg;
       seed_sign_reg     <= seed_negative_reg;
       seed_reg          <= seed_sign_reg ? (~seed_magnitude + 1'b1) : seed_magnitude;

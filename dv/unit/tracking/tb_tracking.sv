@@ -519,7 +519,9 @@ module tb_tracking;
   endtask
 
   // Clock loop in 8K, guard 1/4, seeded from the acquisition lag. Lag 0 is
-  // two steps of 1/8192 fast, clamped to the loop's limit of 202 ppm.
+  // two steps of 1/8192 fast, which the loop corrects with a negative offset
+  // clamped to its limit of 202 ppm. The model's clock error has the loop's
+  // sign, opposite to the generator's.
   localparam int SEED_SYMBOLS = 120;
   localparam int SEED_SETTLE = 40;
 
@@ -528,7 +530,7 @@ module tb_tracking;
     unit  = longint'(RATE_NOMINAL >> 13);
     limit = longint'((RATE_NOMINAL >> 13) + (RATE_NOMINAL >> 14) + (RATE_NOMINAL >> 16)
                      + (RATE_NOMINAL >> 18));
-    value = (2 - lag) * unit;
+    value = (lag - 2) * unit;
     if (value > limit) value = limit;
     if (value < -limit) value = -limit;
     return value;
@@ -873,9 +875,9 @@ module tb_tracking;
     run_window();
     run_fading_clock(1'b0);
     run_seed_words();
-    run_seeded_clock(0, 200.0);
-    run_seeded_clock(1, 180.0);
-    run_seeded_clock(3, -180.0);
+    run_seeded_clock(0, -200.0);
+    run_seeded_clock(1, -180.0);
+    run_seeded_clock(3, 180.0);
     if ($test$plusargs("fading_8k")) run_fading_clock(1'b1);
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
