@@ -113,7 +113,7 @@ module ool_tracking_filter #(
   end
 
   // Seed from the acquisition lag, clamped to the limit. A lag below the
-  // centre means a fast ADC clock, which the loop corrects with a negative
+  // centre means a short symbol, which the loop corrects with a negative
   // offset.
   assign lag_below = LAG_CENTRE - det_lag;
   assign lag_above = det_lag - LAG_CENTRE;

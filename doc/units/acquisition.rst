@@ -32,6 +32,8 @@ det_start            out   Sample count n of the first sample of an FFT window
 det_cfo              out   Fractional carrier offset, signed, in 2^-16 carrier
                            spacings, positive when the signal sits above its
                            nominal frequency
+det_lag              out   Lag of the declared guard peak, 0 to 4 for N - 2 to
+                           N + 2 (always 2 in 2K), which seeds the clock loop
 search_start         in    Pulse. Run the integer search on the next two
                            forward transforms of each enabled branch (four in
                            8K when the declared lag is not N)

@@ -197,7 +197,17 @@ Each branch's NCO word is nco_if + cfo + loop, where cfo holds the acquisition
 result and loop the branch's own carrier loop. trk_load sets
 cfo = det_cfo x carrier / 2^16 and clears every loop, int_valid adds
 int_offset x carrier. Here carrier is nco_carrier in 2K and nco_carrier / 4 in
-8K. The rate word starts at rate_nominal.
+8K.
+
+The same load seeds the sample-clock loop from det_lag, the lag of the
+acquisition's 8K guard peak. Each lag step away from N is one sample in 8,192
+(122 ppm), so the rate integrator and the offset both start at
+(det_lag - 2) x (rate_nominal >> 13), clamped to the loop's limit of 202 ppm.
+A lag below N means a symbol shorter than nominal and gives a negative offset,
+which is how CLOCK_OFFSET reads the generator's positive --sfo. The seed leaves
+at most about 61 ppm (0.63 samples per symbol at guard 1/4) for the loop, which
+is inside the half-band detector's range. In 2K the lag is always N, so the
+rate word starts at rate_nominal.
 
 The restart input clears everything that trk_load clears and sets cfo to zero
 without reading det_cfo, so every word returns to the bare IF mixer and the
@@ -441,7 +451,9 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        Rayleigh channel fading at 80 Hz (echo 6 dB down at 128
                        samples, 12 dB SNR), with the continual-pilot and
                        scattered-pilot sums formed from noisy cells as the
-                       router forms them
+                       router forms them, then the seed of every lag and
+                       seeded pull-ins in 8K, guard 1/4, 10 dB from lag 0 at
+                       -200 ppm, lag 1 at -180 ppm and lag 3 at +180 ppm
 tracking_random_init   As tracking, from a random register state before reset
 tracking_realistic_cp  As tracking, but the 8K case presents the whole
                        continual-pilot sum as the router forms it (the sum of

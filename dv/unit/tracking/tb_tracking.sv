@@ -519,9 +519,9 @@ module tb_tracking;
   endtask
 
   // Clock loop in 8K, guard 1/4, seeded from the acquisition lag. Lag 0 is
-  // two steps of 1/8192 fast, which the loop corrects with a negative offset
-  // clamped to its limit of 202 ppm. The model's clock error has the loop's
-  // sign, opposite to the generator's.
+  // a symbol two samples in 8192 short, which the loop corrects with a
+  // negative offset clamped to its limit of 202 ppm. The model's clock error
+  // has the loop's sign, opposite to the generator's.
   localparam int SEED_SYMBOLS = 120;
   localparam int SEED_SETTLE = 40;
 
