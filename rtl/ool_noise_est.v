@@ -292,6 +292,7 @@ module ool_noise_est #(
   localparam [3:0] UP_NEXT = 4'd11;
   localparam [3:0] UP_SIGMA_TIME = 4'd12;
   localparam [3:0] UP_MEASURE_TIME = 4'd13;
+  localparam [3:0] UP_CHOOSE = 4'd14;
 
   reg [3:0] up_state_reg;
   reg ended_pending_reg;
@@ -318,6 +319,9 @@ module ool_noise_est #(
   reg signed [SIGMA_W+1:0] up_step_time_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [SIGMA_W-1:0] up_divisor_reg;
+  reg [SIGMA_W-1:0] up_smooth_reg;
+  reg [SIGMA_W-1:0] up_smooth_time_reg;
+  reg up_smooth_time_valid_reg;
   reg [5:0] up_lead_reg;
   // The remainder stays below the divisor and the quotient below 2^17
   /* verilator lint_off UNUSEDSIGNAL */
@@ -577,10 +581,18 @@ module ool_noise_est #(
           sigma_time_known_reg[up_index] <= sigma_time_valid;
           sigma_time_pair_reg[up_index] <= sigma_time_pair_reg[up_index] || (time_use && time_pair);
           sigma_time_reg[up_index] <= sigma_time_next;
-          if (sigma_time_valid && (sigma_time_next < sigma_next)) begin
-            up_divisor_reg <= sigma_time_next;
+          up_smooth_reg <= sigma_next;
+          up_smooth_time_reg <= sigma_time_next;
+          up_smooth_time_valid_reg <= sigma_time_valid;
+          up_state_reg <= UP_CHOOSE;
+        end
+
+        // Compare in a state of its own, away from the branch select and the add
+        UP_CHOOSE: begin
+          if (up_smooth_time_valid_reg && (up_smooth_time_reg < up_smooth_reg)) begin
+            up_divisor_reg <= up_smooth_time_reg;
           end else begin
-            up_divisor_reg <= sigma_next;
+            up_divisor_reg <= up_smooth_reg;
           end
           up_state_reg <= UP_NORMALIZE;
         end

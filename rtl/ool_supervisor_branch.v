@@ -49,8 +49,8 @@ module ool_supervisor_branch #(
   reg     [    STAGES:1] valid_reg;
   reg     [        31:0] abs_i_reg;
   reg     [        31:0] abs_q_reg;
-  reg     [        31:0] energy_reg;
-  reg     [         7:0] thr_reg;
+  reg     [        35:0] part_high_reg;
+  reg     [        35:0] part_low_reg;
   reg     [        31:0] abs_i2_reg;
   reg     [        31:0] abs_q2_reg;
   // The low byte of the product is below the comparison's resolution
@@ -97,15 +97,18 @@ module ool_supervisor_branch #(
   always @(posedge clk) begin
     abs_i_reg  <= s_cp_sum_i[31] ? (~s_cp_sum_i + 1'b1) : s_cp_sum_i;
     abs_q_reg  <= s_cp_sum_q[31] ? (~s_cp_sum_q + 1'b1) : s_cp_sum_q;
-    energy_reg <= s_cp_energy;
   end
 
-  // Threshold times energy
+  // Threshold times energy, in two nibble products joined in the next stage
+  always @(posedge clk) begin
+    part_high_reg <= {4'd0, s_cp_energy} * {32'd0, quality_thr[7:4]};
+    part_low_reg  <= {4'd0, s_cp_energy} * {32'd0, quality_thr[3:0]};
+  end
+
   always @(posedge clk) begin
     abs_i2_reg <= abs_i_reg;
     abs_q2_reg <= abs_q_reg;
-    thr_reg    <= quality_thr;
-    limit_reg  <= {8'd0, energy_reg} * {32'd0, thr_reg};
+    limit_reg  <= {part_high_reg, 4'd0} + {4'd0, part_low_reg};
   end
 
   // Common scale so that the largest value fits 16 bits
