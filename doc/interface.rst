@@ -166,13 +166,18 @@ A second chip in slave mode (CTRL.SLAVE and CTRL.CASC_EN set) sends its
 partial sums for every combined symbol to the master (CTRL.SLAVE clear,
 CTRL.CASC_EN set) over a one-way link: casc_tx_clk, casc_tx_data and
 casc_tx_valid of the slave drive casc_rx_clk, casc_rx_data and casc_rx_valid
-of the master. The link has no back-pressure and no replay.
+of the master. The link has no back-pressure and no replay. In slave mode
+m_axis_tvalid stays low, so no cell leaves the slave.
 
 Clock and words
 ~~~~~~~~~~~~~~~
 
 casc_tx_clk is clk divided by 6 (60 MHz), high for three clk cycles and low
-for three. casc_tx_data and casc_tx_valid change only on the clk edge half-way
+for three. The divider is held in the core reset, so casc_tx_clk stays low
+while the slave's core is in reset and runs in every other state, IDLE
+included. A master whose casc_rx_clk has stopped keeps its cascade receive
+domain in reset, its word FIFO stays empty and closed, and it behaves exactly as
+with the link absent. casc_tx_data and casc_tx_valid change only on the clk edge half-way
 between two rising edges of casc_tx_clk, and the master samples them on the
 rising edge of casc_rx_clk. One word moves per forwarded clock cycle.
 casc_tx_valid is high for every word of a segment and low for at least one
@@ -520,7 +525,11 @@ combined and sent, paced at one symbol per symbol period counted in clk cycles,
 and acquisition restarts. Each accepted cascade symbol restarts the count of L
 as it is combined. A drain pass that the channel estimator has not taken within
 1,048,576 clk cycles is withdrawn: that symbol and every later one still to
-drain are not sent, and the drain ends at once with DRAIN_DONE. After relock the
+drain are not sent, and the drain ends at once with DRAIN_DONE. DRAIN therefore
+ends within ten symbol periods of the LOSS event: at most eight captured
+symbols, one per period, and one period more. After a mode change the first
+cells of the new mode leave within 30 symbols of the restart (DRAIN_DONE), the
+bound that target 4 sets for cold acquisition. After relock the
 symbol index continues above the last index sent, aligned so that index mod 4
 equals the pilot phase.
 
@@ -530,3 +539,29 @@ consecutive symbols becomes RECOVERING and is admitted from the first symbol
 whose time-interpolation nodes all come from symbols in which it passed. A
 branch whose window holds more than BLANK_LIMIT blanked samples is left out of
 that symbol only.
+
+Accuracy
+--------
+
+The figures below hold in the conditions that the test plan names for them,
+and the tests check them.
+
+================================ ==============================================
+Quantity                         Bound
+================================ ==============================================
+BRANCHn_CFO                      Within 0.02 carrier spacings of the true
+                                 carrier offset after 60 locked symbols
+CLOCK_OFFSET                     Within 5 ppm of the true clock offset after
+                                 60 locked symbols
+Blanked symbols                  A symbol whose FFT window holds blanked samples
+                                 loses at most 10 log10(1 + f 10^(MER/10)) +
+                                 0.5 dB against symbols without bursts, where f
+                                 is the blanked fraction of the window and MER
+                                 that of the clean symbols
+Window moves                     After acquisition places the window on a
+                                 stronger later echo of delay d, every symbol
+                                 from the ceil(8 d / G) + 8-th symbol sent on
+                                 stays within 1.5 dB of the settled MER
+DOPPLER_EST                      Within 16 plus 25 % of the truth's median, as
+                                 given in its register row
+================================ ==============================================
