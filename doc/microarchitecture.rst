@@ -52,26 +52,26 @@ it from its neighbours.
 ======================== ========== ==========================================
 Unit                     Cells      Instance
 ======================== ========== ==========================================
-Capture (four channels)  9,750      u_capture in each g_capture
-ADC bridge               5,133      u_adc_bridge
-Resampler                47,492     u_resampler
-Symbol buffer            6,445      u_symbol_buffer
-FFT                      46,158     u_fft
-Acquisition              39,433     u_acquisition
-Tracking                 27,399     u_tracking
-Supervisor               13,312     u_supervisor
-Channel estimator        108,409    u_chan_est
-Delay line               4,128      u_delay_line
-Cascade receiver         6,978      u_casc_rx
-Cascade gate             159        u_casc_gate
-Cascade transmitter      4,253      u_casc_tx, u_casc_clk_div
-Combiner                 20,807     u_combiner
-Output                   833        u_output
-TPS                      7,660      u_tps
-Host                     63,347     u_host
+Capture (four channels)  9,829      u_capture in each g_capture
+ADC bridge               5,113      u_adc_bridge
+Resampler                50,518     u_resampler
+Symbol buffer            6,938      u_symbol_buffer
+FFT                      49,732     u_fft
+Acquisition              63,699     u_acquisition
+Tracking                 35,537     u_tracking
+Supervisor               13,641     u_supervisor
+Channel estimator        118,930    u_chan_est
+Delay line               4,313      u_delay_line
+Cascade receiver         7,564      u_casc_rx
+Cascade gate             161        u_casc_gate
+Cascade transmitter      2,774      u_casc_tx, u_casc_clk_div, u_casc_period
+Combiner                 20,750     u_combiner
+Output                   826        u_output
+TPS                      7,596      u_tps
+Host                     43,217     u_host
 Reset synchronizers      9          u_rst_core, u_rst_adc, u_rst_casc
-Top level                2,977      glue logic in ool_top
-Total                    414,682
+Top level                3,168      glue logic in ool_top
+Total                    444,315
 ======================== ========== ==========================================
 
 Symbol flow

@@ -284,30 +284,49 @@ cascade_carry       All master branches dead for eight Loss rule, DR-7       No 
 Run time
 --------
 
-The simulator runs the design at about 130,000 clk cycles a second per test,
-with two tests running at once on two cores, and compiles it in about two
-seconds. One symbol is about 100,800 cycles in 2K with guard 1/4 and 362,900
-in 8K with guard 1/8, so a 2K test takes about 30 s for every 40 symbols. The
-whole top-level suite takes about 3 minutes on two cores, and mer_8k (about
-15 million cycles, 110 s) sets the wall time on eight cores. A
-case takes 3 to 7 s to generate, and the model adds 2 to 5 s to the MER cases.
+The simulator runs the design at about 150,000 clk cycles a second per test on
+an idle core and compiles it in a few seconds. One symbol is about 100,800
+cycles in 2K with guard 1/4 and 362,900 in 8K with guard 1/8. In ``.ci/run`` on
+eight cores the whole suite of 104 tests took about 18 minutes, set by the 8K
+tests and the two-chip tests, which start late and run two designs. The times
+below were measured there, eight tests at a time. A case takes 3 to 7 s to
+generate, and the model adds 2 to 20 s to the cases that use it.
 
-============== ============ =================== ===============================
-Test           Case symbols Watchdog (cycles)   Longest run on one core
-============== ============ =================== ===============================
-apb_regs       none         400,000             3 s
-acquire_cold   40           4,500,000           35 s
-mer_2k         44           5,000,000           40 s
-mer_8k         50           18,500,000          2.5 min
-mer_8k_4b      56           21,000,000          3 min
-mrc_gain       44 (twice)   10,000,000          50 s
-reset_core     60           7,000,000           55 s
-reset_adc      90           11,500,000          90 s
-reset_casc     44           5,000,000           40 s
-random_init    36           4,000,000           30 s
-out_overflow   40           4,500,000           35 s
-dropout        60           7,000,000           60 s
-============== ============ =================== ===============================
+=================== ============ =================== ===============================
+Test                Case symbols Watchdog (cycles)   Run in CI, eight at a time
+=================== ============ =================== ===============================
+apb_regs            none         400,000             10 s
+acquire_cold        40           4,500,000           102 s
+mer_2k              44           5,000,000           111 s
+mer_8k              50           18,500,000          339 s
+mer_8k_4b           56           21,000,000          342 s
+mrc_gain            44           10,000,000          188 s
+reset_core          60           7,000,000           166 s
+reset_adc           90           11,500,000          191 s
+reset_casc          44           5,000,000           115 s
+random_init         36           4,000,000           67 s
+out_overflow        40           4,500,000           92 s
+dropout             60           7,000,000           125 s
+acquire_8k          44           16,000,000          189 s
+acquire_8k_neg      40           17,500,000          205 s
+mode_switch         108          21,500,000          287 s
+echo_guard_edge     56           6,500,000           known failure, not timed
+impulse             76           28,500,000          430 s, run after the CI run
+impulse_straddle    44           5,000,000           known failure, not timed
+doppler_static      40           4,500,000           83 s
+doppler_fading      40           30,000,000          known failure, not timed
+firmware            116          11,500,000          178 s
+secded              50           5,500,000           130 s
+mrc_unequal         44           4,500,000           88 s
+branch_dies         40           4,500,000           101 s
+cascade_8           44           10,000,000          276 s
+cascade_faults      92           9,500,000           256 s
+cascade_rx_reset    44           5,000,000           148 s
+cascade_absent      124          13,000,000          231 s
+cascade_carry       64           7,000,000           212 s
+cascade_slave_reset 64           7,000,000           201 s
+cascade_8k          56           22,000,000          425 s
+=================== ============ =================== ===============================
 
 Interpretations
 ---------------
