@@ -450,11 +450,32 @@ module ool_host #(
   wire [IRQ_W-1:0] irq_clear = (write_hit & (address == ADDR_IRQ_STATUS)) ? irq_clear_word[IRQ_W-1:0]
                                                                            : {IRQ_W{1'b0}};
 
+  // Raise IMPULSE when any branch's capture learns a train
+  reg  [NB-1:0] learned_reg;
+  wire [NB-1:0] learned_now;
+  wire          learned_rise = |(learned_now & ~learned_reg);
+
+  genvar learned_branch;
+  generate
+    for (learned_branch = 0; learned_branch < NB; learned_branch = learned_branch + 1) begin : g_learned
+      assign learned_now[learned_branch] = capture_status[learned_branch*CAPSTAT_W+CAPSTAT_LEARNED];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      learned_reg <= {NB{1'b0}};
+    end else begin
+      learned_reg <= learned_now;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       irq_status_reg <= {IRQ_W{1'b0}};
     end else begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_sources;
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_sources
+          | ({{(IRQ_W - 1) {1'b0}}, learned_rise} << IRQ_IMPULSE);
     end
   end
 

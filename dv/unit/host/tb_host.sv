@@ -743,6 +743,24 @@ module tb_host;
       check_read(RegSymbol, {16'd0, symbol}, "SYMBOL");
     end
 
+    note("IMPULSE on a learned train");
+    for (int b = 0; b < Branches; b++) capture_status[CAPSTAT_W*b+CAPSTAT_LEARNED] = 1'b0;
+    idle(2);
+    apb_write(RegIrqStatus, 32'h1FF);
+    check_read(RegIrqStatus, 32'h0, "IRQ_STATUS with no train learned");
+    for (int b = 0; b < Branches; b++) begin
+      @(negedge clk);
+      capture_status[CAPSTAT_W*b+CAPSTAT_LEARNED] = 1'b1;
+      idle(2);
+      check_read(RegIrqStatus, 32'h80, $sformatf("IRQ_STATUS after branch %0d learned a train", b));
+      apb_write(RegIrqStatus, 32'h80);
+      idle(2);
+      check_read(RegIrqStatus, 32'h0, "IRQ_STATUS while the train stays learned");
+    end
+    for (int b = 0; b < Branches; b++) capture_status[CAPSTAT_W*b+CAPSTAT_LEARNED] = 1'b0;
+    idle(2);
+    check_read(RegIrqStatus, 32'h0, "IRQ_STATUS after the trains are forgotten");
+
     note("interrupts");
     shadow[RegIrqEnable] = 32'h0;
     apb_write(RegIrqEnable, 32'h0);
