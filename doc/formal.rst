@@ -1,8 +1,11 @@
 Formal proofs
 =============
 
-The FIFOs, the SECDED code and the output unit are proved with SymbiYosys at
-small sizes. Each property sits in a wrapper under formal/ that is bound into
+The FIFOs, the cascade transmit buffer, the SECDED code and the output unit are
+proved with SymbiYosys at small sizes. The transmit buffer is a queue in two RAM
+banks and takes the FIFO's properties (formal/ool_fifo_props.sv) with a head
+latency of three cycles, because a read can wait one cycle behind a write to its
+bank. Each property sits in a wrapper under formal/ that is bound into
 its module, and it is written twice: as a clocked assertion of one expression
 for the proof, and as a concurrent assertion that the simulator checks. Run
 every proof with the following command.
@@ -44,6 +47,7 @@ No read when empty                           fifo_sync  unbounded (pdr)         
 Followed word held, leaves in its position   fifo_sync  unbounded (pdr)               pass
 Head offered within 2 cycles                 fifo_sync  unbounded (pdr)               pass
 m_valid and m_data held until m_ready        fifo_sync  unbounded (pdr)               pass
+Every fifo_sync property, head in 3 cycles   casc_tx    16 steps (bmc)                pass
 s_ready low while either side is in reset    async_fifo unbounded (pdr)               pass
 m_valid low while either side is in reset    async_fifo unbounded (pdr)               pass
 Empty after a reset of either side           async_fifo unbounded (pdr)               pass

@@ -14,11 +14,12 @@ timeout 480
 abc bmc3
 
 [script]
-read_slang -D FORMAL -G WIDTH=1 -G DEPTH_LOG2=3 --top ool_casc_tx_buffer ool_casc_tx_buffer.v ool_ram_sp.v ool_casc_tx_buffer_props.sv
+read_slang -D FORMAL -G WIDTH=1 -G DEPTH_LOG2=3 --top ool_casc_tx_buffer ool_casc_tx_buffer.v ool_ram_sp.v ool_fifo_props.sv ool_casc_tx_buffer_props.sv
 setundef -anyseq
 prep -top ool_casc_tx_buffer
 
 [files]
+formal/ool_fifo_props.sv
 rtl/ool_casc_tx_buffer.v
 rtl/lib/ool_ram_sp.v
 formal/ool_casc_tx_buffer_props.sv
