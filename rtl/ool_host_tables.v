@@ -26,7 +26,10 @@ module ool_host_tables #(
     input  wire [         10:0] lfsr_poly,
     input  wire [         10:0] lfsr_seed,
     // Active tables
-    output wire [4*49*16-1:0] fir_table,
+    input  wire                 fir_rd_en,
+    input  wire [          7:0] fir_rd_addr,
+    output wire [         15:0] fir_rd_data,
+    output wire                 fir_rd_ready,
     input  wire                 cp_rd_mode,
     input  wire [          7:0] cp_rd_index,
     output wire [         12:0] cp_rd_carrier,
@@ -58,45 +61,73 @@ module ool_host_tables #(
   localparam [15:0] BASE_FIR = 16'hA00;
   localparam [15:0] END_FIR = 16'hE00;
 
-  // Continual-pilot and TPS lists share a word: CP entry in [12:0], TPS entry in [25:13]
+  // Lists and FIR sets share a word: CP entry in [12:0], TPS entry in [25:13] and
+  // FIR tap s*49+t in [41:26]
   localparam integer LIST_WORDS = 256;
-  localparam integer LIST_W = 2 * CARRIER_W;
+  localparam integer LIST_W = 2 * CARRIER_W + FIR_COEF_W;
+  localparam integer FIR_LSB = 2 * CARRIER_W;
   localparam [7:0] CP_8K_WORD = 8'd64;
   localparam [7:0] TPS_8K_WORD = 8'd32;
   localparam [7:0] LAST_WORD = 8'd255;
+  localparam [7:0] LAST_FIR_WORD = FIR_WORDS[7:0] - 8'd1;
 
-  // Registers of the shadow and active banks
-  reg [FIR_COEF_W-1:0] fir_shadow[0:FIR_WORDS-1];
+  // Table fields
+  localparam [1:0] FIELD_CP = 2'd0;
+  localparam [1:0] FIELD_TPS = 2'd1;
+  localparam [1:0] FIELD_FIR = 2'd2;
+
+  // Counts of the shadow and active banks
   reg [31:0] count_shadow_reg;
-  reg [FIR_COEF_W-1:0] fir_active[0:FIR_WORDS-1];
   reg [31:0] count_active_reg;
   reg [31:0] count_copy_reg;
   reg pending_reg;
 
   // Address decode
   wire [15:0] waddr = {write_address[15:2], 2'b00};
-  wire [ 1:0] fir_wset = waddr[9:8] - BASE_FIR[9:8];
-  wire [ 5:0] fir_wtap = waddr[7:2];
-  wire [ 7:0] fir_windex = {1'b0, fir_wset, 5'd0} + {2'd0, fir_wset, 4'd0} + {7'd0, fir_wset[0]} +
-                           {6'd0, fir_wset[1], 1'b0} + {2'd0, fir_wtap};
 
-  // List word and half of a table address
-  function [9:0] list_place;
+  // Word s*49+t of FIR set s, tap t
+  function [7:0] fir_word;
+    input [15:0] address;
+    reg [1:0] set;
+    begin
+      set = address[9:8] - BASE_FIR[9:8];
+      fir_word = {1'b0, set, 5'd0} + {2'd0, set, 4'd0} + {7'd0, set[0]} + {6'd0, set[1], 1'b0} +
+          {2'd0, address[7:2]};
+    end
+  endfunction
+
+  // Hit, field and word of a table address
+  function [10:0] list_place;
     input [15:0] address;
     reg [15:0] offset;
     begin
-      list_place = 10'd0;
+      list_place = 11'd0;
       if ((address >= BASE_CP_2K) && (address < BASE_CP_8K)) begin
-        list_place = {1'b1, 1'b0, 2'b00, address[7:2]};
+        list_place = {1'b1, FIELD_CP, 2'b00, address[7:2]};
       end else if ((address >= BASE_CP_8K) && (address < BASE_TPS_2K)) begin
         offset = address - BASE_CP_8K;
-        list_place = {1'b1, 1'b0, CP_8K_WORD + offset[9:2]};
+        list_place = {1'b1, FIELD_CP, CP_8K_WORD + offset[9:2]};
       end else if ((address >= BASE_TPS_2K) && (address < BASE_TPS_8K)) begin
-        list_place = {1'b1, 1'b1, 3'b000, address[6:2]};
+        list_place = {1'b1, FIELD_TPS, 3'b000, address[6:2]};
       end else if ((address >= BASE_TPS_8K) && (address < BASE_FIR)) begin
         offset = address - BASE_TPS_8K;
-        list_place = {1'b1, 1'b1, TPS_8K_WORD + {1'b0, offset[8:2]}};
+        list_place = {1'b1, FIELD_TPS, TPS_8K_WORD + {1'b0, offset[8:2]}};
+      end else if ((address >= BASE_FIR) && (address < END_FIR) &&
+                   ({2'd0, address[7:2]} < FIR_TAPS[7:0])) begin
+        list_place = {1'b1, FIELD_FIR, fir_word(address)};
       end
+    end
+  endfunction
+
+  // Built-in tap of a FIR word, zero past the last set
+  localparam [LIST_WORDS*FIR_COEF_W-1:0] FIR_ROM = {
+    {((LIST_WORDS - FIR_WORDS) * FIR_COEF_W) {1'b0}}, FIR_DEFAULT
+  };
+
+  function [FIR_COEF_W-1:0] fir_default;
+    input [7:0] word;
+    begin
+      fir_default = FIR_ROM[word*FIR_COEF_W+:FIR_COEF_W];
     end
   endfunction
 
@@ -122,50 +153,59 @@ module ool_host_tables #(
     end
   endfunction
 
-  // Activation switches the registers at once and starts the list copy
+  // Activation waits for the fill, then switches the counts and starts the copy
   wire activate_deferred = pending_reg & symbol_boundary;
-  wire activate = activate_now | activate_deferred;
-  integer index;
+  wire activate_request = activate_now | activate_deferred;
+  reg fill_reg;
+  reg activate_wait_reg;
+  wire activate = (activate_request | activate_wait_reg) & ~fill_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       count_shadow_reg <= 32'd0;
       count_copy_reg   <= 32'd0;
-      for (index = 0; index < FIR_WORDS; index = index + 1) begin
-        fir_shadow[index] <= FIR_DEFAULT[index*FIR_COEF_W+:FIR_COEF_W];
-        fir_active[index] <= FIR_DEFAULT[index*FIR_COEF_W+:FIR_COEF_W];
-      end
     end else begin
       if (activate) begin
         count_copy_reg <= count_shadow_reg;
-        for (index = 0; index < FIR_WORDS; index = index + 1) begin
-          fir_active[index] <= fir_shadow[index];
-        end
       end
 
-      // Shadow register writes
-      if (write_enable) begin
-        if (waddr == ADDR_TABLE_COUNT) begin
-          count_shadow_reg[15:0]  <= merge16(count_shadow_reg[15:0], write_data, write_strobe);
-          count_shadow_reg[31:16] <= merge16(count_shadow_reg[31:16], write_data >> 16,
-                                             write_strobe >> 2);
-        end else if ((waddr >= BASE_FIR) && (waddr < END_FIR) && ({2'd0, fir_wtap} < FIR_TAPS[7:0])) begin
-          fir_shadow[fir_windex] <= merge16(fir_shadow[fir_windex], write_data, write_strobe);
-        end
+      // Shadow count writes
+      if (write_enable && (waddr == ADDR_TABLE_COUNT)) begin
+        count_shadow_reg[15:0]  <= merge16(count_shadow_reg[15:0], write_data, write_strobe);
+        count_shadow_reg[31:16] <= merge16(count_shadow_reg[31:16], write_data >> 16,
+                                           write_strobe >> 2);
       end
     end
   end
 
-  // Shadow lists: APB reads in the setup cycle, so the word is out at decode and
+  // Shadow RAM: APB reads in the setup cycle, so the word is out at decode and
   // kept for the merge of a write in the completing cycle
-  wire [9:0] read_place = list_place({read_address[15:2], 2'b00});
-  wire [9:0] write_place = list_place(waddr);
-  wire apb_list_read = read_enable & read_place[9];
-  wire apb_list_write = write_enable & write_place[9];
+  wire [10:0] read_place = list_place({read_address[15:2], 2'b00});
+  reg [10:0] write_place_reg;
+  wire [10:0] write_place = write_place_reg;
+  wire apb_list_read = read_enable & read_place[10];
+  wire apb_list_write = write_enable & write_place[10];
   wire [LIST_W-1:0] shadow_rdata;
   reg apb_read_q_reg;
-  reg read_tps_q_reg;
+  reg [1:0] read_field_q_reg;
+  reg read_unfilled_q_reg;
+  reg [FIR_COEF_W-1:0] read_default_q_reg;
   reg [LIST_W-1:0] apb_word_reg;
+
+  // Fill state, kept here because the APB read path needs it
+  reg [7:0] fill_index_reg;
+  reg [LIST_WORDS-1:0] copied_reg;
+
+  // A shadow word the fill has not reached holds no tap yet, so its built-in tap
+  // stands in for the RAM's
+  wire [7:0] read_word = read_place[7:0];
+  wire read_unfilled = fill_reg & ~copied_reg[read_word] & (read_word >= fill_index_reg) &
+      (read_word <= LAST_FIR_WORD);
+
+  wire [LIST_W-1:0] apb_read_word = {
+    read_unfilled_q_reg ? read_default_q_reg : shadow_rdata[LIST_W-1:FIR_LSB],
+    shadow_rdata[FIR_LSB-1:0]
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -175,27 +215,65 @@ module ool_host_tables #(
     end
   end
 
+  // A write completes at the address of its own setup cycle, so its place is
+  // decoded there and kept, off the path from PADDR to the copy marks
   always @(posedge clk) begin
+    if (read_enable) begin
+      write_place_reg <= read_place;
+    end
     if (apb_list_read) begin
-      read_tps_q_reg <= read_place[8];
+      read_field_q_reg    <= read_place[9:8];
+      read_unfilled_q_reg <= read_unfilled;
+      read_default_q_reg  <= fir_default(read_word);
     end
     if (apb_read_q_reg) begin
-      apb_word_reg <= shadow_rdata;
+      apb_word_reg <= apb_read_word;
     end
   end
 
+  // Merge the written entry into its word
+  wire [FIR_COEF_W-1:0] old_fir = apb_word_reg[LIST_W-1:FIR_LSB];
+  wire [CARRIER_W-1:0] old_tps = apb_word_reg[FIR_LSB-1:CARRIER_W];
   wire [CARRIER_W-1:0] old_cp = apb_word_reg[CARRIER_W-1:0];
-  wire [CARRIER_W-1:0] old_tps = apb_word_reg[LIST_W-1:CARRIER_W];
-  wire [LIST_W-1:0] merged_word = write_place[8] ?
-      {merge_carrier(old_tps, write_data, write_strobe), old_cp} :
-      {old_tps, merge_carrier(old_cp, write_data, write_strobe)};
+  reg [LIST_W-1:0] merged_word;
 
-  // List copy into the active RAMs, one word per cycle. A word the APB is about
-  // to overwrite before the copy reached it is copied first from the word read
-  // at decode, and marked so that the copy skips it.
+  always @(*) begin
+    case (write_place[9:8])
+      FIELD_FIR: merged_word = {merge16(old_fir, write_data, write_strobe), old_tps, old_cp};
+      FIELD_TPS: merged_word = {old_fir, merge_carrier(old_tps, write_data, write_strobe), old_cp};
+      default:   merged_word = {old_fir, old_tps, merge_carrier(old_cp, write_data, write_strobe)};
+    endcase
+  end
+
+  // Fill both banks with the built-in FIR sets after reset, one word per cycle.
+  // The fill yields the shadow RAM to the APB and skips a word the APB wrote
+  // first, so a table access never waits for it.
+  wire fill_skip = fill_reg & copied_reg[fill_index_reg];
+  wire fill_step = fill_skip | (fill_reg & ~apb_list_read & ~apb_list_write);
+  wire fill_shadow = fill_step & ~fill_skip;
+  wire [LIST_W-1:0] fill_word = {fir_default(fill_index_reg), {FIR_LSB{1'b0}}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_reg          <= 1'b1;
+      fill_index_reg    <= 8'd0;
+      activate_wait_reg <= 1'b0;
+    end else begin
+      activate_wait_reg <= fill_reg & (activate_wait_reg | activate_request);
+      if (fill_step) begin
+        fill_index_reg <= fill_index_reg + 1'b1;
+        if (fill_index_reg == LAST_FIR_WORD) begin
+          fill_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Copy into the active RAMs, one word per cycle. A word the APB is about to
+  // overwrite before the copy reached it is copied first from the word read at
+  // decode, and marked so that the copy skips it.
   reg copy_reading_reg;
   reg [7:0] copy_index_reg;
-  reg [LIST_WORDS-1:0] copied_reg;
   reg fetch_valid_reg;
   reg [7:0] fetch_index_reg;
   reg early_valid_reg;
@@ -262,6 +340,11 @@ module ool_host_tables #(
         end else if (early_write) begin
           early_valid_reg <= 1'b0;
         end
+
+        // Mark the words the APB writes ahead of the fill
+        if (fill_reg & apb_list_write) begin
+          copied_reg[write_place[7:0]] <= 1'b1;
+        end
       end
     end
   end
@@ -273,16 +356,19 @@ module ool_host_tables #(
     end
   end
 
-  // Shadow list RAM
+  // Shadow list and FIR RAM
+  wire [7:0] shadow_address = apb_list_write ? write_place[7:0] :
+      (apb_list_read ? read_place[7:0] : (fill_reg ? fill_index_reg : copy_index_reg));
+
   ool_ram_sp #(
       .DEPTH(LIST_WORDS),
       .WIDTH(LIST_W)
   ) u_shadow (
       .clk  (clk),
-      .en   (apb_list_read | apb_list_write | copy_read),
-      .we   (apb_list_write),
-      .addr (apb_list_write ? write_place[7:0] : (apb_list_read ? read_place[7:0] : copy_index_reg)),
-      .wdata(merged_word),
+      .en   (apb_list_read | apb_list_write | copy_read | fill_shadow),
+      .we   (apb_list_write | fill_shadow),
+      .addr (shadow_address),
+      .wdata(fill_shadow ? fill_word : merged_word),
       .rdata(shadow_rdata)
   );
 
@@ -303,22 +389,19 @@ module ool_host_tables #(
 
   // APB reads return the shadow bank
   wire [15:0] raddr = {read_address[15:2], 2'b00};
-  wire [ 1:0] fir_rset = raddr[9:8] - BASE_FIR[9:8];
-  wire [ 5:0] fir_rtap = raddr[7:2];
-  wire [ 7:0] fir_rindex = {1'b0, fir_rset, 5'd0} + {2'd0, fir_rset, 4'd0} + {7'd0, fir_rset[0]} +
-                           {6'd0, fir_rset[1], 1'b0} + {2'd0, fir_rtap};
-  wire [CARRIER_W-1:0] read_entry = read_tps_q_reg ? shadow_rdata[LIST_W-1:CARRIER_W] :
-      shadow_rdata[CARRIER_W-1:0];
+  wire [FIR_COEF_W-1:0] read_fir = apb_read_word[LIST_W-1:FIR_LSB];
 
   always @(*) begin
     read_hit  = 1'b1;
     read_data = 32'd0;
     if (raddr == ADDR_TABLE_COUNT) begin
       read_data = count_shadow_reg;
-    end else if (read_place[9]) begin
-      read_data = {19'd0, read_entry};
-    end else if ((raddr >= BASE_FIR) && (raddr < END_FIR) && ({2'd0, fir_rtap} < FIR_TAPS[7:0])) begin
-      read_data = {{16{fir_shadow[fir_rindex][FIR_COEF_W-1]}}, fir_shadow[fir_rindex]};
+    end else if (read_place[10]) begin
+      case (read_field_q_reg)
+        FIELD_FIR: read_data = {{(32 - FIR_COEF_W) {read_fir[FIR_COEF_W-1]}}, read_fir};
+        FIELD_TPS: read_data = {19'd0, apb_read_word[FIR_LSB-1:CARRIER_W]};
+        default:   read_data = {19'd0, apb_read_word[CARRIER_W-1:0]};
+      endcase
     end else begin
       read_hit = 1'b0;
     end
@@ -343,14 +426,6 @@ module ool_host_tables #(
 
   assign cp_count_2k = count_active_reg[7:0];
   assign cp_count_8k = count_active_reg[15:8];
-
-  // Flatten the active FIR sets
-  genvar word;
-  generate
-    for (word = 0; word < FIR_WORDS; word = word + 1) begin : g_fir
-      assign fir_table[word*FIR_COEF_W+:FIR_COEF_W] = fir_active[word];
-    end
-  endgenerate
 
   // Continual-pilot copy for acquisition, read by index. A read that meets a
   // copy write returns the previous word.
@@ -380,23 +455,31 @@ module ool_host_tables #(
 
   assign cp_rd_carrier = (loaded_reg & search_valid_reg) ? search_rdata : {CARRIER_W{1'b0}};
 
-  // Active lists for the carrier-map builder, which waits while the copy writes
+  // Active lists and FIR sets. The fill and the copy write them, the filter's
+  // tap load reads them and the map builder waits for both.
   wire list_mode;
   wire list_rd_en;
   wire [7:0] list_rd_addr;
-  wire [LIST_W-1:0] list_rd_data;
+  wire [LIST_W-1:0] active_rdata;
+  wire active_fill = fill_step;
+  wire [7:0] active_address = active_fill ? fill_index_reg :
+      (active_write ? active_index : (fir_rd_en ? fir_rd_addr : list_rd_addr));
 
   ool_ram_sp #(
       .DEPTH(LIST_WORDS),
       .WIDTH(LIST_W)
   ) u_active (
       .clk  (clk),
-      .en   (active_write | list_rd_en),
-      .we   (active_write),
-      .addr (active_write ? active_index : list_rd_addr),
-      .wdata(active_word),
-      .rdata(list_rd_data)
+      .en   (active_fill | active_write | fir_rd_en | list_rd_en),
+      .we   (active_fill | active_write),
+      .addr (active_address),
+      .wdata(active_fill ? fill_word : active_word),
+      .rdata(active_rdata)
   );
+
+  // The active FIR sets are steady outside the fill and the copy
+  assign fir_rd_ready = ~fill_reg & ~activate_wait_reg & ~copy_active_reg;
+  assign fir_rd_data  = active_rdata[LIST_W-1:FIR_LSB];
 
   // Carrier map
   ool_cmap #(
@@ -416,8 +499,8 @@ module ool_host_tables #(
       .list_mode       (list_mode),
       .list_rd_en      (list_rd_en),
       .list_rd_addr    (list_rd_addr),
-      .list_rd_grant   (~active_write),
-      .list_rd_data    (list_rd_data),
+      .list_rd_grant   (~active_fill & ~active_write & ~fir_rd_en),
+      .list_rd_data    (active_rdata[FIR_LSB-1:0]),
       .list_cp_count   (list_mode ? count_active_reg[15:8] : count_active_reg[7:0]),
       .list_tps_count  (list_mode ? count_active_reg[31:24] : count_active_reg[23:16]),
       .router_addr     (cmap_router_addr),

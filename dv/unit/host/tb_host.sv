@@ -119,6 +119,10 @@ module tb_host;
   logic [23:0] break_timeout;
   logic [CAPCFG_W-1:0] capture_cfg;
   logic [Branches*CAPSTAT_W-1:0] capture_status = '0;
+  logic fir_rd_en = 1'b0;
+  logic [7:0] fir_rd_addr = '0;
+  logic [FIR_COEF_W-1:0] fir_rd_data;
+  logic fir_rd_ready;
   logic [FIR_SETS*FIR_TAPS*FIR_COEF_W-1:0] fir_table;
   logic cp_rd_mode = 1'b0;
   logic [7:0] cp_rd_index = '0;
@@ -213,7 +217,10 @@ module tb_host;
       .break_timeout   (break_timeout),
       .capture_cfg     (capture_cfg),
       .capture_status  (capture_status),
-      .fir_table       (fir_table),
+      .fir_rd_en       (fir_rd_en),
+      .fir_rd_addr     (fir_rd_addr),
+      .fir_rd_data     (fir_rd_data),
+      .fir_rd_ready    (fir_rd_ready),
       .cp_rd_mode      (cp_rd_mode),
       .cp_rd_index     (cp_rd_index),
       .cp_rd_carrier   (cp_rd_carrier),
@@ -549,6 +556,29 @@ module tb_host;
     if (break_timeout !== shadow[RegBreakTimeout][23:0]) fail({when, ": break_timeout"});
   endtask
 
+  // Read the active FIR sets into fir_table through the filter's read port,
+  // waiting while the fill or a copy changes them
+  task automatic read_active_fir();
+    int waits;
+    waits = 0;
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++) begin
+      @(negedge clk);
+      while (fir_rd_ready !== 1'b1) begin
+        waits++;
+        if (waits > 4000) begin
+          fail("active FIR sets never became readable");
+          return;
+        end
+        @(negedge clk);
+      end
+      fir_rd_en   = 1'b1;
+      fir_rd_addr = 8'(i);
+      @(negedge clk);
+      fir_rd_en = 1'b0;
+      fir_table[i*FIR_COEF_W+:FIR_COEF_W] = fir_rd_data;
+    end
+  endtask
+
   task automatic check_reset_values(string when);
     describe_registers();
     check_read(RegId, 32'h4F4F_0100, {when, " ID"});
@@ -569,6 +599,7 @@ module tb_host;
         check_fir_read(RegFir + 16'(256 * set + 4 * tap),
                        FIR_DEFAULT[(set*FIR_TAPS+tap)*FIR_COEF_W+:FIR_COEF_W], $sformatf(
                        "%s FIR[%0d][%0d]", when, set, tap));
+    read_active_fir();
     if (fir_table !== FIR_DEFAULT) fail({when, ": fir_table differs from the built-in sets"});
     if (irq !== 1'b0) fail({when, ": irq high"});
     check_config_outputs(when);
@@ -1056,7 +1087,7 @@ module tb_host;
     return bank;
   endfunction
 
-  // Active bank as seen at cp_rd, cp_count and fir_table; returns the mismatch count
+  // Active bank as seen at cp_rd, cp_count and the FIR read port; returns the mismatch count
   task automatic check_active(input bank_t bank, input string what, output int mismatches);
     mismatches = 0;
     for (int i = 0; i < Cp2kSize + Cp8kSize; i++) begin
@@ -1090,6 +1121,7 @@ module tb_host;
            ));
       mismatches++;
     end
+    read_active_fir();
     for (int i = 0; i < FIR_SETS * FIR_TAPS; i++) begin
       if (fir_table[i*FIR_COEF_W+:FIR_COEF_W] !== bank.fir[i]) begin
         if (mismatches < 8)
@@ -1158,11 +1190,13 @@ module tb_host;
     note("FIR reset values at fir_table");
     for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
       fir_model[i] = FIR_DEFAULT[i*FIR_COEF_W+:FIR_COEF_W];
+    read_active_fir();
     if (fir_table !== FIR_DEFAULT) fail("fir_table after reset differs from the built-in sets");
 
     write_all_tables("shadow");
     read_all_tables("from the shadow bank");
     idle(2);
+    read_active_fir();
     for (int i = 0; i < FIR_SETS * FIR_TAPS; i++) begin
       if (fir_table[i*FIR_COEF_W+:FIR_COEF_W] !== FIR_DEFAULT[i*FIR_COEF_W+:FIR_COEF_W]) begin
         fail("fir_table changed by shadow writes before GO");
@@ -1365,6 +1399,7 @@ module tb_host;
     end
     idle(2);
     check_read(RegStatus, 32'h0, "STATUS after reset with a COMMIT pending");
+    read_active_fir();
     if (fir_table !== FIR_DEFAULT) fail("fir_table after reset differs from the built-in sets");
     if (cp_count_2k !== 8'd0 || cp_count_8k !== 8'd0) fail("cp_count not 0 after reset");
     check_read(RegTableCount, 32'h0, "TABLE_COUNT after reset");
@@ -1373,6 +1408,86 @@ module tb_host;
         check_fir_read(RegFir + 16'(256 * set + 4 * tap),
                        FIR_DEFAULT[(set*FIR_TAPS+tap)*FIR_COEF_W+:FIR_COEF_W], $sformatf(
                        "FIR[%0d][%0d] after reset", set, tap));
+
+    test_tables_fill();
+  endtask
+
+  // Table accesses while the built-in FIR sets are still being written after reset
+  task automatic test_tables_fill();
+    localparam int LastWord = FIR_SETS * FIR_TAPS - 1;
+    logic [15:0] late_tap;
+    logic [15:0] early_tap;
+    logic [12:0] cp_entry;
+
+    // Leave other values in both banks, which a reset does not clear
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
+      apb_write(RegFir + 16'(256 * (i / FIR_TAPS) + 4 * (i % FIR_TAPS)), {16'd0, ~FIR_DEFAULT[
+                i*FIR_COEF_W+:FIR_COEF_W]});
+    apb_write(RegCtrl, CtrlCommit);
+    idle(300);
+
+    note("table accesses during the fill after reset");
+    reset_dut();
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
+      fir_model[i] = FIR_DEFAULT[i*FIR_COEF_W+:FIR_COEF_W];
+
+    // Low byte of the last tap, which the fill reaches last
+    late_tap = {FIR_DEFAULT[LastWord*FIR_COEF_W+8+:8], 8'h5A};
+    apb_write(RegFir + 16'(256 * 3 + 4 * 48), 32'h0000_005A, 4'h1);
+    fir_model[LastWord] = late_tap;
+
+    // A CP entry shares its word with tap 10 of set 0
+    cp_entry = 13'h0155;
+    apb_write(RegCp2k + 16'(4 * 10), {19'd0, cp_entry});
+    check_fir_read(RegFir + 16'(4 * 10), FIR_DEFAULT[10*FIR_COEF_W+:FIR_COEF_W],
+                   "FIR[0][10] beside a CP write in the fill");
+    check_read(RegCp2k + 16'(4 * 10), {19'd0, cp_entry}, "CP_2K[10] written in the fill");
+
+    // High byte of a tap the fill has not reached, then a read of one it has not reached
+    early_tap = {8'hC3, FIR_DEFAULT[150*FIR_COEF_W+:8]};
+    apb_write(RegFir + 16'(256 * 3 + 4 * 3), 32'h0000_C300, 4'h2);
+    fir_model[150] = early_tap;
+    check_fir_read(RegFir + 16'(256 * 3 + 4 * 40), FIR_DEFAULT[187*FIR_COEF_W+:FIR_COEF_W],
+                   "FIR[3][40] read in the fill");
+    check_fir_read(RegFir + 16'(256 * 3 + 4 * 48), late_tap, "FIR[3][48] written in the fill");
+    check_fir_read(RegFir + 16'(256 * 3 + 4 * 3), early_tap, "FIR[3][3] written in the fill");
+
+    // The active sets keep the built-in values until GO
+    read_active_fir();
+    if (fir_table !== FIR_DEFAULT) fail("active FIR sets after the fill differ from the built-in sets");
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
+      check_fir_read(RegFir + 16'(256 * (i / FIR_TAPS) + 4 * (i % FIR_TAPS)), fir_model[i],
+                     $sformatf("FIR[%0d][%0d] after the fill", i / FIR_TAPS, i % FIR_TAPS));
+
+    // COMMIT outside TRACK and LOCKED makes them active at once
+    apb_write(RegCtrl, CtrlCommit);
+    check_active_fir("after COMMIT");
+
+    // GO inside the fill takes effect when the fill ends
+    note("GO during the fill after reset");
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
+      apb_write(RegFir + 16'(256 * (i / FIR_TAPS) + 4 * (i % FIR_TAPS)), {16'd0, ~FIR_DEFAULT[
+                i*FIR_COEF_W+:FIR_COEF_W]});
+    apb_write(RegCtrl, CtrlCommit);
+    idle(300);
+    reset_dut();
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
+      fir_model[i] = FIR_DEFAULT[i*FIR_COEF_W+:FIR_COEF_W];
+    apb_write(RegFir + 16'(256 * 3 + 4 * 48), 32'h0000_005A, 4'h1);
+    fir_model[LastWord] = late_tap;
+    apb_write(RegCtrl, CtrlGo);
+    check_active_fir("after GO in the fill");
+    apb_write(RegCtrl, CtrlAbort);
+  endtask
+
+  task automatic check_active_fir(string when);
+    read_active_fir();
+    for (int i = 0; i < FIR_SETS * FIR_TAPS; i++)
+      if (fir_table[i*FIR_COEF_W+:FIR_COEF_W] !== fir_model[i]) begin
+        fail($sformatf("active FIR[%0d][%0d] = 0x%04h %s, expected 0x%04h", i / FIR_TAPS,
+                       i % FIR_TAPS, fir_table[i*FIR_COEF_W+:FIR_COEF_W], when, fir_model[i]));
+        break;
+      end
   endtask
 
   // Expected steps from the rates
