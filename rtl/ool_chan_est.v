@@ -13,7 +13,10 @@ module ool_chan_est #(
     force_fir_en,
     force_fir,
     doppler_thr,
-    fir_table,
+    fir_rd_en,
+    fir_rd_addr,
+    fir_rd_data,
+    fir_rd_ready,
     meta_table,
     node_table,
     timing_drift,
@@ -127,7 +130,10 @@ module ool_chan_est #(
   input wire force_interp;
   input wire force_fir_en;
   input wire [1:0] force_fir;
-  input wire [FIR_SETS*FIR_SET_W-1:0] fir_table;
+  output wire fir_rd_en;
+  output wire [7:0] fir_rd_addr;
+  input wire [FIR_COEF_W-1:0] fir_rd_data;
+  input wire fir_rd_ready;
   input wire [META_DEPTH*META_W-1:0] meta_table;
   input wire [META_DEPTH*MAX_BRANCHES-1:0] node_table;
   input wire [15:0] timing_drift;
@@ -279,8 +285,12 @@ module ool_chan_est #(
   reg [1:0] pass_guard_reg;
   reg [MAX_BRANCHES-1:0] pass_mask_reg;
   reg [MAX_BRANCHES-1:0] pass_node_reg;
-  reg [FIR_SET_W-1:0] coefs_reg;
+  wire [FIR_SET_W-1:0] fir_taps;
+  wire taps_ready;
+  wire seq_ready;
 
+  // A pass starts once the filter holds its set's taps
+  assign s_pass_ready = seq_ready && taps_ready;
   wire pass_accept = s_pass_valid && s_pass_ready;
 
   always @(posedge clk) begin
@@ -296,12 +306,6 @@ module ool_chan_est #(
       pass_guard_reg <= request_guard;
       pass_mask_reg  <= request_entry[META_VALID_LSB+:MAX_BRANCHES];
       pass_node_reg  <= node_table[s_pass_symbol[3:0]*MAX_BRANCHES+:MAX_BRANCHES];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pass_accept) begin
-      coefs_reg <= fir_table[request_set*FIR_SET_W+:FIR_SET_W];
     end
   end
 
@@ -328,8 +332,8 @@ module ool_chan_est #(
   ) u_seq (
       .clk          (clk),
       .rst          (rst),
-      .s_pass_valid (s_pass_valid),
-      .s_pass_ready (s_pass_ready),
+      .s_pass_valid (s_pass_valid && taps_ready),
+      .s_pass_ready (seq_ready),
       .s_pass_symbol(s_pass_symbol),
       .s_pass_drain (s_pass_drain),
       .pass_pause   (pass_pause),
@@ -501,7 +505,14 @@ module ool_chan_est #(
   ) u_fir (
       .clk          (clk),
       .rst          (rst),
-      .coefs        (coefs_reg),
+      .load_request (s_pass_valid && seq_ready),
+      .load_set     (request_set),
+      .taps_ready   (taps_ready),
+      .taps         (fir_taps),
+      .tap_rd_en    (fir_rd_en),
+      .tap_rd_addr  (fir_rd_addr),
+      .tap_rd_data  (fir_rd_data),
+      .tap_rd_ready (fir_rd_ready),
       .s_col_valid  (col_valid && col_fetch),
       .s_col_branch (col_branch),
       .s_col_ok     (col_ok),
@@ -538,7 +549,7 @@ module ool_chan_est #(
       .pass_start     (plan_start),
       .pass_mode      (pass_mode_reg),
       .pass_cubic     (pass_cubic_reg),
-      .pass_coefs     (coefs_reg),
+      .pass_coefs     (fir_taps),
       .pass_node_mask (pass_node_reg),
       .pass_ended     (pass_ended),
       .s_valid        (fir_valid && fir_beat),

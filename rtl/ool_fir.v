@@ -6,7 +6,14 @@ module ool_fir #(
 ) (
     clk,
     rst,
-    coefs,
+    load_request,
+    load_set,
+    taps_ready,
+    taps,
+    tap_rd_en,
+    tap_rd_addr,
+    tap_rd_data,
+    tap_rd_ready,
     s_col_valid,
     s_col_branch,
     s_col_ok,
@@ -38,7 +45,14 @@ module ool_fir #(
 
   input wire clk;
   input wire rst;
-  input wire [FIR_TAPS*FIR_COEF_W-1:0] coefs;
+  input wire load_request;
+  input wire [1:0] load_set;
+  output wire taps_ready;
+  output wire [FIR_TAPS*FIR_COEF_W-1:0] taps;
+  output wire tap_rd_en;
+  output wire [7:0] tap_rd_addr;
+  input wire [FIR_COEF_W-1:0] tap_rd_data;
+  input wire tap_rd_ready;
   input wire s_col_valid;
   input wire [BRANCH_W-1:0] s_col_branch;
   input wire s_col_ok;
@@ -57,6 +71,72 @@ module ool_fir #(
   output wire [TAG_W-1:0] m_tag;
 
   localparam integer INDEX_W = (NUM_BRANCHES > 1) ? $clog2(NUM_BRANCHES) : 1;
+  localparam integer TAP_INDEX_W = 6;
+  localparam integer LAST_TAP_INT = FIR_TAPS - 1;
+  localparam [TAP_INDEX_W-1:0] LAST_TAP = LAST_TAP_INT[TAP_INDEX_W-1:0];
+
+  // Tap registers, loaded from the active FIR sets one tap per cycle. The load
+  // is abandoned when the sets change under it and starts again once they are
+  // steady, so the registers never hold a mix of two sets.
+  reg [FIR_TAPS*FIR_COEF_W-1:0] taps_reg;
+  reg loading_reg;
+  reg [TAP_INDEX_W-1:0] load_tap_reg;
+  reg [7:0] load_address_reg;
+  reg capture_valid_reg;
+  reg [TAP_INDEX_W-1:0] capture_tap_reg;
+  reg loaded_reg;
+  reg [1:0] loaded_set_reg;
+
+  wire taps_current = loaded_reg & (loaded_set_reg == load_set);
+  wire load_start = load_request & ~taps_current & ~loading_reg & ~capture_valid_reg;
+  wire [7:0] set_base = {1'b0, load_set, 5'd0} + {2'd0, load_set, 4'd0} + {6'd0, load_set};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loading_reg       <= 1'b0;
+      load_tap_reg      <= {TAP_INDEX_W{1'b0}};
+      load_address_reg  <= 8'd0;
+      capture_valid_reg <= 1'b0;
+      loaded_reg        <= 1'b0;
+      loaded_set_reg    <= 2'd0;
+    end else if (!tap_rd_ready) begin
+      loading_reg       <= 1'b0;
+      capture_valid_reg <= 1'b0;
+      loaded_reg        <= 1'b0;
+    end else begin
+      capture_valid_reg <= loading_reg;
+      if (load_start) begin
+        loading_reg      <= 1'b1;
+        load_tap_reg     <= {TAP_INDEX_W{1'b0}};
+        load_address_reg <= set_base;
+        loaded_reg       <= 1'b0;
+        loaded_set_reg   <= load_set;
+      end else if (loading_reg) begin
+        load_tap_reg     <= load_tap_reg + 1'b1;
+        load_address_reg <= load_address_reg + 1'b1;
+        if (load_tap_reg == LAST_TAP) begin
+          loading_reg <= 1'b0;
+        end
+      end
+      if (capture_valid_reg && (capture_tap_reg == LAST_TAP)) begin
+        loaded_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (loading_reg) begin
+      capture_tap_reg <= load_tap_reg;
+    end
+    if (capture_valid_reg && tap_rd_ready) begin
+      taps_reg[capture_tap_reg*FIR_COEF_W+:FIR_COEF_W] <= tap_rd_data;
+    end
+  end
+
+  assign tap_rd_en   = loading_reg & tap_rd_ready;
+  assign tap_rd_addr = load_address_reg;
+  assign taps_ready  = taps_current & tap_rd_ready;
+  assign taps        = taps_reg;
 
   // Column windows per branch, newest at the top
   reg [CELL_W-1:0] window_i_reg[0:NUM_BRANCHES*WINDOW-1];
@@ -166,8 +246,8 @@ module ool_fir #(
 
   always @(posedge clk) begin
     for (position = 0; position < WINDOW; position = position + 1) begin
-      f1_coef_i_reg[position] <= tap(coefs, position, f0_phase_reg);
-      f1_coef_q_reg[position] <= tap(coefs, position, f0_phase_reg);
+      f1_coef_i_reg[position] <= tap(taps_reg, position, f0_phase_reg);
+      f1_coef_q_reg[position] <= tap(taps_reg, position, f0_phase_reg);
     end
   end
 

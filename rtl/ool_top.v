@@ -104,7 +104,10 @@ module ool_top #(
   wire [               9:0] cfg_out_hwm;
   wire [              23:0] cfg_break_timeout;
   wire [      CAPCFG_W-1:0] cfg_capture;
-  wire [FIR_SETS*FIR_TAPS*FIR_COEF_W-1:0] cfg_fir_table;
+  wire                      fir_rd_en;
+  wire [               7:0] fir_rd_addr;
+  wire [    FIR_COEF_W-1:0] fir_rd_data;
+  wire                      fir_rd_ready;
 
   // Tables and carrier map
   wire                      cp_rd_mode;
@@ -716,7 +719,10 @@ module ool_top #(
       .force_fir_en     (cfg_force_fir_en),
       .force_fir        (cfg_force_fir),
       .doppler_thr      (cfg_doppler_thr),
-      .fir_table        (cfg_fir_table),
+      .fir_rd_en        (fir_rd_en),
+      .fir_rd_addr      (fir_rd_addr),
+      .fir_rd_data      (fir_rd_data),
+      .fir_rd_ready     (fir_rd_ready),
       .meta_table       (meta_table),
       .node_table       (node_table),
       .timing_drift     (timing_drift),
@@ -1074,7 +1080,10 @@ module ool_top #(
       .break_timeout      (cfg_break_timeout),
       .capture_cfg        (cfg_capture),
       .capture_status     (capture_status),
-      .fir_table          (cfg_fir_table),
+      .fir_rd_en          (fir_rd_en),
+      .fir_rd_addr        (fir_rd_addr),
+      .fir_rd_data        (fir_rd_data),
+      .fir_rd_ready       (fir_rd_ready),
       .cp_rd_mode         (cp_rd_mode),
       .cp_rd_index        (cp_rd_index),
       .cp_rd_carrier      (cp_rd_carrier),

@@ -46,6 +46,56 @@ module tb_chan_est;
   reg doppler = 1'b0;
   reg [FIR_SETS*FIR_TAPS*FIR_COEF_W-1:0] fir_table;
 
+  // Active FIR sets as the host serves them, one cycle of read latency
+  wire fir_rd_en;
+  wire [7:0] fir_rd_addr;
+  reg [FIR_COEF_W-1:0] fir_rd_data;
+  reg fir_rd_ready = 1'b1;
+  bit fir_busy;
+  int fir_busy_count = 0;
+
+  // Count whole and abandoned tap loads as seen at the read port
+  int tap_loads = 0;
+  int tap_loads_abandoned = 0;
+  int tap_run = 0;
+
+  // With +fir_busy a copy of 260 cycles starts every 3,000 cycles, and every
+  // other load meets one after its twentieth read
+  bit fir_busy_next = 1'b1;
+  int fir_copy_timer = 0;
+
+  always @(posedge clk) begin
+    // A read while the sets are changing returns a wrong tap
+    if (fir_rd_en || !fir_rd_ready)
+      fir_rd_data <= fir_table[fir_rd_addr*FIR_COEF_W+:FIR_COEF_W] ^ {FIR_COEF_W{!fir_rd_ready}};
+    fir_copy_timer <= (fir_copy_timer == 2999) ? 0 : fir_copy_timer + 1;
+    if (fir_busy_count != 0) begin
+      fir_busy_count <= fir_busy_count - 1;
+      fir_rd_ready   <= fir_busy_count == 1;
+    end else if (fir_busy && fir_copy_timer == 0) begin
+      fir_busy_count <= 260;
+      fir_rd_ready   <= 1'b0;
+    end else if (fir_busy && fir_rd_en && tap_run == 19) begin
+      fir_busy_next <= !fir_busy_next;
+      if (fir_busy_next) begin
+        fir_busy_count <= 260;
+        fir_rd_ready   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fir_rd_en) begin
+      tap_run <= tap_run + 1;
+    end else if (tap_run == FIR_TAPS) begin
+      tap_loads <= tap_loads + 1;
+      tap_run   <= 0;
+    end else if (tap_run != 0 && !fir_rd_ready) begin
+      tap_loads_abandoned <= tap_loads_abandoned + 1;
+      tap_run <= 0;
+    end
+  end
+
   // Carrier map with its read latency
   reg [CMAP_W-1:0] cmap_mem[0:(1<<LOG2N_8K)-1];
   wire [CARRIER_W-1:0] cmap_router_addr;
@@ -123,7 +173,10 @@ module tb_chan_est;
       .force_fir_en      (1'b0),
       .force_fir         (2'd0),
       .doppler_thr       ({8'd48, 8'd64}),
-      .fir_table         (fir_table),
+      .fir_rd_en         (fir_rd_en),
+      .fir_rd_addr       (fir_rd_addr),
+      .fir_rd_data       (fir_rd_data),
+      .fir_rd_ready      (fir_rd_ready),
       .meta_table        (meta_table),
       .node_table        (node_table),
       .timing_drift      (timing_drift),
@@ -821,6 +874,7 @@ module tb_chan_est;
     if (!$value$plusargs("root=%s", root)) root = ".";
     cubic = $test$plusargs("cubic");
     doppler = $test$plusargs("doppler");
+    fir_busy = $test$plusargs("fir_busy");
     if (!$value$plusargs("guard=%d", guard_den)) guard_den = GUARD;
     if (!$value$plusargs("doppler_hz=%d", doppler_hz)) doppler_hz = doppler ? 200 : 0;
     if (!$value$plusargs("snr=%f", snr_db)) snr_db = 25.0;
@@ -893,6 +947,9 @@ module tb_chan_est;
     $display("H against the same algorithm without rounding: %.2f dB", 10.0 * $log10
              (float_error_power / float_power));
     $display("model estimate against the true channel %.2f dB", model_error_db);
+    $display("FIR tap loads: %0d whole, %0d abandoned", tap_loads, tap_loads_abandoned);
+    if (tap_loads == 0) fail("no FIR tap load");
+    if (fir_busy && tap_loads_abandoned == 0) fail("no tap load met a change of the active sets");
     if (truth_db > 0.0) begin
       $display("MER estimates within %.2f dB of the truth (limit %.2f dB)", max_truth_db, truth_db);
     end
