@@ -450,14 +450,22 @@ symbol boundary, STATUS.COMMIT_PENDING is set and table writes (TABLE_COUNT
 included) fail. A pending COMMIT takes effect at once if the receiver leaves
 TRACK and LOCKED first.
 
-The CP and TPS lists are held in RAM. An entry reads back undefined until it
-is written, and only entries below their TABLE_COUNT are ever used. When a GO
-or COMMIT takes effect, the FIR sets switch at once, and the lists and
-TABLE_COUNT are copied into the active bank, after which acquisition and the
-carrier map use them. The copy takes 260 clk cycles, and up to 800 while APB
-accesses to the lists go on, because each takes the shadow RAM for a cycle or
-two. Table writes during the copy are accepted and reach only the shadow bank,
-as at any other time.
+The CP and TPS lists and the FIR sets are held in RAM. A list entry reads back
+undefined until it is written, and only entries below their TABLE_COUNT are
+ever used. When a GO or COMMIT takes effect, the lists, the FIR sets and
+TABLE_COUNT are copied into the active bank, after which acquisition, the
+carrier map and the frequency filter use them. The copy takes 260 clk cycles,
+and up to 800 while APB accesses to the tables go on, because each takes the
+shadow RAM for a cycle or two. Table writes during the copy are accepted and
+reach only the shadow bank, as at any other time. A combine pass that would
+start during the copy waits for its end, so every pass accepted after a GO or
+COMMIT takes effect uses the new FIR sets, as does every later pass.
+
+After a core reset the block writes the built-in FIR sets into both banks, one
+tap per cycle. This takes 196 clk cycles, and up to 600 while APB accesses to
+the tables go on. Table accesses meanwhile keep their single wait state: a FIR
+read returns the built-in tap, and a write reaches the shadow bank and is kept.
+A GO or COMMIT in that time takes effect when the sets are written.
 
 From the active lists and the LFSR polynomial and seed the block builds its
 carrier map (continual pilot, TPS and reference sign per carrier) for the

@@ -229,29 +229,45 @@ ool_host decodes APB4 and holds the registers, the counters and the interrupt
 status. ool_host_tables holds the shadowed tables and ool_cmap builds the
 carrier map from them.
 
-The FIR sets and TABLE_COUNT are registers. The CP and TPS lists share 256
-words of 26 bits, the CP entry in [12:0] and the TPS entry in [25:13]: CP 2K at
-words 0 to 63 and CP 8K at 64 to 255, TPS 2K at words 0 to 31 and TPS 8K at 32
-to 127. Three RAMs (ool_ram_sp) hold them.
+TABLE_COUNT is a register. The CP and TPS lists and the four FIR sets share 256
+words of 42 bits, the CP entry in [12:0], the TPS entry in [25:13] and FIR tap
+49 s + t of set s in [41:26]: CP 2K at words 0 to 63 and CP 8K at 64 to 255,
+TPS 2K at words 0 to 31 and TPS 8K at 32 to 127, and the FIR taps at words 0 to
+195. Three RAMs (ool_ram_sp) hold them. u_shadow and u_active are above the
+wrapper's flop limit and map to two 256 x 32 macros each.
 
 =========== ============ =======================================================
 RAM         Words x bits Use
 =========== ============ =======================================================
-u_shadow    256 x 26     Shadow lists, read and written by the APB and read by
-                         the copy
-u_active    256 x 26     Active lists for the carrier-map builder
+u_shadow    256 x 42     Shadow lists and FIR sets, read and written by the APB,
+                         read by the copy
+u_active    256 x 42     Active lists for the carrier-map builder, active FIR
+                         sets for the frequency filter's tap load
 u_search    256 x 13     Active CP list for acquisition (cp_rd_index)
 =========== ============ =======================================================
 
 An APB access reads the shadow word in its setup cycle, so a read returns it
-at decode and a write merges its byte strobes into it and writes it back in
-the completing cycle. GO and COMMIT switch the FIR sets at once and start the
-list copy, one word per cycle, which yields the shadow RAM to the APB. The
-counts switch when the copy ends, and the copy's end starts the map build
-(deferred or not, as the activation was). A list write that arrives before
-the copy has read its word first copies the old word into the active RAMs and
-marks it, so that the copy skips it. Acquisition reads that meet a copy write
-return the previous word.
+at decode and a write merges its byte strobes into its own field and writes
+the whole word back in the completing cycle. GO and COMMIT start the copy, one
+word per cycle, which yields the shadow RAM to the APB. The counts switch when
+the copy ends, and the copy's end starts the map build (deferred or not, as the
+activation was). A table write that arrives before the copy has read its word
+first copies the old word into the active RAMs and marks it, so that the copy
+skips it. Acquisition reads that meet a copy write return the previous word.
+
+The frequency filter reads the active FIR sets through its own port (fir_rd_en,
+fir_rd_addr, with fir_rd_data one cycle later). fir_rd_ready is high while the
+active sets are steady, that is outside the fill and the copy, and only then
+may the filter read. Its reads take the active RAM ahead of the map builder,
+which waits.
+
+The built-in sets (rtl/ool_fir_default.vh) are copied into both RAMs after
+reset rather than kept as a constant table beside them, so the APB, the copy
+and the filter read only the RAMs. The fill writes one word per cycle into
+u_active and, when the APB leaves it free, into u_shadow. An APB write ahead
+of the fill merges into the built-in tap and marks its word, which the fill
+then skips in u_shadow. An APB read of a word the fill has not reached returns
+the built-in tap. A GO or COMMIT during the fill is held until the fill ends.
 
 The map builder holds the next entry of each list in a register and fetches
 the following one after a hit, one read in flight at a time, and waits while
@@ -262,11 +278,13 @@ COUNT0 to COUNT15 count the bits of count_events. COUNT16 counts
 casc_tx_overflow on its own input, so an overflow and a dropped output cell in
 one cycle both count.
 
-Synthesized alone at the slow corner for 360 MHz before placement (the
-synthesis script of make synth with ool_host as top; no make target runs
-this), ool_host has 43,138 cells and 11,304 registers and the worst slack is
-378 ps, in the rate divider. With the lists in flops it had 67,306 cells and
-17,554 registers.
+Synthesized alone at the slow corner for 360 MHz before placement (make
+synth-unit SYNTH_UNIT=ool_host SYNTH_UNIT_LIST="rtl/lib.f rtl/host.f"), ool_host
+has 22,299 cells and 5,107 registers, with 20 RAM macros, and the worst slack
+is 352 ps, in the rate divider. With the FIR sets in flops it had 43,504 cells
+and 11,308 registers, and with the lists in flops as well 67,306 cells and
+17,554 registers. The active CP list for acquisition (u_search, 256 x 13) stays
+below the wrapper's flop limit and takes 12,204 of the cells.
 
 ================== =============================================================
 Test               What it shows
@@ -275,9 +293,10 @@ host_regs          Reset values, read-only and unmapped addresses, byte
                    strobes, all seventeen counters under random simultaneous
                    events, saturation, a clear in the cycle of an event
 host_tables        Shadow and active banks through GO and COMMIT in every
-                   state, a refused write while a COMMIT is pending, and full
-                   and strobed list writes while the list copy runs, which
-                   reach the shadow bank only
+                   state, a refused write while a COMMIT is pending, full and
+                   strobed list writes while the list copy runs, which reach
+                   the shadow bank only, and FIR and list accesses and a GO
+                   during the fill after reset
 host_cmap          The carrier map built from the team's tables in 2K and 8K,
                    across a mode change and a COMMIT
 host_steps         The rate divider's steps and search ranges
