@@ -461,6 +461,8 @@ module tb_top;
   `include "tests_mer.svh"
   `include "tests_corner.svh"
   `include "tests_firmware.svh"
+  `include "tests_tables.svh"
+  `include "tests_soak.svh"
 
   // Test selection
   initial begin
@@ -479,7 +481,8 @@ module tb_top;
     $display("test %s, seed %0d, %0d branches, case %s", test_name, seed, NumBranches, case_name);
 
     tc = new();
-    if (test_name == "apb_regs") tc.load_tables({root, "/dv/tests/cases/tables"});
+    if (test_name == "apb_regs" || test_name == "soak_random")
+      tc.load_tables({root, "/dv/tests/cases/tables"});
     else void'(tc.load(root, case_name));
     sb = new(tc, dump);
     host = new(apb);
@@ -490,7 +493,8 @@ module tb_top;
     fork
       sink.run();
     join_none
-    if (test_name != "apb_regs") adc_model.start({tc.folder, "/adc.hex"}, tc.fs_adc);
+    if (test_name != "apb_regs" && test_name != "soak_random")
+      adc_model.start({tc.folder, "/adc.hex"}, tc.fs_adc);
 
     reset_all();
     if ($test$plusargs("list_rams"))
@@ -517,6 +521,9 @@ module tb_top;
       "mrc_unequal": test_mrc_unequal();
       "firmware": test_firmware();
       "secded": test_secded();
+      "secded_multi": test_secded_multi();
+      "table_commit": test_table_commit();
+      "soak_random": test_soak_random();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -258,3 +258,201 @@
     end
     if (count_events(EventLoss) != 0) tb_error("LOSS during the SECDED test");
   endtask
+
+  // Arm one flip of the next delay-line word written at a carrier, and wait for it
+  task automatic flip_next_write(int carrier, logic [63:0] mask, longint limit, output int ram_id);
+    int flips = ram_flip_id.size();
+    ram_id = -1;
+    ram_arm_address = carrier;
+    ram_arm_mask = mask;
+    ram_arm_pattern = "u_delay_line";
+    while (ram_arm_pattern != "" && cycle < limit) @(posedge clk);
+    if (ram_arm_pattern != "") begin
+      ram_arm_pattern = "";
+      return;
+    end
+    if (ram_flip_id.size() > flips) ram_id = ram_flip_id[$];
+  endtask
+
+  // Uncorrectable delay-line words beside valid branches. An erased contribution leaves the
+  // other branches' sum, so the cell keeps its value and a smaller non-zero CSI, and only a
+  // cell that every branch lost carries ERASURE.
+  task automatic test_secded_multi();
+    bit ok;
+    int measured;
+    int ram_id;
+    int carrier;
+    int first_bit;
+    int second_bit;
+    int doubles = 0;
+    int singles = 0;
+    int hits;
+    int reduced;
+    int erased;
+    int kinds[5] = '{2, 1, 2, 2, 4};
+    int flip_carrier[$];
+    int flip_kind[$];
+    int group_rams[$];
+    longint flip_cycle[$];
+    longint group_first;
+    longint period = tc.symbol_clk();
+    bit pilot[];
+    real mer;
+    real di;
+    real dq;
+    real others;
+    real ratio;
+    int other_count;
+    int tx;
+    logic [31:0] status;
+    logic [63:0] mask;
+    bring_up((1 << tc.branches) - 1);
+    wait_lock(40, ok);
+    if (!ok) return;
+    wait_symbols(2, ok);
+    if (!ok) return;
+
+    // Carriers that are data cells in every pilot phase
+    pilot = new[tc.k_active];
+    foreach (tc.cp_2k[i]) pilot[tc.cp_2k[i]] = 1;
+    foreach (tc.tps_2k[i]) pilot[tc.tps_2k[i]] = 1;
+
+    // Kinds: 1 single-bit error in one branch, 2 double error in one branch, 4 double errors
+    // in every branch's word of one carrier and symbol
+    foreach (kinds[n]) begin
+      do carrier = $urandom_range(tc.k_active - 2, 1);
+      while (pilot[carrier] || carrier % 3 == 0);
+
+      // Find the gap between two symbols' bursts of writes with a flip of no bits
+      flip_next_write(carrier, 64'h0, cycle + 2 * period, ram_id);
+      if (ram_id < 0) begin
+        tb_error($sformatf("no delay-line write at carrier %0d within two symbols", carrier));
+        return;
+      end
+      wait_cycles(period / 2);
+
+      // Flip the next writes of that carrier, one branch or all of them
+      group_first = cycle;
+      group_rams.delete();
+      for (int b = 0; b < (kinds[n] == 4 ? tc.branches : 1); b++) begin
+        first_bit = $urandom_range(38, 0);
+        do second_bit = $urandom_range(38, 0);
+        while (second_bit == first_bit);
+        mask = 64'h1 << first_bit;
+        if (kinds[n] != 1) mask |= 64'h1 << second_bit;
+        flip_next_write(carrier, mask, cycle + 2 * period, ram_id);
+        if (ram_id < 0) begin
+          tb_error($sformatf("no delay-line write at carrier %0d within two symbols", carrier));
+          return;
+        end
+        group_rams.push_back(ram_id);
+        if (kinds[n] == 1) singles++;
+        else doubles++;
+      end
+      if (kinds[n] == 4) begin
+        // Every branch's word of one symbol, so four RAMs within a quarter period
+        foreach (group_rams[i])
+          for (int j = 0; j < i; j++)
+            if (group_rams[i] == group_rams[j])
+              tb_error($sformatf("flips %0d and %0d hit the same RAM", j, i));
+        if (ram_flip_time[$] - ram_flip_time[$-tc.branches+1] > 0.25 * period * 2.0 * 1.389)
+          tb_error("the flips of every branch did not land in one symbol");
+      end
+      flip_carrier.push_back(carrier);
+      flip_kind.push_back(kinds[n]);
+      flip_cycle.push_back(group_first);
+      $display("secded_multi: %s at carrier %0d from cycle %0d (RAM %s)",
+               kinds[n] == 1 ? "single-bit error in one branch" :
+               kinds[n] == 2 ? "double error in one branch" : "double errors in every branch",
+               carrier, group_first, ram_names[ram_id]);
+      wait_cycles(period);
+    end
+
+    // Let the corrupted symbols leave
+    wait_symbols(10, ok);
+    service_irq(status);
+    mer = sb.measure(1, 0, 0, measured);
+    $display("secded_multi: MER %.2f dB over %0d symbols", mer, measured);
+    check_counter(CountSecdedCorrected, singles, "SECDED corrected");
+    check_counter(CountSecdedUncorrectable, doubles, "SECDED uncorrectable");
+    if (!irq_seen[IrqSecded]) tb_error("no SECDED interrupt");
+
+    // Only the carrier that every branch lost is erased
+    foreach (sb.done_index[d])
+      for (int n = sb.done_first[d]; n < sb.done_first[d] + sb.done_count[d]; n++) begin
+        if (!(sb.cell_flags[n] & FlagErasure)) continue;
+        hits = 0;
+        foreach (flip_carrier[f])
+          if (flip_kind[f] == 4 && flip_carrier[f] == sb.cell_carrier[n] &&
+              sb.done_start_cycle[d] > flip_cycle[f] + 5 * period &&
+              sb.done_start_cycle[d] < flip_cycle[f] + 11 * period)
+            hits++;
+        $display("secded_multi: erased cell symbol %0d carrier %0d", sb.done_index[d],
+                 sb.cell_carrier[n]);
+        if (hits == 0)
+          tb_error($sformatf("symbol %0d carrier %0d erased, but a branch still had its word",
+                             sb.done_index[d], sb.cell_carrier[n]));
+      end
+
+    // Each flipped carrier in the symbols that can read the flipped words. Exactly one of
+    // them reads them, and a lost branch of four equal ones leaves three quarters of the CSI.
+    foreach (flip_carrier[f]) begin
+      reduced = 0;
+      erased = 0;
+      foreach (sb.done_index[d]) begin
+        if (sb.done_start_cycle[d] <= flip_cycle[f] + 5 * period ||
+            sb.done_start_cycle[d] >= flip_cycle[f] + 11 * period)
+          continue;
+        others = 0.0;
+        other_count = 0;
+        for (int n = sb.done_first[d]; n < sb.done_first[d] + sb.done_count[d]; n++)
+          if (sb.cell_carrier[n] != flip_carrier[f]) begin
+            others += sb.cell_csi[n];
+            other_count++;
+          end
+        for (int n = sb.done_first[d]; n < sb.done_first[d] + sb.done_count[d]; n++) begin
+          if (sb.cell_carrier[n] != flip_carrier[f]) continue;
+          tx = sb.to_tx(sb.done_index[d]);
+          di = sb.cell_i[n] / 4096.0 - tc.tx_i[tc.tx_offset[tx] + flip_carrier[f]] / 4096.0;
+          dq = sb.cell_q[n] / 4096.0 - tc.tx_q[tc.tx_offset[tx] + flip_carrier[f]] / 4096.0;
+          ratio = other_count > 0 && others > 0.0 ? sb.cell_csi[n] / (others / other_count) : 0.0;
+          $display("secded_multi: symbol %0d carrier %0d (kind %0d): CSI %0d, %.2f of the symbol's mean, error %.3f, flags %0d",
+                   sb.done_index[d], flip_carrier[f], flip_kind[f], sb.cell_csi[n], ratio,
+                   $sqrt(di * di + dq * dq), sb.cell_flags[n]);
+          if (sb.cell_csi[n] == 0) begin
+            erased++;
+            continue;
+          end
+          if (di * di + dq * dq > 0.1)
+            tb_error($sformatf("symbol %0d carrier %0d is %.3f from the cell sent",
+                               sb.done_index[d], flip_carrier[f], $sqrt(di * di + dq * dq)));
+          if (ratio < 0.60)
+            tb_error($sformatf("symbol %0d carrier %0d: CSI %.2f of the mean, below three branches' share",
+                               sb.done_index[d], flip_carrier[f], ratio));
+          else if (ratio < 0.90) reduced++;
+        end
+      end
+      $display("secded_multi: carrier %0d (kind %0d): %0d cells with reduced CSI, %0d erased",
+               flip_carrier[f], flip_kind[f], reduced, erased);
+      case (flip_kind[f])
+        1:
+        if (reduced != 0 || erased != 0)
+          tb_error($sformatf("carrier %0d: a corrected error reduced %0d and erased %0d cells",
+                             flip_carrier[f], reduced, erased));
+        2: begin
+          if (erased != 0)
+            tb_error($sformatf("carrier %0d erased, though three branches contributed",
+                               flip_carrier[f]));
+          if (reduced != 1)
+            tb_error($sformatf("carrier %0d: %0d cells lost one branch's share of CSI, expected 1",
+                               flip_carrier[f], reduced));
+        end
+        default:
+        if (erased != 1 || reduced != 0)
+          tb_error($sformatf("carrier %0d: %0d cells erased and %0d reduced, expected one erased",
+                             flip_carrier[f], erased, reduced));
+      endcase
+    end
+    read_history();
+    if (count_events(EventLoss) != 0) tb_error("LOSS during the SECDED test");
+  endtask
