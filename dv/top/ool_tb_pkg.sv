@@ -106,6 +106,7 @@ package ool_tb_pkg;
   localparam int CountSecdedCorrected = 9;
   localparam int CountSecdedUncorrectable = 10;
   localparam int CountSampleBreak = 12;
+  localparam int CountTpsOverflow = 13;
   localparam int CountOutOverflow = 14;
   localparam int CountCascDuplicate = 15;
   localparam int CountCascTxOverflow = 16;

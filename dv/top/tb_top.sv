@@ -522,6 +522,7 @@ module tb_top;
       "firmware": test_firmware();
       "secded": test_secded();
       "secded_multi": test_secded_multi();
+      "tps_overflow": test_tps_overflow();
       "table_commit": test_table_commit();
       "soak_random": test_soak_random();
       default: tb_error($sformatf("unknown test '%s'", test_name));

@@ -456,3 +456,104 @@
     read_history();
     if (count_events(EventLoss) != 0) tb_error("LOSS during the SECDED test");
   endtask
+
+  // TPS FIFO left unread while LOCKED: once 64 entries are held, every new entry is
+  // discarded and counted, and the held ones are the oldest
+  task automatic test_tps_overflow();
+    bit ok;
+    int measured;
+    int held[$];
+    int held_bit[$];
+    int next_index = -1;
+    int discarded;
+    int tx;
+    int wrong = 0;
+    int compared = 0;
+    real mer;
+    longint limit;
+    logic [31:0] status;
+    logic [31:0] entry;
+    logic [31:0] value;
+    bring_up(1);
+    wait_lock(40, ok);
+    if (!ok) return;
+
+    // Empty the FIFO and clear the count, so that every entry from here on is from LOCKED
+    for (int n = 0; n < 70; n++) begin
+      host.read(RegTps, entry);
+      if (!entry[31]) break;
+    end
+    host.write(counter_address(CountTpsOverflow), 0);
+    host.write(RegIrqStatus, 1 << IrqTpsOverflow);
+    irq_seen = 0;
+    $display("tps_overflow: FIFO emptied at cycle %0d, now left unread", cycle);
+
+    // Wait for the overflow interrupt, then a few symbols more
+    limit = cycle + 72 * tc.symbol_clk();
+    status = 0;
+    while (!status[IrqTpsOverflow] && cycle < limit) begin
+      wait_symbols(1, ok);
+      if (!ok) return;
+      if (irq === 1'b1) service_irq(status);
+    end
+    if (!status[IrqTpsOverflow]) begin
+      tb_error("no TPS_OVERFLOW interrupt within 72 symbols of the FIFO left unread");
+      return;
+    end
+    $display("tps_overflow: TPS_OVERFLOW at cycle %0d", cycle);
+    wait_symbols(3, ok);
+    if (!ok) return;
+    host.check(RegTpsLevel, 64, 32'h7F, "TPS_LEVEL with the FIFO full");
+
+    // Pop the held entries: 64 consecutive symbols, then empty
+    for (int n = 0; n < 66; n++) begin
+      host.read(RegTps, entry);
+      if (!entry[31]) break;
+      held.push_back(int'(entry[15:0]));
+      held_bit.push_back(int'(entry[16]));
+    end
+    host.read(counter_address(CountTpsOverflow), value);
+    discarded = int'(value[15:0]);
+    $display("tps_overflow: %0d entries held, symbols %0d to %0d, COUNT13 %0d", held.size(),
+             held.size() ? held[0] : -1, held.size() ? held[$] : -1, discarded);
+    if (held.size() != 64) tb_error($sformatf("%0d entries popped from a full FIFO", held.size()));
+    foreach (held[i])
+      if (i > 0 && held[i] != ((held[i-1] + 1) & 16'hFFFF))
+        tb_error($sformatf("held entry %0d is symbol %0d after symbol %0d", i, held[i],
+                           held[i-1]));
+    host.check(RegTpsLevel, 0, 32'h7F, "TPS_LEVEL after the FIFO was emptied");
+    if (discarded < 3) tb_error($sformatf("COUNT13 is %0d after at least three full symbols", discarded));
+
+    // The next entry kept follows the discarded ones
+    limit = cycle + 3 * tc.symbol_clk();
+    entry = 0;
+    while (!entry[31] && cycle < limit) begin
+      wait_cycles(tc.symbol_clk() / 8);
+      host.read(RegTps, entry);
+    end
+    if (!entry[31]) tb_error("no TPS entry within three symbols of emptying the FIFO");
+    else if (held.size() != 0) begin
+      next_index = int'(entry[15:0]);
+      $display("tps_overflow: next entry symbol %0d, so %0d discarded", next_index,
+               ((next_index - held[$] - 1) & 16'hFFFF));
+      if (((next_index - held[$] - 1) & 16'hFFFF) != discarded)
+        tb_error($sformatf("entries from symbol %0d to %0d are missing, but COUNT13 is %0d",
+                           held[$] + 1, next_index - 1, discarded));
+    end
+    if (!irq_seen[IrqTpsOverflow]) tb_error("TPS_OVERFLOW interrupt not seen");
+
+    // The held decisions are the bits sent
+    mer = sb.measure(0, 0, 0, measured);
+    foreach (held[i]) begin
+      tx = sb.to_tx(held[i]);
+      if (tx <= 0 || tx >= tc.n_symbols || (tx + tc.first_symbol) % 68 == 0) continue;
+      compared++;
+      if (held_bit[i] != tc.tps_bit[tx]) wrong++;
+    end
+    $display("tps_overflow: %0d held decisions compared, %0d wrong, MER %.2f dB", compared,
+             wrong, mer);
+    if (compared < 32) tb_error($sformatf("only %0d held TPS decisions to compare", compared));
+    if (wrong != 0) tb_error($sformatf("%0d of %0d held TPS decisions wrong", wrong, compared));
+    read_history();
+    if (count_events(EventLoss) != 0) tb_error("LOSS while the TPS FIFO was full");
+  endtask
