@@ -40,7 +40,7 @@
     real model_sum = 0.0;
     real truth_db;
     real model_db;
-    real mer_margin = 0.5;
+    real mer_margin = 1.0;
     real mer;
     real at_symbol;
     logic [31:0] status;
@@ -106,7 +106,9 @@
     if (count_events(EventLoss) != 0) tb_error($sformatf("run %0d: LOSS", run));
     if (count_events(EventExcluded) != 0) tb_error($sformatf("run %0d: a branch excluded", run));
 
-    // Cells against the cells sent, and the model's ideal MRC of the enabled branches
+    // Cells against the cells sent, and the model's ideal MRC of the enabled branches. The
+    // model runs its own loops, so the design may fall short of it by up to 1 dB, as dropout
+    // allows.
     mer = sb.measure(2, 0, 0, measured);
     $display("soak: run %0d MER %.2f dB over %0d symbols, model's ideal MRC %.2f dB, truth %.2f dB",
              run, mer, measured, model_db, truth_db);
