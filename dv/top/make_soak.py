@@ -28,6 +28,8 @@ def read_ranges(test):
     parser.add_argument("--sfo", type=float, default=150.0, help="largest clock offset in ppm")
     parser.add_argument("--ready", default="1000", help="sink ready fractions in per mille")
     parser.add_argument("--branches", type=int, default=4)
+    parser.add_argument("--dropout", default="28:3",
+                        help="first symbol and length of the dropout of one enabled branch")
     text = (ROOT / "dv" / "tests" / "cases" / f"{test}.args").read_text()
     return parser.parse_args(shlex.split(text))
 
@@ -44,6 +46,16 @@ def draw(ranges, rng):
                "--sfo", f"{rng.uniform(-ranges.sfo, ranges.sfo):.1f}",
                "--symbols", str(ranges.symbols), "--seed", str(rng.randrange(1, 1 << 20))]
     settings = {"soak_mask": mask, "soak_ready_permille": int(rng.choice(ranges.ready.split(",")))}
+
+    # With two branches or more enabled, one of them drops out for a few symbols
+    enabled = [b for b in range(ranges.branches) if mask >> b & 1]
+    first, count = (int(v) for v in ranges.dropout.split(":"))
+    settings["soak_dead"] = -1
+    if len(enabled) >= 2:
+        settings["soak_dead"] = rng.choice(enabled)
+        options += ["--dropout", f"{settings['soak_dead']}:{first}:{count}"]
+    settings["soak_dead_first"] = first
+    settings["soak_dead_count"] = count
     return options, settings
 
 
