@@ -30,6 +30,9 @@ def read_ranges(test):
     parser.add_argument("--branches", type=int, default=4)
     parser.add_argument("--dropout", default="28:3",
                         help="first symbol and length of the dropout of one enabled branch")
+    parser.add_argument("--fixed-run", action="append", default=[],
+                        help="a run given in full, 'mask=M ready=R :: generator options', "
+                             "before the drawn ones")
     text = (ROOT / "dv" / "tests" / "cases" / f"{test}.args").read_text()
     return parser.parse_args(shlex.split(text))
 
@@ -57,6 +60,15 @@ def draw(ranges, rng):
     settings["soak_dead_first"] = first
     settings["soak_dead_count"] = count
     return options, settings
+
+
+def fixed_run(text):
+    """Generator options and testbench settings of a run given in full."""
+    head, _, tail = text.partition("::")
+    fields = dict(word.split("=", 1) for word in head.split())
+    settings = {"soak_mask": int(fields["mask"]), "soak_ready_permille": int(fields["ready"]),
+                "soak_dead": -1, "soak_dead_first": 0, "soak_dead_count": 0}
+    return shlex.split(tail), settings
 
 
 def make_run(folder, options, settings):
@@ -103,11 +115,12 @@ def main():
     rng = random.Random(f"{args.test}:{args.seed}")
     top = ROOT / "build" / "cases" / (args.test if args.seed == 1 else f"{args.test}_s{args.seed}")
     top.mkdir(parents=True, exist_ok=True)
-    for run in range(ranges.runs):
-        options, settings = draw(ranges, rng)
+    runs = [fixed_run(text) for text in ranges.fixed_run]
+    runs += [draw(ranges, rng) for _ in range(ranges.runs)]
+    for run, (options, settings) in enumerate(runs):
         make_run(top / f"run{run}", options, settings)
-    (top / "runs.txt").write_text(f"{ranges.runs}\n")
-    print(f"soak: {ranges.runs} runs ready in {top}")
+    (top / "runs.txt").write_text(f"{len(runs)}\n")
+    print(f"soak: {len(runs)} runs ready in {top}")
     return 0
 
 

@@ -481,7 +481,7 @@ module tb_top;
     $display("test %s, seed %0d, %0d branches, case %s", test_name, seed, NumBranches, case_name);
 
     tc = new();
-    if (test_name == "apb_regs" || test_name == "soak_random")
+    if (test_name == "apb_regs" || test_name == "soak_random" || test_name == "soak_pinned")
       tc.load_tables({root, "/dv/tests/cases/tables"});
     else void'(tc.load(root, case_name));
     sb = new(tc, dump);
@@ -493,7 +493,7 @@ module tb_top;
     fork
       sink.run();
     join_none
-    if (test_name != "apb_regs" && test_name != "soak_random")
+    if (test_name != "apb_regs" && test_name != "soak_random" && test_name != "soak_pinned")
       adc_model.start({tc.folder, "/adc.hex"}, tc.fs_adc);
 
     reset_all();
@@ -524,7 +524,7 @@ module tb_top;
       "secded_multi": test_secded_multi();
       "tps_overflow": test_tps_overflow();
       "table_commit": test_table_commit();
-      "soak_random": test_soak_random();
+      "soak_random", "soak_pinned": test_soak_random();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();
