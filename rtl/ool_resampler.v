@@ -49,10 +49,8 @@ module ool_resampler #(
   output wire m_blank;
   output wire [SAMPLE_CNT_W-1:0] m_count;
 
-  localparam integer NB_SLOTS = 1 << BRANCH_W;
   localparam integer LAST_INDEX = NB - 1;
-  localparam [BRANCH_W:0] LAST_SLOT = LAST_INDEX[BRANCH_W:0];
-  localparam [NB-1:0] FIRST_BRANCH = 1;
+  localparam [BRANCH_W-1:0] LAST_BRANCH = LAST_INDEX[BRANCH_W-1:0];
   localparam integer DATA_W = 18;
   localparam integer DATA_FRAC = 4;
   localparam integer SINE_ADDR_W = 10;
@@ -66,26 +64,30 @@ module ool_resampler #(
   localparam integer PHASE_ACC_W = ACC_FRAC + 3;
   localparam integer HB_TAPS = 39;
   localparam integer FILL_W = 6;
+  localparam integer GRID_W = 2;
+
+  // Beat queue: sixteen entries hold a full bridge FIFO drained at its fastest pace
+  localparam integer QUEUE_LOG2 = 4;
+  localparam integer QUEUE_DEPTH = 1 << QUEUE_LOG2;
+  localparam integer ENTRY_SAMPLES = 0;
+  localparam integer ENTRY_BLANK = ENTRY_SAMPLES + NB * ADC_W;
+  localparam integer ENTRY_PHASE = ENTRY_BLANK + NB;
+  localparam integer ENTRY_MU = ENTRY_PHASE + NB * PHASE_W;
+  localparam integer ENTRY_FARROW = ENTRY_MU + MU_W;
+  localparam integer ENTRY_EMIT = ENTRY_FARROW + 1;
+  localparam integer ENTRY_W = ENTRY_EMIT + 1;
 
   integer k;
 
   // ---------------------------------------------------------------------
-  // Beat capture and the common fractional-phase accumulator
+  // Beat arrival: common fractional-phase accumulator and NCO phases
   // ---------------------------------------------------------------------
 
-  reg [NB*ADC_W-1:0] beat_samples_reg;
-  reg [NB-1:0] beat_blank_reg;
-  reg [BRANCH_W:0] slot_reg;
-  reg slot_active_reg;
-  reg [NB-1:0] phase_enable_reg;
-  reg beat_farrow_reg;
-  reg beat_hb_push_reg;
-  reg beat_hb_emit_reg;
-  reg [MU_W-1:0] beat_mu_reg;
   reg [PHASE_ACC_W-1:0] time_reg;
   reg [FARROW_FILL_W-1:0] farrow_fill_reg;
   reg [FILL_W-1:0] hb_fill_reg;
   reg hb_phase_reg;
+  reg [NCO_W-1:0] phase_reg[0:NB-1];
 
   localparam [PHASE_ACC_W-1:0] ONE = {
     {(PHASE_ACC_W - ACC_FRAC - 1) {1'b0}}, 1'b1, {ACC_FRAC{1'b0}}
@@ -109,178 +111,208 @@ module ool_resampler #(
 
   always @(posedge clk) begin
     if (rst) begin
-      slot_active_reg  <= 1'b0;
-      slot_reg         <= {(BRANCH_W + 1) {1'b0}};
-      phase_enable_reg <= {NB{1'b0}};
-      time_reg         <= ONE;
-      farrow_fill_reg  <= {FARROW_FILL_W{1'b0}};
-      hb_fill_reg      <= {FILL_W{1'b0}};
-      hb_phase_reg     <= 1'b0;
-    end else begin
-      if (s_valid) begin
-        slot_active_reg  <= 1'b1;
-        slot_reg         <= {(BRANCH_W + 1) {1'b0}};
-        phase_enable_reg <= FIRST_BRANCH;
-        time_reg         <= time_next;
-        farrow_fill_reg  <= farrow_fill_next;
-        hb_fill_reg      <= hb_fill_next;
-        hb_phase_reg     <= farrow_emit ? !hb_phase_base : hb_phase_base;
-      end else if (slot_active_reg) begin
-        slot_reg         <= slot_reg + 1'b1;
-        slot_active_reg  <= slot_reg != LAST_SLOT;
-        phase_enable_reg <= phase_enable_reg << 1;
+      time_reg        <= ONE;
+      farrow_fill_reg <= {FARROW_FILL_W{1'b0}};
+      hb_fill_reg     <= {FILL_W{1'b0}};
+      hb_phase_reg    <= 1'b0;
+      for (k = 0; k < NB; k = k + 1) begin
+        phase_reg[k] <= {NCO_W{1'b0}};
+      end
+    end else if (s_valid) begin
+      time_reg        <= time_next;
+      farrow_fill_reg <= farrow_fill_next;
+      hb_fill_reg     <= hb_fill_next;
+      hb_phase_reg    <= farrow_emit ? !hb_phase_base : hb_phase_base;
+      for (k = 0; k < NB; k = k + 1) begin
+        phase_reg[k] <= phase_reg[k] + nco_freq[k*NCO_W+:NCO_W];
       end
     end
   end
 
   // The fraction minus one half is the Farrow variable
-  always @(posedge clk) begin
-    if (s_valid) begin
-      beat_samples_reg <= s_samples;
-      beat_blank_reg   <= s_blank;
-      beat_farrow_reg  <= farrow_emit;
-      beat_hb_push_reg <= farrow_emit;
-      beat_hb_emit_reg <= hb_emit;
-      beat_mu_reg      <= {~time_fraction[ACC_FRAC-1], time_fraction[ACC_FRAC-2-:MU_W-1]};
+  reg [ENTRY_W-1:0] entry;
+
+  always @(*) begin
+    entry = {ENTRY_W{1'b0}};
+    entry[ENTRY_SAMPLES+:NB*ADC_W] = s_samples;
+    entry[ENTRY_BLANK+:NB] = s_blank;
+    for (k = 0; k < NB; k = k + 1) begin
+      entry[ENTRY_PHASE+k*PHASE_W+:PHASE_W] = phase_reg[k][NCO_W-1-:PHASE_W];
     end
+    entry[ENTRY_MU+:MU_W] = {~time_fraction[ACC_FRAC-1], time_fraction[ACC_FRAC-2-:MU_W-1]};
+    entry[ENTRY_FARROW] = farrow_emit;
+    entry[ENTRY_EMIT] = hb_emit;
   end
 
-  wire [BRANCH_W-1:0] slot_branch = slot_reg[BRANCH_W-1:0];
-
   // ---------------------------------------------------------------------
-  // NCO and mixer, one branch per cycle
+  // Beat queue
   // ---------------------------------------------------------------------
 
-  reg [NCO_W-1:0] phase_reg[0:NB_SLOTS-1];
-  reg n1_valid_reg;
-  reg [BRANCH_W-1:0] n1_branch_reg;
-  reg signed [ADC_W-1:0] n1_x_reg;
-  reg n1_blank_reg;
-  reg n1_sin_negative_reg;
-  reg n1_cos_negative_reg;
+  reg [ENTRY_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
+  reg [QUEUE_LOG2-1:0] queue_write_reg;
+  reg [QUEUE_LOG2-1:0] queue_read_reg;
+  reg [QUEUE_LOG2:0] queue_count_reg;
+  reg [GRID_W-1:0] grid_reg;
+  reg [BRANCH_W-1:0] issue_branch_reg;
 
-  // Give every branch its own phase adder, enabled by a one-hot register that
-  // follows the slot, so no branch select sits ahead of the carry chain
-  wire [NCO_W-1:0] phase_next[0:NB-1];
+  wire queue_empty = queue_count_reg == {(QUEUE_LOG2 + 1) {1'b0}};
+  // The checker asserts that a full queue never takes a beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_full = queue_count_reg == QUEUE_DEPTH[QUEUE_LOG2:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire issue = (grid_reg == {GRID_W{1'b0}}) && !queue_empty;
+  wire queue_pop = issue && (issue_branch_reg == LAST_BRANCH);
+  wire [ENTRY_W-1:0] head = queue_reg[queue_read_reg];
+  wire [NB-1:0] head_blank = head[ENTRY_BLANK+:NB];
+  wire [ADC_W-1:0] head_x[0:NB-1];
+  wire [PHASE_W-1:0] head_phase[0:NB-1];
 
   genvar branch;
   generate
-    for (branch = 0; branch < NB; branch = branch + 1) begin : g_phase
-      assign phase_next[branch] = phase_reg[branch] + nco_freq[branch*NCO_W+:NCO_W];
+    for (branch = 0; branch < NB; branch = branch + 1) begin : g_head
+      assign head_x[branch]     = head[ENTRY_SAMPLES+branch*ADC_W+:ADC_W];
+      assign head_phase[branch] = head[ENTRY_PHASE+branch*PHASE_W+:PHASE_W];
     end
   endgenerate
 
-  // Look up the quadrant-folded sine and cosine of the slot's phase
-  wire [PHASE_W-1:0] sin_phase = phase_reg[slot_branch][NCO_W-1-:PHASE_W];
+  always @(posedge clk) begin
+    if (s_valid) begin
+      queue_reg[queue_write_reg] <= entry;
+    end
+  end
+
+  // Slots start on a fixed four-cycle grid, so every shared unit sees each
+  // slot at the same phase however the beats are spaced
+  always @(posedge clk) begin
+    if (rst) begin
+      queue_write_reg  <= {QUEUE_LOG2{1'b0}};
+      queue_read_reg   <= {QUEUE_LOG2{1'b0}};
+      queue_count_reg  <= {(QUEUE_LOG2 + 1) {1'b0}};
+      grid_reg         <= {GRID_W{1'b0}};
+      issue_branch_reg <= {BRANCH_W{1'b0}};
+    end else begin
+      grid_reg <= grid_reg + 1'b1;
+      if (s_valid) begin
+        queue_write_reg <= queue_write_reg + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_reg <= queue_read_reg + 1'b1;
+      end
+      queue_count_reg <= queue_count_reg + {{QUEUE_LOG2{1'b0}}, s_valid} -
+          {{QUEUE_LOG2{1'b0}}, queue_pop};
+      if (issue) begin
+        issue_branch_reg <= queue_pop ? {BRANCH_W{1'b0}} : issue_branch_reg + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // NCO and mixer: one sine table and one multiplier, two uses a slot
+  // ---------------------------------------------------------------------
+
+  reg issue_valid_reg;
+  reg [BRANCH_W-1:0] issue_branch_copy_reg;
+  reg signed [ADC_W-1:0] issue_x_reg;
+  reg issue_blank_reg;
+  reg [PHASE_W-1:0] issue_phase_reg;
+  reg [MU_W-1:0] issue_mu_reg;
+  reg issue_farrow_reg;
+  reg issue_emit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_valid_reg <= 1'b0;
+    end else if (grid_reg == {GRID_W{1'b0}}) begin
+      issue_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      issue_branch_copy_reg <= issue_branch_reg;
+      issue_x_reg           <= head_x[issue_branch_reg];
+      issue_blank_reg       <= head_blank[issue_branch_reg];
+      issue_phase_reg       <= head_phase[issue_branch_reg];
+      issue_mu_reg          <= head[ENTRY_MU+:MU_W];
+      issue_farrow_reg      <= head[ENTRY_FARROW];
+      issue_emit_reg        <= head[ENTRY_EMIT];
+    end
+  end
+
+  // Look up the cosine on slot cycle 1 and the sine on slot cycle 2
+  wire [PHASE_W-1:0] sin_phase = issue_phase_reg;
   wire [PHASE_W-1:0] cos_phase = sin_phase + (1 << SINE_ADDR_W);
   wire [SINE_ADDR_W-1:0] sin_addr = sin_phase[SINE_ADDR_W] ?
       ~sin_phase[SINE_ADDR_W-1:0] : sin_phase[SINE_ADDR_W-1:0];
   wire [SINE_ADDR_W-1:0] cos_addr = cos_phase[SINE_ADDR_W] ?
       ~cos_phase[SINE_ADDR_W-1:0] : cos_phase[SINE_ADDR_W-1:0];
-  wire [SINE_W-2:0] sin_magnitude;
-  wire [SINE_W-2:0] cos_magnitude;
+  wire look_up_sine = grid_reg == 2'd2;
+  wire [SINE_W-2:0] magnitude;
 
-  ool_resampler_sine u_sin_rom (
+  ool_resampler_sine u_sine_rom (
       .clk (clk),
-      .addr(sin_addr),
-      .data(sin_magnitude)
+      .addr(look_up_sine ? sin_addr : cos_addr),
+      .data(magnitude)
   );
-
-  ool_resampler_sine u_cos_rom (
-      .clk (clk),
-      .addr(cos_addr),
-      .data(cos_magnitude)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      for (k = 0; k < NB_SLOTS; k = k + 1) begin
-        phase_reg[k] <= {NCO_W{1'b0}};
-      end
-      n1_valid_reg <= 1'b0;
-    end else begin
-      n1_valid_reg <= slot_active_reg;
-      for (k = 0; k < NB; k = k + 1) begin
-        if (phase_enable_reg[k]) begin
-          phase_reg[k] <= phase_next[k];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    n1_branch_reg       <= slot_branch;
-    n1_x_reg            <= beat_samples_reg[slot_branch*ADC_W+:ADC_W];
-    n1_blank_reg        <= beat_blank_reg[slot_branch];
-    n1_sin_negative_reg <= sin_phase[PHASE_W-1];
-    n1_cos_negative_reg <= cos_phase[PHASE_W-1];
-  end
 
   // Apply the quadrant signs: I = x cos, Q = -x sin
-  reg n2_valid_reg;
-  reg [BRANCH_W-1:0] n2_branch_reg;
-  reg signed [ADC_W-1:0] n2_x_reg;
-  reg n2_blank_reg;
-  reg signed [SINE_W-1:0] n2_cos_reg;
-  reg signed [SINE_W-1:0] n2_msin_reg;
+  reg signed [SINE_W-1:0] trig_reg;
+  reg signed [ADC_W+SINE_W-1:0] product_reg;
+  reg signed [ADC_W+SINE_W-1:0] product_i_reg;
 
-  wire signed [SINE_W-1:0] cos_signed = {1'b0, cos_magnitude};
-  wire signed [SINE_W-1:0] sin_signed = {1'b0, sin_magnitude};
+  wire signed [SINE_W-1:0] magnitude_signed = {1'b0, magnitude};
 
   always @(posedge clk) begin
-    if (rst) begin
-      n2_valid_reg <= 1'b0;
+    if (grid_reg == 2'd2) begin
+      trig_reg <= cos_phase[PHASE_W-1] ? -magnitude_signed : magnitude_signed;
     end else begin
-      n2_valid_reg <= n1_valid_reg;
+      trig_reg <= sin_phase[PHASE_W-1] ? magnitude_signed : -magnitude_signed;
     end
-  end
-
-  always @(posedge clk) begin
-    n2_branch_reg <= n1_branch_reg;
-    n2_x_reg      <= n1_x_reg;
-    n2_blank_reg  <= n1_blank_reg;
-    n2_cos_reg    <= n1_cos_negative_reg ? -cos_signed : cos_signed;
-    n2_msin_reg   <= n1_sin_negative_reg ? sin_signed : -sin_signed;
-  end
-
-  // Multiply
-  reg n3_valid_reg;
-  reg [BRANCH_W-1:0] n3_branch_reg;
-  reg n3_blank_reg;
-  reg signed [ADC_W+SINE_W-1:0] n3_i_reg;
-  reg signed [ADC_W+SINE_W-1:0] n3_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      n3_valid_reg <= 1'b0;
-    end else begin
-      n3_valid_reg <= n2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    n3_branch_reg <= n2_branch_reg;
-    n3_blank_reg  <= n2_blank_reg;
-    n3_i_reg      <= n2_x_reg * n2_cos_reg;
-    n3_q_reg      <= n2_x_reg * n2_msin_reg;
+    product_reg   <= issue_x_reg * trig_reg;
+    product_i_reg <= product_reg;
   end
 
   // Scale to twice the input with DATA_FRAC fraction bits, so the wanted tone has unity gain
   wire signed [ADC_W+SINE_W-1:0] round_mix = 1 <<< (MIX_SHIFT - 1);
   // The mixer product has headroom above DATA_W that a unity-gain tone never reaches
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ADC_W+SINE_W-1:0] mix_i_full = (n3_i_reg + round_mix) >>> MIX_SHIFT;
-  wire signed [ADC_W+SINE_W-1:0] mix_q_full = (n3_q_reg + round_mix) >>> MIX_SHIFT;
+  wire signed [ADC_W+SINE_W-1:0] mix_i_full = (product_i_reg + round_mix) >>> MIX_SHIFT;
+  wire signed [ADC_W+SINE_W-1:0] mix_q_full = (product_reg + round_mix) >>> MIX_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DATA_W-1:0] mix_i = mix_i_full[DATA_W-1:0];
   wire signed [DATA_W-1:0] mix_q = mix_q_full[DATA_W-1:0];
+
+  // Hand the slot on at its end, when the mixed pair is ready one cycle later
+  reg mixed_valid_reg;
+  reg [BRANCH_W-1:0] mixed_branch_reg;
+  reg mixed_blank_reg;
+  reg [MU_W-1:0] mixed_mu_reg;
+  reg mixed_farrow_reg;
+  reg mixed_emit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mixed_valid_reg <= 1'b0;
+    end else if (grid_reg == {GRID_W{1'b0}}) begin
+      mixed_valid_reg <= issue_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grid_reg == {GRID_W{1'b0}}) begin
+      mixed_branch_reg <= issue_branch_copy_reg;
+      mixed_blank_reg  <= issue_blank_reg;
+      mixed_mu_reg     <= issue_mu_reg;
+      mixed_farrow_reg <= issue_farrow_reg;
+      mixed_emit_reg   <= issue_emit_reg;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Farrow interpolator and half-band decimator
   // ---------------------------------------------------------------------
 
   wire fo_valid;
-  wire fo_push;
   wire fo_emit;
   wire [BRANCH_W-1:0] fo_branch;
   wire fo_blank;
@@ -288,24 +320,23 @@ module ool_resampler #(
   wire [DATA_W-1:0] fo_q;
 
   ool_resampler_farrow u_farrow (
-      .clk          (clk),
-      .rst          (rst),
-      .s_valid      (n3_valid_reg),
-      .s_branch     (n3_branch_reg),
-      .s_blank      (n3_blank_reg),
-      .s_i          (mix_i),
-      .s_q          (mix_q),
-      .s_beat_farrow(beat_farrow_reg),
-      .s_beat_push  (beat_hb_push_reg),
-      .s_beat_emit  (beat_hb_emit_reg),
-      .s_beat_mu    (beat_mu_reg),
-      .m_valid      (fo_valid),
-      .m_push       (fo_push),
-      .m_emit       (fo_emit),
-      .m_branch     (fo_branch),
-      .m_blank      (fo_blank),
-      .m_i          (fo_i),
-      .m_q          (fo_q)
+      .clk     (clk),
+      .rst     (rst),
+      .grid    (grid_reg),
+      .s_valid (mixed_valid_reg && (grid_reg == 2'd1)),
+      .s_branch(mixed_branch_reg),
+      .s_blank (mixed_blank_reg),
+      .s_i     (mix_i),
+      .s_q     (mix_q),
+      .s_farrow(mixed_farrow_reg),
+      .s_emit  (mixed_emit_reg),
+      .s_mu    (mixed_mu_reg),
+      .m_valid (fo_valid),
+      .m_emit  (fo_emit),
+      .m_branch(fo_branch),
+      .m_blank (fo_blank),
+      .m_i     (fo_i),
+      .m_q     (fo_q)
   );
 
   ool_resampler_halfband #(
@@ -313,8 +344,8 @@ module ool_resampler #(
   ) u_halfband (
       .clk     (clk),
       .rst     (rst),
+      .grid    (grid_reg),
       .s_valid (fo_valid),
-      .s_push  (fo_push),
       .s_emit  (fo_emit),
       .s_branch(fo_branch),
       .s_blank (fo_blank),

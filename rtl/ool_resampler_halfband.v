@@ -5,8 +5,8 @@ module ool_resampler_halfband #(
 ) (
     clk,
     rst,
+    grid,
     s_valid,
-    s_push,
     s_emit,
     s_branch,
     s_blank,
@@ -29,6 +29,7 @@ module ool_resampler_halfband #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NB_SLOTS = 1 << BRANCH_W;
+  localparam integer GRID_W = 2;
   localparam integer LAST_INDEX = NUM_BRANCHES - 1;
   localparam [BRANCH_W-1:0] LAST_BRANCH = LAST_INDEX[BRANCH_W-1:0];
   localparam integer DATA_W = 18;
@@ -39,12 +40,16 @@ module ool_resampler_halfband #(
   localparam integer HB_CENTRE = 19;
   localparam integer HB_SUM_W = PRODUCT_W + 4;
 
+  // Five multipliers take half a rail a cycle: I on slot cycles 0 and 1, Q on 2 and 3
+  localparam integer LANES = HB_PAIRS / 2;
+  localparam [GRID_W-1:0] LOAD_CYCLE = 2'd3;
+
   input wire clk;
   input wire rst;
+  input wire [GRID_W-1:0] grid;
 
-  // Interpolated samples at twice the elementary rate
+  // Interpolated samples at twice the elementary rate, on slot cycle 3
   input wire s_valid;
-  input wire s_push;
   input wire s_emit;
   input wire [BRANCH_W-1:0] s_branch;
   input wire s_blank;
@@ -77,10 +82,28 @@ module ool_resampler_halfband #(
   wire [HB_TAPS-1:0] hb_window_blank = {hb_blank_reg[s_branch][HB_TAPS-2:0], s_blank};
 
   always @(posedge clk) begin
-    if (s_valid && s_push) begin
+    if (s_valid) begin
       hb_i_reg[s_branch]     <= hb_window_i;
       hb_q_reg[s_branch]     <= hb_window_q;
       hb_blank_reg[s_branch] <= hb_window_blank;
+    end
+  end
+
+  // Hold the slot while its four cycles run
+  reg slot_valid_reg;
+  reg [BRANCH_W-1:0] slot_branch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_valid_reg <= 1'b0;
+    end else if (grid == LOAD_CYCLE) begin
+      slot_valid_reg <= s_valid && s_emit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grid == LOAD_CYCLE) begin
+      slot_branch_reg <= s_branch;
     end
   end
 
@@ -96,84 +119,6 @@ module ool_resampler_halfband #(
   assign hb_coef[8] = HB_8;
   assign hb_coef[9] = HB_9;
 
-  // Pre-add the symmetric taps
-  reg d1_valid_reg;
-  reg [BRANCH_W-1:0] d1_branch_reg;
-  reg d1_blank_reg;
-  reg signed [PAIR_W-1:0] d1_pair_i_reg[0:HB_PAIRS-1];
-  reg signed [PAIR_W-1:0] d1_pair_q_reg[0:HB_PAIRS-1];
-  reg signed [DATA_W-1:0] d1_centre_i_reg;
-  reg signed [DATA_W-1:0] d1_centre_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      d1_valid_reg <= 1'b0;
-    end else begin
-      d1_valid_reg <= s_valid && s_emit;
-    end
-  end
-
-  always @(posedge clk) begin
-    d1_branch_reg   <= s_branch;
-    d1_blank_reg    <= |hb_window_blank;
-    d1_centre_i_reg <= hb_window_i[HB_CENTRE*DATA_W+:DATA_W];
-    d1_centre_q_reg <= hb_window_q[HB_CENTRE*DATA_W+:DATA_W];
-    for (k = 0; k < HB_PAIRS; k = k + 1) begin
-      d1_pair_i_reg[k] <= widen(
-          hb_window_i[(HB_CENTRE+2*k+1)*DATA_W+:DATA_W]
-      ) + widen(
-          hb_window_i[(HB_CENTRE-2*k-1)*DATA_W+:DATA_W]
-      );
-      d1_pair_q_reg[k] <= widen(
-          hb_window_q[(HB_CENTRE+2*k+1)*DATA_W+:DATA_W]
-      ) + widen(
-          hb_window_q[(HB_CENTRE-2*k-1)*DATA_W+:DATA_W]
-      );
-    end
-  end
-
-  // Multiply
-  reg d2_valid_reg;
-  reg [BRANCH_W-1:0] d2_branch_reg;
-  reg d2_blank_reg;
-  reg signed [PRODUCT_W-1:0] d2_product_i_reg[0:HB_PAIRS-1];
-  reg signed [PRODUCT_W-1:0] d2_product_q_reg[0:HB_PAIRS-1];
-  reg signed [DATA_W-1:0] d2_centre_i_reg;
-  reg signed [DATA_W-1:0] d2_centre_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      d2_valid_reg <= 1'b0;
-    end else begin
-      d2_valid_reg <= d1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    d2_branch_reg   <= d1_branch_reg;
-    d2_blank_reg    <= d1_blank_reg;
-    d2_centre_i_reg <= d1_centre_i_reg;
-    d2_centre_q_reg <= d1_centre_q_reg;
-    for (k = 0; k < HB_PAIRS; k = k + 1) begin
-      d2_product_i_reg[k] <= d1_pair_i_reg[k] * hb_coef[k];
-      d2_product_q_reg[k] <= d1_pair_q_reg[k] * hb_coef[k];
-    end
-  end
-
-  // Add in two levels; the centre tap is one half
-  reg d3_valid_reg;
-  reg [BRANCH_W-1:0] d3_branch_reg;
-  reg d3_blank_reg;
-  reg signed [HB_SUM_W-1:0] d3_partial_i_reg[0:3];
-  reg signed [HB_SUM_W-1:0] d3_partial_q_reg[0:3];
-
-  function signed [HB_SUM_W-1:0] extend_product;
-    input signed [PRODUCT_W-1:0] value;
-    begin
-      extend_product = {{(HB_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
-    end
-  endfunction
-
   function signed [HB_SUM_W-1:0] half_centre;
     input signed [DATA_W-1:0] value;
     begin
@@ -183,94 +128,108 @@ module ool_resampler_halfband #(
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (rst) begin
-      d3_valid_reg <= 1'b0;
-    end else begin
-      d3_valid_reg <= d2_valid_reg;
-    end
-  end
-
   wire signed [HB_SUM_W-1:0] hb_round = 1 <<< (HB_FRAC + DATA_FRAC - 1);
 
-  always @(posedge clk) begin
-    d3_branch_reg <= d2_branch_reg;
-    d3_blank_reg <= d2_blank_reg;
-    d3_partial_i_reg[0] <= extend_product(
-        d2_product_i_reg[0]
-    ) + extend_product(
-        d2_product_i_reg[1]
-    ) + extend_product(
-        d2_product_i_reg[2]
-    );
-    d3_partial_i_reg[1] <= extend_product(
-        d2_product_i_reg[3]
-    ) + extend_product(
-        d2_product_i_reg[4]
-    ) + extend_product(
-        d2_product_i_reg[5]
-    );
-    d3_partial_i_reg[2] <= extend_product(
-        d2_product_i_reg[6]
-    ) + extend_product(
-        d2_product_i_reg[7]
-    ) + extend_product(
-        d2_product_i_reg[8]
-    );
-    d3_partial_i_reg[3] <= extend_product(
-        d2_product_i_reg[9]
-    ) + half_centre(
-        d2_centre_i_reg
-    ) + hb_round;
-    d3_partial_q_reg[0] <= extend_product(
-        d2_product_q_reg[0]
-    ) + extend_product(
-        d2_product_q_reg[1]
-    ) + extend_product(
-        d2_product_q_reg[2]
-    );
-    d3_partial_q_reg[1] <= extend_product(
-        d2_product_q_reg[3]
-    ) + extend_product(
-        d2_product_q_reg[4]
-    ) + extend_product(
-        d2_product_q_reg[5]
-    );
-    d3_partial_q_reg[2] <= extend_product(
-        d2_product_q_reg[6]
-    ) + extend_product(
-        d2_product_q_reg[7]
-    ) + extend_product(
-        d2_product_q_reg[8]
-    );
-    d3_partial_q_reg[3] <= extend_product(
-        d2_product_q_reg[9]
-    ) + half_centre(
-        d2_centre_q_reg
-    ) + hb_round;
-  end
+  // Pre-add the symmetric taps of this cycle's half rail
+  wire use_q = grid[1];
+  wire second_half = grid[0];
+  wire [HB_TAPS*DATA_W-1:0] rail = use_q ? hb_q_reg[slot_branch_reg] : hb_i_reg[slot_branch_reg];
+  wire signed [DATA_W-1:0] centre = rail[HB_CENTRE*DATA_W+:DATA_W];
 
-  reg d4_valid_reg;
-  reg [BRANCH_W-1:0] d4_branch_reg;
-  reg d4_blank_reg;
-  reg signed [HB_SUM_W-1:0] d4_sum_i_reg;
-  reg signed [HB_SUM_W-1:0] d4_sum_q_reg;
+  reg d1_first_reg;
+  reg d1_last_reg;
+  reg d1_use_q_reg;
+  reg signed [PAIR_W-1:0] d1_pair_reg[0:LANES-1];
+  reg signed [COEF_W-1:0] d1_coef_reg[0:LANES-1];
+  reg signed [HB_SUM_W-1:0] d1_centre_reg;
+  reg blank_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
-      d4_valid_reg <= 1'b0;
-    end else begin
-      d4_valid_reg <= d3_valid_reg;
+    d1_first_reg  <= !second_half;
+    d1_last_reg   <= second_half;
+    d1_use_q_reg  <= use_q;
+    d1_centre_reg <= second_half ? {HB_SUM_W{1'b0}} : half_centre(centre) + hb_round;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (second_half) begin
+        d1_pair_reg[k] <= widen(
+            rail[(HB_CENTRE+2*(LANES+k)+1)*DATA_W+:DATA_W]
+        ) + widen(
+            rail[(HB_CENTRE-2*(LANES+k)-1)*DATA_W+:DATA_W]
+        );
+        d1_coef_reg[k] <= hb_coef[LANES+k];
+      end else begin
+        d1_pair_reg[k] <= widen(
+            rail[(HB_CENTRE+2*k+1)*DATA_W+:DATA_W]
+        ) + widen(
+            rail[(HB_CENTRE-2*k-1)*DATA_W+:DATA_W]
+        );
+        d1_coef_reg[k] <= hb_coef[k];
+      end
+    end
+    if (grid == 2'd0) begin
+      blank_reg <= |hb_blank_reg[slot_branch_reg];
     end
   end
 
+  // Multiply
+  reg d2_first_reg;
+  reg d2_last_reg;
+  reg d2_use_q_reg;
+  reg signed [PRODUCT_W-1:0] d2_product_reg[0:LANES-1];
+  reg signed [HB_SUM_W-1:0] d2_centre_reg;
+
   always @(posedge clk) begin
-    d4_branch_reg <= d3_branch_reg;
-    d4_blank_reg <= d3_blank_reg;
-    d4_sum_i_reg  <= d3_partial_i_reg[0] + d3_partial_i_reg[1] + d3_partial_i_reg[2] +
-        d3_partial_i_reg[3];
-    d4_sum_q_reg  <= d3_partial_q_reg[0] + d3_partial_q_reg[1] + d3_partial_q_reg[2] +
-        d3_partial_q_reg[3];
+    d2_first_reg  <= d1_first_reg;
+    d2_last_reg   <= d1_last_reg;
+    d2_use_q_reg  <= d1_use_q_reg;
+    d2_centre_reg <= d1_centre_reg;
+    for (k = 0; k < LANES; k = k + 1) begin
+      d2_product_reg[k] <= d1_pair_reg[k] * d1_coef_reg[k];
+    end
+  end
+
+  // Add in two levels, then accumulate the two halves of the rail
+  function signed [HB_SUM_W-1:0] extend_product;
+    input signed [PRODUCT_W-1:0] value;
+    begin
+      extend_product = {{(HB_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
+    end
+  endfunction
+
+  reg d3_first_reg;
+  reg d3_last_reg;
+  reg d3_use_q_reg;
+  reg signed [HB_SUM_W-1:0] d3_partial_reg[0:1];
+
+  always @(posedge clk) begin
+    d3_first_reg <= d2_first_reg;
+    d3_last_reg <= d2_last_reg;
+    d3_use_q_reg <= d2_use_q_reg;
+    d3_partial_reg[0] <= extend_product(
+        d2_product_reg[0]
+    ) + extend_product(
+        d2_product_reg[1]
+    ) + extend_product(
+        d2_product_reg[2]
+    );
+    d3_partial_reg[1] <= extend_product(
+        d2_product_reg[3]
+    ) + extend_product(
+        d2_product_reg[4]
+    ) + d2_centre_reg;
+  end
+
+  reg signed [HB_SUM_W-1:0] sum_reg;
+  reg signed [HB_SUM_W-1:0] sum_i_reg;
+
+  wire signed [HB_SUM_W-1:0] sum_next = (d3_first_reg ? {HB_SUM_W{1'b0}} : sum_reg) +
+      d3_partial_reg[0] + d3_partial_reg[1];
+
+  always @(posedge clk) begin
+    sum_reg <= sum_next;
+    if (d3_last_reg && !d3_use_q_reg) begin
+      sum_i_reg <= sum_next;
+    end
   end
 
   // Drop the fraction bits and saturate to the sample width
@@ -298,6 +257,26 @@ module ool_resampler_halfband #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Keep the slot's branch and blank flag until both rails are summed
+  reg done_valid_reg;
+  reg [BRANCH_W-1:0] done_branch_reg;
+  reg done_blank_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_valid_reg <= 1'b0;
+    end else if (grid == LOAD_CYCLE) begin
+      done_valid_reg <= slot_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grid == LOAD_CYCLE) begin
+      done_branch_reg <= slot_branch_reg;
+      done_blank_reg  <= blank_reg;
+    end
+  end
+
   reg out_valid_reg;
   reg [BRANCH_W-1:0] out_branch_reg;
   reg out_blank_reg;
@@ -306,24 +285,28 @@ module ool_resampler_halfband #(
   reg [SAMPLE_CNT_W-1:0] out_count_reg;
   reg [SAMPLE_CNT_W-1:0] count_reg;
 
+  wire out_write = (grid == LOAD_CYCLE) && done_valid_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
       count_reg     <= {SAMPLE_CNT_W{1'b0}};
     end else begin
-      out_valid_reg <= d4_valid_reg;
-      if (d4_valid_reg && (d4_branch_reg == LAST_BRANCH)) begin
+      out_valid_reg <= out_write;
+      if (out_write && (done_branch_reg == LAST_BRANCH)) begin
         count_reg <= count_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    out_branch_reg <= d4_branch_reg;
-    out_blank_reg  <= d4_blank_reg;
-    out_i_reg      <= saturate_sample(d4_sum_i_reg);
-    out_q_reg      <= saturate_sample(d4_sum_q_reg);
-    out_count_reg  <= count_reg;
+    if (out_write) begin
+      out_branch_reg <= done_branch_reg;
+      out_blank_reg  <= done_blank_reg;
+      out_i_reg      <= saturate_sample(sum_i_reg);
+      out_q_reg      <= saturate_sample(sum_reg);
+      out_count_reg  <= count_reg;
+    end
   end
 
   assign m_valid  = out_valid_reg;

@@ -6,4 +6,5 @@ rtl/ool_resampler_farrow.v
 rtl/ool_resampler_halfband.v
 rtl/ool_resampler.v
 dv/checkers/ool_resampler_checker.sv
+dv/checkers/ool_resampler_farrow_checker.sv
 dv/unit/resampler/tb_resampler.sv

@@ -59,6 +59,29 @@ module tb_resampler;
   logic [31:0] group_count;
   int blank_samples[$];
 
+  // Bridge model for the burst test: the ADC writes every 17.67 cycles, and
+  // every 2,000 samples the reader stalls until its 16-word FIFO is full, then
+  // drains it at one word every eight cycles
+  localparam real AdcPeriod = 360.0 / 20.3685;
+  localparam int FifoDepth = 16;
+  localparam int Pace = 8;
+  int burst;
+  longint last_pop;
+  longint stall_until;
+
+  task automatic wait_for_bridge(int n);
+    longint due;
+    due = longint'($ceil(n * AdcPeriod)) + 3;
+    if (n % 2000 == 1000) begin
+      stall_until = due + longint'($floor((FifoDepth - 1) * AdcPeriod));
+      $display("[%0t] sample %0d: bridge stalls for %0d cycles", $time, n, stall_until - due);
+    end
+    if (due < last_pop + Pace) due = last_pop + Pace;
+    if (due < stall_until) due = stall_until;
+    while (cycle < due) @(posedge clk);
+    last_pop = due;
+  endtask
+
   task automatic fail(string text);
     errors++;
     if (errors < 20) $error("%s", text);
@@ -102,6 +125,9 @@ module tb_resampler;
     if (!$value$plusargs("root=%s", root)) root = ".";
     if (!$value$plusargs("el_rate=%s", el_rate)) el_rate = "9142857.142857";
     if (!$value$plusargs("ppm=%s", ppm)) ppm = "0";
+    if (!$value$plusargs("burst=%d", burst)) burst = 0;
+    last_pop = 0;
+    stall_until = 0;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
@@ -136,6 +162,7 @@ module tb_resampler;
 
     // Feed at the ADC rate with jitter, never closer than eight cycles
     for (int n = 0; n < samples; n++) begin
+      if (burst) wait_for_bridge(n);
       s_valid   <= 1'b1;
       s_samples <= adc[n][47:0];
       s_first   <= adc[n][48];
@@ -143,7 +170,7 @@ module tb_resampler;
       @(posedge clk);
       s_valid <= 1'b0;
       s_first <= 1'b0;
-      repeat (7 + $urandom % 19) @(posedge clk);
+      if (!burst) repeat (7 + $urandom % 19) @(posedge clk);
       if (n % 3000 == 0) $display("[%0t] sample %0d, %0d outputs", $time, n, outputs);
     end
     repeat (100) @(posedge clk);
