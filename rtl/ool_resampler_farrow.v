@@ -168,8 +168,14 @@ module ool_resampler_farrow (
   reg signed [PAIR_W-1:0] f1_sum_q_reg;
   reg signed [PAIR_W-1:0] f1_diff_i_reg;
   reg signed [PAIR_W-1:0] f1_diff_q_reg;
-  reg signed [COEF_HIGH_W-1:0] f1_high_reg[0:FARROW_TERMS-1];
-  reg signed [COEF_LOW_W:0] f1_low_reg[0:FARROW_TERMS-1];
+
+  // Each rail gets its own copy of the coefficient halves, to keep fan-out
+  // low. Synthesis would merge the bits that the four powers share, so the
+  // copies are kept.
+  (* keep *) reg signed [COEF_HIGH_W-1:0] f1_high_i_reg[0:FARROW_TERMS-1];
+  (* keep *) reg signed [COEF_HIGH_W-1:0] f1_high_q_reg[0:FARROW_TERMS-1];
+  (* keep *) reg signed [COEF_LOW_W:0] f1_low_i_reg[0:FARROW_TERMS-1];
+  (* keep *) reg signed [COEF_LOW_W:0] f1_low_q_reg[0:FARROW_TERMS-1];
 
   // Pick the piece's coefficient halves with its pair
   always @(posedge clk) begin
@@ -179,8 +185,10 @@ module ool_resampler_farrow (
     f1_diff_i_reg <= widen(pair_near_i_reg[0]) - widen(pair_far_i_reg[0]);
     f1_diff_q_reg <= widen(pair_near_q_reg[0]) - widen(pair_far_q_reg[0]);
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      f1_high_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
-      f1_low_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
+      f1_high_i_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
+      f1_high_q_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
+      f1_low_i_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
+      f1_low_q_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
     end
   end
 
@@ -195,15 +203,15 @@ module ool_resampler_farrow (
     fp_first_reg <= f1_first_reg;
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
       if (k % 2 == 0) begin
-        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_reg[k];
-        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_reg[k];
-        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_reg[k];
-        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_reg[k];
+        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_i_reg[k];
+        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_q_reg[k];
+        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_i_reg[k];
+        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_q_reg[k];
       end else begin
-        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_reg[k];
-        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_reg[k];
-        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_reg[k];
-        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_reg[k];
+        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_i_reg[k];
+        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_q_reg[k];
+        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_i_reg[k];
+        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_q_reg[k];
       end
     end
   end

@@ -220,15 +220,15 @@ module ool_resampler_halfband #(
   end
 
   reg signed [HB_SUM_W-1:0] sum_reg;
+  reg sum_i_done_reg;
   reg signed [HB_SUM_W-1:0] sum_i_reg;
 
-  wire signed [HB_SUM_W-1:0] sum_next = (d3_first_reg ? {HB_SUM_W{1'b0}} : sum_reg) +
-      d3_partial_reg[0] + d3_partial_reg[1];
-
+  // Set the I sum aside a cycle after it completes, while Q starts
   always @(posedge clk) begin
-    sum_reg <= sum_next;
-    if (d3_last_reg && !d3_use_q_reg) begin
-      sum_i_reg <= sum_next;
+    sum_reg <= (d3_first_reg ? {HB_SUM_W{1'b0}} : sum_reg) + d3_partial_reg[0] + d3_partial_reg[1];
+    sum_i_done_reg <= d3_last_reg && !d3_use_q_reg;
+    if (sum_i_done_reg) begin
+      sum_i_reg <= sum_reg;
     end
   end
 
