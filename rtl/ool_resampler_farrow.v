@@ -68,6 +68,17 @@ module ool_resampler_farrow (
 
   integer k;
 
+  // Keep a local copy of the slot grid, to keep fan-out low
+  (* keep *) reg [GRID_W-1:0] cycle_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle_reg <= {GRID_W{1'b0}};
+    end else begin
+      cycle_reg <= grid + 1'b1;
+    end
+  end
+
   reg [FARROW_TAPS*DATA_W-1:0] line_i_reg[0:NB_SLOTS-1];
   reg [FARROW_TAPS*DATA_W-1:0] line_q_reg[0:NB_SLOTS-1];
   reg [FARROW_TAPS-1:0] line_blank_reg[0:NB_SLOTS-1];
@@ -102,13 +113,13 @@ module ool_resampler_farrow (
   always @(posedge clk) begin
     if (rst) begin
       slot_valid_reg <= 1'b0;
-    end else if (grid == LOAD_CYCLE) begin
+    end else if (cycle_reg == LOAD_CYCLE) begin
       slot_valid_reg <= s_valid && s_farrow;
     end
   end
 
   always @(posedge clk) begin
-    if (grid == LOAD_CYCLE) begin
+    if (cycle_reg == LOAD_CYCLE) begin
       slot_emit_reg   <= s_emit;
       slot_branch_reg <= s_branch;
       slot_blank_reg  <= |window_blank;
@@ -129,7 +140,7 @@ module ool_resampler_farrow (
     end
   end
 
-  wire [GRID_W-1:0] piece = grid - FIRST_PIECE_CYCLE;
+  wire [GRID_W-1:0] piece = cycle_reg - FIRST_PIECE_CYCLE;
 
   function signed [PAIR_W-1:0] widen;
     input [DATA_W-1:0] value;
@@ -169,13 +180,8 @@ module ool_resampler_farrow (
   reg signed [PAIR_W-1:0] f1_diff_i_reg;
   reg signed [PAIR_W-1:0] f1_diff_q_reg;
 
-  // Each rail gets its own copy of the coefficient halves, to keep fan-out
-  // low. Synthesis would merge the bits that the four powers share, so the
-  // copies are kept.
-  (* keep *) reg signed [COEF_HIGH_W-1:0] f1_high_i_reg[0:FARROW_TERMS-1];
-  (* keep *) reg signed [COEF_HIGH_W-1:0] f1_high_q_reg[0:FARROW_TERMS-1];
-  (* keep *) reg signed [COEF_LOW_W:0] f1_low_i_reg[0:FARROW_TERMS-1];
-  (* keep *) reg signed [COEF_LOW_W:0] f1_low_q_reg[0:FARROW_TERMS-1];
+  reg signed [COEF_HIGH_W-1:0] f1_high_reg[0:FARROW_TERMS-1];
+  reg signed [COEF_LOW_W:0] f1_low_reg[0:FARROW_TERMS-1];
 
   // Pick the piece's coefficient halves with its pair
   always @(posedge clk) begin
@@ -185,10 +191,8 @@ module ool_resampler_farrow (
     f1_diff_i_reg <= widen(pair_near_i_reg[0]) - widen(pair_far_i_reg[0]);
     f1_diff_q_reg <= widen(pair_near_q_reg[0]) - widen(pair_far_q_reg[0]);
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      f1_high_i_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
-      f1_high_q_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
-      f1_low_i_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
-      f1_low_q_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
+      f1_high_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
+      f1_low_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
     end
   end
 
@@ -203,15 +207,15 @@ module ool_resampler_farrow (
     fp_first_reg <= f1_first_reg;
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
       if (k % 2 == 0) begin
-        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_i_reg[k];
-        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_q_reg[k];
-        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_i_reg[k];
-        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_q_reg[k];
+        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_reg[k];
+        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_reg[k];
+        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_reg[k];
+        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_reg[k];
       end else begin
-        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_i_reg[k];
-        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_q_reg[k];
-        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_i_reg[k];
-        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_q_reg[k];
+        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_reg[k];
+        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_reg[k];
+        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_reg[k];
+        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_reg[k];
       end
     end
   end
@@ -225,13 +229,16 @@ module ool_resampler_farrow (
     end
   endfunction
 
-  reg f2_first_reg;
+  // Each accumulator gets its own copy of the first-piece flag, to keep fan-out low
+  (* keep *) reg f2_first_i_reg[0:FARROW_TERMS-1];
+  (* keep *) reg f2_first_q_reg[0:FARROW_TERMS-1];
   reg signed [PRODUCT_W-1:0] f2_product_i_reg[0:FARROW_TERMS-1];
   reg signed [PRODUCT_W-1:0] f2_product_q_reg[0:FARROW_TERMS-1];
 
   always @(posedge clk) begin
-    f2_first_reg <= fp_first_reg;
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
+      f2_first_i_reg[k]   <= fp_first_reg;
+      f2_first_q_reg[k]   <= fp_first_reg;
       f2_product_i_reg[k] <= join_farrow(fp_low_i_reg[k], fp_high_i_reg[k]);
       f2_product_q_reg[k] <= join_farrow(fp_low_q_reg[k], fp_high_q_reg[k]);
     end
@@ -252,10 +259,10 @@ module ool_resampler_farrow (
 
   always @(posedge clk) begin
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      term_sum_i_reg[k] <= (f2_first_reg ? farrow_round : term_sum_i_reg[k]) + extend_term(
+      term_sum_i_reg[k] <= (f2_first_i_reg[k] ? farrow_round : term_sum_i_reg[k]) + extend_term(
           f2_product_i_reg[k]
       );
-      term_sum_q_reg[k] <= (f2_first_reg ? farrow_round : term_sum_q_reg[k]) + extend_term(
+      term_sum_q_reg[k] <= (f2_first_q_reg[k] ? farrow_round : term_sum_q_reg[k]) + extend_term(
           f2_product_q_reg[k]
       );
     end
@@ -271,13 +278,13 @@ module ool_resampler_farrow (
   always @(posedge clk) begin
     if (rst) begin
       term_valid_reg <= 1'b0;
-    end else if (grid == LOAD_CYCLE) begin
+    end else if (cycle_reg == LOAD_CYCLE) begin
       term_valid_reg <= slot_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (grid == LOAD_CYCLE) begin
+    if (cycle_reg == LOAD_CYCLE) begin
       term_emit_reg   <= slot_emit_reg;
       term_branch_reg <= slot_branch_reg;
       term_blank_reg  <= slot_blank_reg;
@@ -309,7 +316,7 @@ module ool_resampler_farrow (
   localparam integer LAST_STEP_INDEX = HORNER_STEPS - 1;
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INDEX[STEP_W-1:0];
 
-  wire horner_enter = (grid == LOAD_CYCLE) && term_valid_reg;
+  wire horner_enter = (cycle_reg == LOAD_CYCLE) && term_valid_reg;
 
   reg ha_valid_reg;
   reg [STEP_W-1:0] ha_step_reg;

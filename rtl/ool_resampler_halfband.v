@@ -89,6 +89,17 @@ module ool_resampler_halfband #(
     end
   end
 
+  // Keep a local copy of the slot grid, to keep fan-out low
+  (* keep *) reg [GRID_W-1:0] cycle_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle_reg <= {GRID_W{1'b0}};
+    end else begin
+      cycle_reg <= grid + 1'b1;
+    end
+  end
+
   // Hold the slot while its four cycles run
   reg slot_valid_reg;
   reg [BRANCH_W-1:0] slot_branch_reg;
@@ -96,13 +107,13 @@ module ool_resampler_halfband #(
   always @(posedge clk) begin
     if (rst) begin
       slot_valid_reg <= 1'b0;
-    end else if (grid == LOAD_CYCLE) begin
+    end else if (cycle_reg == LOAD_CYCLE) begin
       slot_valid_reg <= s_valid && s_emit;
     end
   end
 
   always @(posedge clk) begin
-    if (grid == LOAD_CYCLE) begin
+    if (cycle_reg == LOAD_CYCLE) begin
       slot_branch_reg <= s_branch;
     end
   end
@@ -131,8 +142,8 @@ module ool_resampler_halfband #(
   wire signed [HB_SUM_W-1:0] hb_round = 1 <<< (HB_FRAC + DATA_FRAC - 1);
 
   // Pre-add the symmetric taps of this cycle's half rail
-  wire use_q = grid[1];
-  wire second_half = grid[0];
+  wire use_q = cycle_reg[1];
+  wire second_half = cycle_reg[0];
   wire [HB_TAPS*DATA_W-1:0] rail = use_q ? hb_q_reg[slot_branch_reg] : hb_i_reg[slot_branch_reg];
   wire signed [DATA_W-1:0] centre = rail[HB_CENTRE*DATA_W+:DATA_W];
 
@@ -166,7 +177,7 @@ module ool_resampler_halfband #(
         d1_coef_reg[k] <= hb_coef[k];
       end
     end
-    if (grid == 2'd0) begin
+    if (cycle_reg == 2'd0) begin
       blank_reg <= |hb_blank_reg[slot_branch_reg];
     end
   end
@@ -265,13 +276,13 @@ module ool_resampler_halfband #(
   always @(posedge clk) begin
     if (rst) begin
       done_valid_reg <= 1'b0;
-    end else if (grid == LOAD_CYCLE) begin
+    end else if (cycle_reg == LOAD_CYCLE) begin
       done_valid_reg <= slot_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (grid == LOAD_CYCLE) begin
+    if (cycle_reg == LOAD_CYCLE) begin
       done_branch_reg <= slot_branch_reg;
       done_blank_reg  <= blank_reg;
     end
@@ -285,7 +296,7 @@ module ool_resampler_halfband #(
   reg [SAMPLE_CNT_W-1:0] out_count_reg;
   reg [SAMPLE_CNT_W-1:0] count_reg;
 
-  wire out_write = (grid == LOAD_CYCLE) && done_valid_reg;
+  wire out_write = (cycle_reg == LOAD_CYCLE) && done_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
