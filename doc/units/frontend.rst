@@ -99,8 +99,11 @@ are taken and sent continuously.
 Mixer and resampler
 -------------------
 
-The datapath is one pipeline that serves the branches in turn, one branch per
-cycle, so each ADC instant occupies it for NUM_BRANCHES cycles.
+The resampler is one folded datapath shared by the branches. Every branch of an
+ADC instant takes one slot of four core cycles, so an instant of four branches
+takes 16 cycles against the 17.67 that a 20.3685 MS/s ADC leaves at 360 MHz.
+Slots start only on a free-running four-cycle grid, so each shared unit sees a
+slot at the same slot cycle however the instants are spaced.
 
 ============ ================================================================
 Stage        Design
@@ -124,49 +127,123 @@ band, from the wanted signal and from the mirror that the real ADC input leaves
 at -2 IF after the mixer. At low elementary rates a full-strength mirror image
 near 0.65 of the ADC rate folds into the band. A six-tap kernel left it at about
 -49 dB, which with its other images put 8 MS/s at -44.7 dB. The eight-tap cubic
-kernel rejects it without a separate mirror filter at the ADC rate, for the
-same 38 Farrow multipliers. The script predicts -54.5 dB at the worst rate with
-the quantized coefficients.
+kernel rejects it without a separate mirror filter at the ADC rate. The script
+predicts -54.5 dB at the worst rate with the quantized coefficients.
 
-The pipeline uses 60 multipliers (2 in the mixer, 38 in the Farrow, 20 in the
-half-band) and serves one branch per cycle. The 4.4 cycles per branch-sample
-that are available would allow a folded version with about 15, which is not
-built yet.
+Work and schedule
+~~~~~~~~~~~~~~~~~
 
-Every stage holds at most one half-width multiply or one wide add. Each branch
-has its own NCO phase adder, so the branch select does not sit ahead of the
-carry chain. The Farrow products take two stages, the products of the pair sums
-with the high and low halves of each coefficient, then their sum. Each Horner
-step takes three stages: two 22 x 9 partial products of the accumulator and the
-fractional position, their sum, then the addition of the next coefficient. Each
-of the four multipliers of a Horner step has its own copy of the fractional
-position, kept through synthesis, to hold the fan-out down.
+A branch needs at most 60 products for one ADC instant: 2 in the mixer, 32
+coefficient products and 6 Horner steps when the Farrow emits (at most once an
+instant, because twice the elementary rate stays below the ADC rate), and 20
+when the half-band emits (every second Farrow output, on every branch at the
+same instant). The fold spreads them over the slot as follows.
+
+================= ============ ================================================
+Unit              Multipliers  Use within the slot
+================= ============ ================================================
+Sine table        (one table)  Cosine address on cycle 1, sine on cycle 2
+Mixer             1            x cos on cycle 3, x (-sin) on cycle 0
+Farrow products   8            One symmetric pair a cycle (piece k pairs tap k
+                               with tap 7 - k) times the four powers'
+                               coefficients, on both rails, accumulated over
+                               the four pieces
+Horner            2            One three-stage step per rail. A slot enters on
+                               cycle 1 and comes round on cycles 0 and 3, so
+                               the steps of three slots in flight never meet
+Half-band         5            Pairs 0 to 4 and 5 to 9 of the I rail on cycles
+                               0 and 1, then of the Q rail on cycles 2 and 3
+Total             16           Against 60 in a pipeline that takes one branch
+                               a cycle
+================= ============ ================================================
+
+Each Farrow product is built from two partial products, of the pair with the
+high and the low half of the coefficient, and each Horner step from two, of the
+accumulator with the halves of mu, as in the unfolded pipeline. Synthesis
+therefore sees 26 multiplier instances for the 16 multipliers of the table. All
+sums are exact at the widths of the unfolded pipeline, and rounding happens at
+the same points (mixer output, each power's sum, each Horner step, the
+half-band output), so every output equals the unfolded pipeline's bit for bit.
+The outputs of resampler_8m, resampler_9m14 and resampler_10m at seeds 1 and 2
+were compared with those of the unfolded pipeline and are identical. A
+branch-sample leaves 32 cycles after its slot starts. The Farrow and the
+half-band each keep a local copy of the slot grid, to hold the fan-out of the
+grid counter down.
+
+The fold holds the ADC rate while clk is at least 16 times the ADC clock, that
+is 325.9 MHz for 20.3685 MHz (326.0 MHz with the ADC clock 200 ppm fast).
+
+Beat queue
+~~~~~~~~~~
+
+The instant-wide decisions are taken when the beat arrives, as in an unfolded
+pipeline: the common fractional-phase accumulator steps by rate_step, the fill
+counts restart on s_first, and each branch's NCO phase steps by its word. The
+beat, its blank flags, its four 12-bit table phases, mu and the Farrow and
+half-band emit flags (120 bits) then wait in a 16-entry queue, and the head
+beat leaves the queue once its last branch has taken its slot.
+
+The ADC bridge delivers beats at most once every eight cycles, and its FIFO
+holds 16 words. The deepest burst therefore starts with that FIFO full. It
+empties after 16 / (1/8 - 1/17.67) = 234 cycles, having delivered 29 beats,
+while the resampler finished 14.6 of them. A cycle model of the bridge pacing,
+the FIFO and the slot grid gives a peak of 15 queued beats (the one in its
+slots included) at 360 MHz and 16 at any clk from 326 to 340 MHz, so 16
+entries hold the worst burst at every clock at which the fold keeps up. The
+queue then drains by one beat every 10 or so instants. The bound checker
+asserts that a full queue never takes a beat.
+
+A rate_step or nco_freq change takes effect on the first beat that arrives
+after it, whatever the queue holds. A break (s_first) restarts the fill counts
+as its beat arrives, so beats on either side of it stay in order in the queue
+and no output joins samples across it. A core reset clears the queue, the
+grid and every slot in flight. The filters' delay lines hold data only and
+are not reset, because the fill counts keep outputs back until every tap is new.
 
 Synthesized alone on the slow corner at the core period (make synth-unit
 SYNTH_UNIT=ool_resampler SYNTH_UNIT_LIST="rtl/lib.f rtl/frontend.f"
-BUILD_FULL=NUM_BRANCHES=4), the
-resampler meets timing with 22 ps to spare on its worst path, a Horner partial
-product, and 179 ps by the layout estimate.
+BUILD_FULL=NUM_BRANCHES=4), the resampler and the unfolded pipeline it replaced
+compare as follows.
+
+=========================== ============== ==============
+Figure                      Unfolded       Folded
+=========================== ============== ==============
+Multipliers                 60             16
+Cells                       48,096         41,962
+Registers                   14,046         11,883
+Area (um^2)                 8,258          6,818
+Worst slack, path report    22 ps          -148 ps
+Worst slack, layout         179 ps         13 ps
+estimate
+=========================== ============== ==============
+
+The delay lines of the two filters (8 and 39 taps per branch and rail) are
+most of the registers and are the same in both, and the unfolded pipeline's
+products had constant coefficients, which synthesis builds from a few adders.
+The path report misses the period on 22 endpoints (total -1,236 ps), the
+half-band products and accumulator and the Farrow partial products, each
+starting at a coefficient or flag register whose many loads synthesis leaves
+to layout to buffer. The layout estimate, which counts those buffers, meets
+the period.
 
 ================================ =============================================
 File                             Contents
 ================================ =============================================
-rtl/ool_resampler.v              Beat capture, common fractional-phase
-                                 accumulator, NCO and mixer
-rtl/ool_resampler_farrow.v       Farrow window per branch, products, Horner
-                                 evaluation
-rtl/ool_resampler_halfband.v     Half-band window per branch, products, output
-                                 rounding and sample count
+rtl/ool_resampler.v              Beat arrival, common fractional-phase
+                                 accumulator, NCO phases, beat queue, slot
+                                 grid and mixer
+rtl/ool_resampler_farrow.v       Farrow delay line per branch, folded
+                                 products, Horner step
+rtl/ool_resampler_halfband.v     Half-band delay line per branch, folded
+                                 products, output rounding and sample count
 rtl/ool_resampler_sine.v         Quarter-wave lookup over two table banks
 rtl/ool_resampler_sine_low.v,    Table banks for the low and high half of the
 rtl/ool_resampler_sine_high.v    quarter wave, generated
 rtl/ool_resampler_coefs.vh       Farrow and half-band coefficients, generated
 ================================ =============================================
 
-s_first restarts the fill counts of both filters, so outputs resume only when
-every tap holds a sample from after the break. m_count counts elementary samples
-and is not reset by a break. Blank flags are the OR over the eight Farrow taps
-and then over the 39 half-band taps.
+m_count counts elementary samples and is not reset by a break. Blank flags are
+the OR over the eight Farrow taps and then over the 39 half-band taps.
 
 Measured error against the double-precision model, over the occupied band
 (0.4163 times the elementary rate), with a break in mid-stream (make test, seed
@@ -177,7 +254,7 @@ Rate (MS/s)     Worst branch  Result
 =============== ============= =====================================
 8.0             -53.2 dB      passes the 45 dB limit
 9.142857        -53.1 dB      passes
-10.0 (+200 ppm) -54.5 dB      passes
+10.0 (+200 ppm) -54.5 dB      passes, also with bridge bursts
 =============== ============= =====================================
 
 Symbol buffer
@@ -229,6 +306,9 @@ adc_bridge          Sample order, tags, status, ADC reset and core reset in
                     starvation and overflow
 resampler_8m, _9m14 In-band error against the double-precision model, with a
 resampler_10m       break in mid-stream (10 MS/s at +200 ppm)
+resampler_burst     As resampler_10m, with the bridge stalling until its FIFO
+                    is full every 2,000 samples and then draining it at one
+                    beat every eight cycles. The log gives the queue's peak
 =================== ==========================================================
 
 The capture test shortens the impulse train to a 20-sample burst every 3,000
@@ -237,5 +317,4 @@ samples are zero, that the code moves only on an attack or a live window, that
 a tracking step is one code and respects the hold, and that the counters move by
 at most one a sample.
 
-Not built yet: the folded resampler, and the blank-flag check in the resampler
-test.
+Not built yet: the blank-flag check in the resampler test.
