@@ -49,6 +49,7 @@ module ool_resampler #(
   output wire m_blank;
   output wire [SAMPLE_CNT_W-1:0] m_count;
 
+  localparam integer NB_SLOTS = 1 << BRANCH_W;
   localparam integer LAST_INDEX = NB - 1;
   localparam [BRANCH_W-1:0] LAST_BRANCH = LAST_INDEX[BRANCH_W-1:0];
   localparam integer DATA_W = 18;
@@ -163,15 +164,23 @@ module ool_resampler #(
   wire issue = (grid_reg == {GRID_W{1'b0}}) && !queue_empty;
   wire queue_pop = issue && (issue_branch_reg == LAST_BRANCH);
   wire [ENTRY_W-1:0] head = queue_reg[queue_read_reg];
-  wire [NB-1:0] head_blank = head[ENTRY_BLANK+:NB];
-  wire [ADC_W-1:0] head_x[0:NB-1];
-  wire [PHASE_W-1:0] head_phase[0:NB-1];
+  // Give every value of the branch index an entry, so no read passes the end
+  wire [NB_SLOTS-1:0] head_blank;
+  wire [ADC_W-1:0] head_x[0:NB_SLOTS-1];
+  wire [PHASE_W-1:0] head_phase[0:NB_SLOTS-1];
 
   genvar branch;
   generate
-    for (branch = 0; branch < NB; branch = branch + 1) begin : g_head
-      assign head_x[branch]     = head[ENTRY_SAMPLES+branch*ADC_W+:ADC_W];
-      assign head_phase[branch] = head[ENTRY_PHASE+branch*PHASE_W+:PHASE_W];
+    for (branch = 0; branch < NB_SLOTS; branch = branch + 1) begin : g_head
+      if (branch < NB) begin : g_used
+        assign head_blank[branch] = head[ENTRY_BLANK+branch];
+        assign head_x[branch]     = head[ENTRY_SAMPLES+branch*ADC_W+:ADC_W];
+        assign head_phase[branch] = head[ENTRY_PHASE+branch*PHASE_W+:PHASE_W];
+      end else begin : g_unused
+        assign head_blank[branch] = 1'b0;
+        assign head_x[branch]     = {ADC_W{1'b0}};
+        assign head_phase[branch] = {PHASE_W{1'b0}};
+      end
     end
   endgenerate
 
