@@ -33,12 +33,6 @@ module ool_capture (
   localparam integer BAND_W = POWER_W + 5;
   localparam integer CLIP_RUN = 32;
   localparam integer RUN_W = 6;
-  localparam integer CLIP_GAP = 8;
-  localparam integer CLIP_GAP_W = 4;
-  localparam integer OVERLOAD_CLIPS = 4;
-  localparam integer OVERLOAD_WINDOWS = 3;
-  localparam integer WINDOW_CLIPS_W = 3;
-  localparam integer OVERLOAD_RUN_W = 2;
   localparam integer COUNT_W = 16;
   localparam integer TARGET_W = 12;
   localparam integer DEADBAND_W = 4;
@@ -50,6 +44,8 @@ module ool_capture (
   localparam [GAIN_W-1:0] FINE_STEP = 8'd1;
   localparam [GAIN_W-1:0] COARSE_STEP = 8'd4;
   localparam [GAIN_W-1:0] ATTACK_STEP = 8'd8;
+  localparam integer RISE_WINDOWS = 4;
+  localparam integer RISE_W = 2;
 
   // Gain decisions of one window
   localparam integer DIR_W = 2;
@@ -70,6 +66,15 @@ module ool_capture (
   localparam [INTERVAL_W-1:0] MARGIN = TOLERANCE[INTERVAL_W-1:0];
   localparam signed [INTERVAL_W:0] ERROR_HIGH = TOLERANCE[INTERVAL_W:0];
   localparam signed [INTERVAL_W:0] ERROR_LOW = -ERROR_HIGH;
+
+  // Impulse and overload classification
+  localparam integer HOLD = 8;
+  localparam integer IMPULSE_MAX = 512;
+  localparam integer AGE_W = 10;
+  localparam integer DENSE_BURSTS = 8;
+  localparam integer DENSE_W = 4;
+  localparam integer SPAN_W = 12;
+  localparam integer RELEASE_W = 12;
 
   // Configuration fields
   wire [TARGET_W-1:0] target = cfg[CAPCFG_TARGET_LSB+:TARGET_W];
@@ -139,11 +144,7 @@ module ool_capture (
   reg [LEVEL_W-1:0] impulse_level_reg;
   reg learned_reg;
   reg in_window_reg;
-
-  wire level_hit = ({8'd0, square_reg} > impulse_level_reg) && (power_mean_reg != {POWER_W{1'b0}});
-  wire detected = level_hit || clip_reg;
-  wire predicted = learned_reg && in_window_reg;
-  wire flagged = detected || predicted;
+  reg overload_reg;
 
   // Measure burst intervals
   reg [INTERVAL_W-1:0] since_reg;
@@ -156,9 +157,34 @@ module ool_capture (
   reg [INTERVAL_W-1:0] window_close_reg;
   reg window_end_reg;
 
-  wire burst_start = detected && (quiet_reg == GAP[GAP_W-1:0]);
+  // Flag a burst from its first detected sample to HOLD samples after its last
+  // one, so that the quieter samples inside a burst are blanked as well. An
+  // overloaded input is not blanked, because its clipped samples still carry
+  // the signal.
+  wire level_hit = ({8'd0, square_reg} > impulse_level_reg) && (power_mean_reg != {POWER_W{1'b0}});
+  wire detected = level_hit || clip_reg;
+  wire predicted = learned_reg && in_window_reg;
+  wire burst_open = (quiet_reg != GAP[GAP_W-1:0]);
+  wire hold = (quiet_reg < HOLD[GAP_W-1:0]);
+  wire flagged = predicted || (!overload_reg && (detected || hold));
+
+  wire burst_start = detected && !burst_open && !overload_reg;
   wire burst_accepted = burst_start && (!learned_reg || in_window_reg);
-  wire in_burst = detected && !burst_start;
+  wire in_burst = detected && burst_open && !overload_reg;
+
+  // Tell an overload from an impulse: a burst longer than IMPULSE_MAX samples,
+  // or DENSE_BURSTS unpredicted bursts within one span of 2^SPAN_W samples.
+  // The overload ends after 2^RELEASE_W - 1 samples without a detection.
+  reg [AGE_W-1:0] burst_age_reg;
+  reg [SPAN_W-1:0] span_reg;
+  reg [DENSE_W-1:0] dense_reg;
+  reg [RELEASE_W-1:0] release_reg;
+
+  wire long_burst = detected && burst_open && (burst_age_reg == IMPULSE_MAX[AGE_W-1:0]);
+  wire dense_burst = burst_start && !predicted && (dense_reg == DENSE_BURSTS[DENSE_W-1:0] - 1'b1);
+  wire overload_enter = !overload_reg && (long_burst || dense_burst);
+  wire span_end = (span_reg == {SPAN_W{1'b1}});
+
   wire since_valid = since_reg != INTERVAL_MAX;
   wire signed [INTERVAL_W:0] interval_error = $signed(
       {1'b0, since_reg}
@@ -214,6 +240,10 @@ module ool_capture (
             miss_reg <= miss_reg + 1'b1;
           end
         end
+      end else if (overload_enter) begin
+        // Restart the count, because an overload is no burst of a train
+        since_reg <= INTERVAL_MAX;
+        agree_reg <= {LEARN_W{1'b0}};
       end else if (burst_start) begin
         // Count agreeing intervals until the train is learned
         since_reg <= {INTERVAL_W{1'b0}};
@@ -225,6 +255,44 @@ module ool_capture (
             miss_reg    <= {MISS_W{1'b0}};
           end
         end
+      end
+    end
+  end
+
+  // Classify the burst as impulse or overload
+  always @(posedge clk) begin
+    if (rst) begin
+      burst_age_reg <= {AGE_W{1'b0}};
+      span_reg      <= {SPAN_W{1'b0}};
+      dense_reg     <= {DENSE_W{1'b0}};
+      release_reg   <= {RELEASE_W{1'b0}};
+      overload_reg  <= 1'b0;
+    end else begin
+      // Age the open burst
+      if (burst_start) begin
+        burst_age_reg <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end else if (burst_open && (burst_age_reg != IMPULSE_MAX[AGE_W-1:0])) begin
+        burst_age_reg <= burst_age_reg + 1'b1;
+      end
+
+      // Count unpredicted bursts per span
+      span_reg <= span_reg + 1'b1;
+      if (span_end) begin
+        dense_reg <= {DENSE_W{1'b0}};
+      end else if (burst_start && !predicted && (dense_reg != DENSE_BURSTS[DENSE_W-1:0])) begin
+        dense_reg <= dense_reg + 1'b1;
+      end
+
+      // Hold the overload until the detector stays quiet
+      if (detected) begin
+        release_reg <= {RELEASE_W{1'b0}};
+      end else if (release_reg != {RELEASE_W{1'b1}}) begin
+        release_reg <= release_reg + 1'b1;
+      end
+      if (overload_enter) begin
+        overload_reg <= 1'b1;
+      end else if (!detected && (release_reg == {RELEASE_W{1'b1}})) begin
+        overload_reg <= 1'b0;
       end
     end
   end
@@ -275,36 +343,19 @@ module ool_capture (
   reg [WINDOW_LOG2-1:0] window_count_reg;
   reg window_done_reg;
   reg [RUN_W-1:0] clip_run_reg;
-  reg [CLIP_GAP_W-1:0] clip_gap_reg;
   reg attack_reg;
-  reg [WINDOW_CLIPS_W-1:0] window_clips_reg;
-  reg [OVERLOAD_RUN_W-1:0] overload_run_reg;
+  reg window_clipped_reg;
 
-  // A window counts as clipping with OVERLOAD_CLIPS clipped samples outside
-  // predicted bursts. A burst shorter than CLIP_RUN spans at most two windows,
-  // so three clipping windows in a row mean an overloaded input.
-  wire window_clipping = (window_clips_reg >= OVERLOAD_CLIPS[WINDOW_CLIPS_W-1:0]);
+  wire overload_clip = clip_reg && !predicted && overload_reg;
 
+  // Note whether the window clipped during an overload since the last attack
   always @(posedge clk) begin
     if (rst) begin
-      window_clips_reg <= {WINDOW_CLIPS_W{1'b0}};
-      overload_run_reg <= {OVERLOAD_RUN_W{1'b0}};
-    end else begin
-      if (window_done_reg) begin
-        window_clips_reg <= {WINDOW_CLIPS_W{1'b0}};
-        if (!window_clipping || attack_reg) begin
-          overload_run_reg <= {OVERLOAD_RUN_W{1'b0}};
-        end else if (overload_run_reg != OVERLOAD_WINDOWS[OVERLOAD_RUN_W-1:0]) begin
-          overload_run_reg <= overload_run_reg + 1'b1;
-        end
-      end else begin
-        if (clip_reg && !predicted && !window_clipping) begin
-          window_clips_reg <= window_clips_reg + 1'b1;
-        end
-        if (attack_reg) begin
-          overload_run_reg <= {OVERLOAD_RUN_W{1'b0}};
-        end
-      end
+      window_clipped_reg <= 1'b0;
+    end else if (window_done_reg || attack_reg) begin
+      window_clipped_reg <= overload_clip;
+    end else if (overload_clip) begin
+      window_clipped_reg <= 1'b1;
     end
   end
 
@@ -316,7 +367,6 @@ module ool_capture (
       power_mean_reg    <= {POWER_W{1'b0}};
       impulse_level_reg <= {LEVEL_W{1'b0}};
       clip_run_reg      <= {RUN_W{1'b0}};
-      clip_gap_reg      <= {CLIP_GAP_W{1'b0}};
       attack_reg        <= 1'b0;
     end else begin
       window_done_reg <= 1'b0;
@@ -332,24 +382,18 @@ module ool_capture (
       end
       impulse_level_reg <= power_mean_reg * (multiple * multiple);
 
-      // Count clipped samples outside predicted bursts until the clipping pauses
-      // for CLIP_GAP samples. A tone at the IF crosses zero every few samples
-      // even when it is driven far into the rails, so a run of strictly
-      // consecutive clips would never be seen.
-      attack_reg <= window_done_reg && window_clipping
-          && (overload_run_reg == OVERLOAD_WINDOWS[OVERLOAD_RUN_W-1:0] - 1'b1);
-      if (clip_reg && !predicted) begin
-        clip_gap_reg <= {CLIP_GAP_W{1'b0}};
+      // Attack at the end of every window that clipped during an overload, and
+      // on every CLIP_RUN + 1 clipped samples of an overload within a window
+      attack_reg <= window_done_reg && window_clipped_reg;
+      if (!overload_reg) begin
+        clip_run_reg <= {RUN_W{1'b0}};
+      end else if (overload_clip) begin
         if (clip_run_reg == CLIP_RUN[RUN_W-1:0]) begin
           clip_run_reg <= {RUN_W{1'b0}};
           attack_reg   <= 1'b1;
         end else begin
           clip_run_reg <= clip_run_reg + 1'b1;
         end
-      end else if (clip_gap_reg == CLIP_GAP[CLIP_GAP_W-1:0]) begin
-        clip_run_reg <= {RUN_W{1'b0}};
-      end else begin
-        clip_gap_reg <= clip_gap_reg + 1'b1;
       end
     end
   end
@@ -375,7 +419,7 @@ module ool_capture (
   wire power_lost = power_mean_reg < loss_power_reg;
   wire far = (mean_scaled > coarse_high_reg) || (mean_scaled < coarse_low_reg);
   wire [DIR_W-1:0] direction = power_lost ? DIR_LOST :
-      (mean_scaled > band_high_reg) ? DIR_DOWN :
+      (overload_reg || (mean_scaled > band_high_reg)) ? DIR_DOWN :
       (mean_scaled < band_low_reg) ? DIR_UP : DIR_NONE;
 
   // Step only when two windows in a row agree, so a window that straddles a
@@ -384,8 +428,12 @@ module ool_capture (
   reg [PERIOD_W-1:0] hold_reg;
   reg [DIR_W-1:0] last_direction_reg;
   reg lost_reg;
+  reg [RISE_W-1:0] rise_wait_reg;
 
+  // Raise the code at most once in RISE_WINDOWS windows, so that a short fade
+  // does not drive it up by the depth of the fade
   wire step_allowed = !tracking || (hold_reg == {PERIOD_W{1'b0}});
+  wire rise_allowed = (direction != DIR_UP) || (rise_wait_reg == {RISE_W{1'b0}});
   wire [GAIN_W-1:0] step = (!tracking && far) ? COARSE_STEP : FINE_STEP;
   wire agreed = (direction == last_direction_reg) &&
       ((direction == DIR_UP) || (direction == DIR_DOWN));
@@ -396,6 +444,7 @@ module ool_capture (
       hold_reg           <= {PERIOD_W{1'b0}};
       last_direction_reg <= DIR_NONE;
       lost_reg           <= 1'b0;
+      rise_wait_reg      <= {RISE_W{1'b0}};
     end else begin
       if (hold_reg != {PERIOD_W{1'b0}}) begin
         hold_reg <= hold_reg - 1'b1;
@@ -403,16 +452,20 @@ module ool_capture (
       if (window_done_reg) begin
         lost_reg           <= power_lost;
         last_direction_reg <= direction;
+        if (rise_wait_reg != {RISE_W{1'b0}}) begin
+          rise_wait_reg <= rise_wait_reg - 1'b1;
+        end
       end
       if (enable && attack_reg) begin
         gain_reg           <= (gain_reg > ATTACK_STEP) ? gain_reg - ATTACK_STEP : {GAIN_W{1'b0}};
         hold_reg           <= period;
         last_direction_reg <= DIR_NONE;
-      end else if (enable && window_done_reg && agreed && step_allowed) begin
+      end else if (enable && window_done_reg && agreed && step_allowed && rise_allowed) begin
         if (direction == DIR_DOWN) begin
           gain_reg <= (gain_reg > step) ? gain_reg - step : {GAIN_W{1'b0}};
         end else begin
-          gain_reg <= (gain_reg < GAIN_MAX - step) ? gain_reg + step : GAIN_MAX;
+          gain_reg      <= (gain_reg < GAIN_MAX - step) ? gain_reg + step : GAIN_MAX;
+          rise_wait_reg <= RISE_WINDOWS[RISE_W-1:0] - 1'b1;
         end
         hold_reg <= period;
       end

@@ -15,7 +15,14 @@ module tb_capture;
   localparam int Latency = 4;
   localparam int BurstLength = 20;
   localparam int TrainInterval = 3000;
-  localparam longint MaxCycles = 2_000_000;
+  localparam int ImpulseMax = 512;
+  localparam int LongBurst = 407;
+  localparam real FadeRate = 80.0;
+  localparam real FadeDepthDb = 30.0;
+  localparam int FadeCycles = 4;
+  localparam int FadeSpanLimit = 65536;
+  localparam int FadeClipLimit = 64;
+  localparam longint MaxCycles = 3_000_000;
 
   string test_name;
   int seed;
@@ -51,7 +58,10 @@ module tb_capture;
   real antenna_rms;
   real gain_db;
   real burst_level;
-  bit burst_weak;
+  real burst_rms;
+  int noise_seed;
+  bit fading;
+  real fade_ratio;
   longint sample_index;
   int clips_seen;
   bit injected[$];
@@ -94,6 +104,18 @@ module tb_capture;
     return value * antenna_rms / $sqrt(2.0);
   endfunction
 
+  // Two-ray fading envelope with unit mean power and nulls FadeDepthDb below
+  // its peak, the first null half a cycle from the start of the fade
+  function automatic real fade(longint n);
+    real phase;
+    real re;
+    real im;
+    phase = 2.0 * 3.14159265 * FadeRate * real'(n) / AdcRate;
+    re = 1.0 + fade_ratio * $cos(phase);
+    im = fade_ratio * $sin(phase);
+    return $sqrt((re * re + im * im) / (1.0 + fade_ratio * fade_ratio));
+  endfunction
+
   // Tuner and ADC: the gain settles to the code with a first-order transient
   always @(posedge clk) begin
     real wanted_db;
@@ -105,7 +127,10 @@ module tb_capture;
       wanted_db = (real'(tuner_gain) - 160.0) * 0.25;
       gain_db   = gain_db + (wanted_db - gain_db) * (1.0 - $exp(-1.0 / (AdcRate * SettleTime)));
     end
-    value = antenna(sample_index) * $pow(10.0, gain_db / 20.0) + DcOffset;
+    value = antenna(sample_index);
+    if (fading) value = value * fade(sample_index);
+    if (burst_rms != 0.0) value = value + burst_rms * real'($dist_normal(noise_seed, 0, 1000000)) / 1.0e6;
+    value = value * $pow(10.0, gain_db / 20.0) + DcOffset;
     if (burst_level != 0.0) begin
       value = value + ((sample_index % 2 == 0) ? burst_level : -burst_level);
     end
@@ -114,7 +139,7 @@ module tb_capture;
     if (code < -2048) code = -2048;
     if (code == 2047 || code == -2048) clips_seen++;
     adc_data <= 12'(code);
-    injected.push_back(burst_level != 0.0);
+    injected.push_back(burst_level != 0.0 || burst_rms != 0.0);
     sample_index++;
   end
 
@@ -215,6 +240,104 @@ module tb_capture;
     end
   end
 
+  // A 20 us noise burst at 30 times the antenna RMS, ahead of the tuner
+  task automatic long_burst();
+    logic [7:0] code;
+    logic [15:0] impulses;
+    int power_before;
+    int power_after;
+    code = tuner_gain;
+    impulses = status_impulses;
+    power_before = int'(status[23:8]);
+    blank_misses = 0;
+    changes = 0;
+    $display("[%0t] %s: noise burst of %0d samples at 30 times the RMS", $time, test_name,
+             LongBurst);
+    burst_rms = 30.0 * antenna_rms;
+    run(LongBurst);
+    burst_rms = 0.0;
+    run(Latency + 16);
+    if (blank_misses != 0)
+      fail($sformatf("%0d of %0d long-burst samples not blanked", blank_misses, LongBurst));
+    run(2048);
+    power_after = int'(status[23:8]);
+    $display("[%0t] %s: reference power %0d before, %0d after, code %0d to %0d", $time, test_name,
+             power_before, power_after, code, tuner_gain);
+    if (real'(power_after) > 1.26 * real'(power_before) || real'(power_after) < real'(power_before) / 1.26)
+      fail($sformatf("long burst moved the reference power from %0d to %0d", power_before,
+                     power_after));
+    if (changes != 0 || tuner_gain != code) fail("long burst moved the gain code");
+    if (status_impulses - impulses != 16'd1)
+      fail($sformatf("long burst counted as %0d impulses", status_impulses - impulses));
+    if (u_dut.overload_reg) fail("long burst taken as an overload");
+  endtask
+
+  // Replay deep fades, tracking from the first null on, and check that the
+  // clipping after each return ends within FadeSpanLimit samples of its first
+  // clip, holds at most FadeClipLimit clipped samples and is never learned as
+  // an impulse train
+  task automatic fading_test();
+    longint cycle_length;
+    longint first_clip;
+    longint last_clip;
+    longint worst;
+    int most;
+    int clips;
+    int blanked;
+    int code_low;
+    int code_high;
+    int bad;
+    cycle_length = longint'(AdcRate / FadeRate);
+    fade_ratio = (1.0 - $pow(10.0, -FadeDepthDb / 20.0)) / (1.0 + $pow(10.0, -FadeDepthDb / 20.0));
+    cfg = make_cfg(1'b0);
+    antenna_rms = antenna_rms / 4.0;
+    converge("before the fades", 60000);
+    fading = 1'b1;
+    sample_index = 0;
+    worst = 0;
+    most = 0;
+    bad = 0;
+    $display("[%0t] %s: %0d fades of %.0f dB at %.0f Hz, tracking from the first null", $time,
+             test_name, FadeCycles, FadeDepthDb, FadeRate);
+    for (int k = 0; k < FadeCycles; k++) begin
+      first_clip = -1;
+      last_clip = -1;
+      clips = 0;
+      blanked = 0;
+      code_low = tuner_gain;
+      code_high = tuner_gain;
+      for (longint i = 0; i < cycle_length; i++) begin
+        @(posedge clk);
+        if (k == 0 && i == cycle_length / 2) begin
+          $display("[%0t] %s: tracking from code %0d at the null", $time, test_name, tuner_gain);
+          cfg = make_cfg(1'b1);
+        end
+        if (adc_data == 12'h7ff || adc_data == 12'h800) begin
+          if (first_clip < 0) first_clip = i;
+          last_clip = i;
+          clips++;
+        end
+        if (m_blank) blanked++;
+        if (int'(tuner_gain) < code_low) code_low = tuner_gain;
+        if (int'(tuner_gain) > code_high) code_high = tuner_gain;
+        if (status_learned) bad++;
+      end
+      $display("[%0t] %s: fade %0d: code %0d to %0d, %0d clipped samples over %0d samples, %0d blanked",
+               $time, test_name, k, code_low, code_high, clips,
+               first_clip < 0 ? 0 : last_clip - first_clip + 1, blanked);
+      if (first_clip >= 0 && last_clip - first_clip + 1 > worst) worst = last_clip - first_clip + 1;
+      if (clips > most) most = clips;
+    end
+    fading = 1'b0;
+    $display("[%0t] %s: clipping after a fade spans at most %0d samples (limit %0d) with at most %0d clips (limit %0d)",
+             $time, test_name, worst, FadeSpanLimit, most, FadeClipLimit);
+    if (worst > FadeSpanLimit)
+      fail($sformatf("clipping after a fade spans %0d samples, limit %0d", worst, FadeSpanLimit));
+    if (most > FadeClipLimit)
+      fail($sformatf("%0d clipped samples after a fade, limit %0d", most, FadeClipLimit));
+    if (bad != 0) fail("clipping after a fade was learned as an impulse train");
+  endtask
+
   task automatic burst(real level);
     burst_level = level;
     run(BurstLength);
@@ -233,6 +356,10 @@ module tb_capture;
     cycle = 0;
     sample_index = 0;
     burst_level = 0.0;
+    burst_rms = 0.0;
+    noise_seed = seed;
+    fading = 1'b0;
+    fade_ratio = 0.0;
     blank_misses = 0;
     changes = 0;
     watch_tracking = 1'b0;
@@ -257,7 +384,7 @@ module tb_capture;
     $display("[%0t] %s: input 30 dB above target", $time, test_name);
     code = tuner_gain;
     antenna_rms = 126.0 * 32.0;
-    run(200);
+    run(ImpulseMax + 200);
     if (tuner_gain > code - 8) fail("no fast attack on sustained clipping");
     converge("from too high", 60000);
 
@@ -285,6 +412,9 @@ module tb_capture;
     changes = 0;
     run(30000);
     if (changes != 0) fail($sformatf("code moved %0d times inside the dead band", changes));
+
+    // One long noise burst: every sample blanked, reference and code unmoved
+    long_burst();
 
     // Clipping impulse train while tracking
     code = tuner_gain;
@@ -354,6 +484,9 @@ module tb_capture;
     run(Period / 2);
     if (tuner_gain > code - 8) fail("no fast attack while tracking");
     converge("attack while tracking", 200000);
+
+    // Deep fades outside tracking
+    fading_test();
 
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
