@@ -98,16 +98,24 @@ assumes 0.25 dB per code step. The code resets to 96. The AGC holds its code
 while the branch's input power is below the loss threshold, so a returning
 antenna comes back at its old gain. While the receiver is in TRACK or LOCKED the
 AGC keeps the code inside a dead band and moves at most one step per symbol
-period, except on clipping. Clipping steps the code down by eight at once in two
-cases: more than 32 clipped samples with no pause of 8 unclipped samples between
-them, or three power windows in a row that each hold at least 4 clipped samples
-(an overloaded input). An input 12 dB over the target therefore loses most of
-its excess within a few windows, and the rest follows at one step per symbol
-period.
+period, except on clipping. Outside TRACK and LOCKED the code rises by at most
+four codes in 1,024 samples.
+
+Clipping is an impulse or an overload. A clipped burst that ends within 512
+samples (25 us) of its start is an impulse: it is blanked whole, from its first
+detected sample to 8 samples after its last, and it never moves the code. A
+burst that goes on clipping past 512 samples, or the eighth clipped burst within
+4,096 samples, is an overload, such as the return of a fade at too high a gain.
+An overload is not blanked, is never learned as an impulse train, and ends after
+4,095 samples without clipping. While it lasts the AGC steps its code down by
+eight at once at the end of every 256-sample power window that clipped, and at
+every 33rd clipped sample, in any receiver state, whether or not the clipped
+samples were flagged. Clipped samples inside a predicted burst window of a
+learned train never count. An input 30 dB over the target takes its first
+attack step within 712 samples, and one 12 dB over loses at least 16 codes
+within 4,096 samples.
 Samples flagged by the impulse detector are excluded from the AGC's power
-measurement, and clipped samples inside a predicted burst window from its clip
-counts. Every clipped sample is flagged as an impulse, because at the target level
-a clip is the only sign of an impulse.
+measurement.
 
 Output stream
 -------------

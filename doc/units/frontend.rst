@@ -14,38 +14,61 @@ flags impulses, and runs the AGC. The DC estimate is frozen on clipped samples,
 so an impulse does not pull it.
 
 A sample is detected as an impulse when it clips or when its power exceeds
-MULT^2 times the mean power of the previous 256-sample window. Detected samples,
-and every sample inside a predicted burst window once a train is learned, are
-flagged. Flagged samples are zeroed and marked by m_blank when BLANK_EN is set,
-and they are left out of the AGC power window whether or not BLANK_EN is set.
+MULT^2 times the mean power of the previous 256-sample window. A burst starts at
+a detected sample that follows at least 32 undetected ones, and it stays open
+until 32 undetected samples have passed. Every detected sample and the 8 samples
+after it are flagged, so the quieter samples between the clipped ones of a long
+burst are flagged with them. Every sample inside a predicted burst window is
+flagged as well once a train is learned. Flagged samples are zeroed and marked
+by m_blank when BLANK_EN is set, and they are left out of the AGC power window
+whether or not BLANK_EN is set. The window mean is also the detector's
+reference, so a burst cannot raise its own threshold.
 
-The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16.
-It steps only when two windows in a row ask for the same direction, so a window
+Overload
+~~~~~~~~
+
+Clipping that lasts is an overload of the input, not an impulse. The channel
+declares an overload in two cases:
+
+- a burst still has detected samples more than 512 samples (25 us) after its
+  start;
+- the eighth burst outside predicted windows starts within one 4,096-sample
+  span of a free-running counter.
+
+The overload ends after 4,095 samples in a row without a detected sample. While
+it lasts, detected samples are not flagged and no burst starts, because a
+clipped sample of an overloaded input still carries most of the signal. Only
+predicted windows of a learned train are still flagged. An overload also clears
+the learner's count of agreeing intervals, so clipping is never learned as a
+train. A burst of up to 512 samples (a 20 us impulse is 407) is blanked whole
+and leaves the gain code alone.
+
+AGC
+~~~
+
+The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16,
+and during an overload every window asks for a lower code whatever its mean. It
+steps only when two windows in a row ask for the same direction, so a window
 that straddles a loss or a return of the input never moves the code. Outside
 TRACKING the step is four codes while the mean is more than a factor of two
-from the target, and one code otherwise. While TRACKING the step is one code and
-the code then holds for PERIOD ADC cycles. The code holds while the window mean
-is below LOSS^2, which sets CAPSTAT_LOSS.
+from the target, and one code otherwise. The code rises at most once in four
+windows, so outside TRACKING it climbs by at most four codes (1 dB) in 1,024
+samples and follows a fade more slowly than the fade's return. While
+TRACKING the step is one code and the code then holds for PERIOD ADC cycles. The
+code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
 
-The fast attack steps the code down by eight at once, in any state, when more
-than 32 clipped samples arrive with no pause of 8 unclipped samples. A tone at
-the IF crosses zero every few samples even when it is driven far into the rails,
-so strictly consecutive clips would never be seen. Clipped samples inside a
-predicted burst window do not count, and an unlearned burst shorter than 32
-samples never reaches the limit.
-
-An overloaded input clips often but in short runs, so it also takes the attack
-step when three power windows in a row each hold at least 4 clipped samples
-outside predicted bursts. A burst shorter than 32 samples spans at most two
-windows and cannot trigger it. An input 12 dB over the target therefore drops
-about 4 dB within 4,096 samples, and the rest, which no longer clips, follows
-at one step per PERIOD. These are the only steps of more than one code while
-TRACKING.
+The attack steps the code down by eight at once, in any state, during an
+overload: at the end of every window that held a clipped sample since the last
+attack, and at every 33rd clipped sample. Clipped samples inside a predicted
+burst window do not count. These are the only steps of more than one code while
+TRACKING. A strong overload therefore takes its first attack a little over 512
+samples after the clipping starts and then about one every 35 samples, while
+sparse clipping at the peaks of a returning fade takes one attack per window
+once eight clipped bursts have come within a span.
 
 Impulse trains
 ~~~~~~~~~~~~~~
 
-A burst starts at a detected sample that follows at least 32 undetected ones.
 The learner measures the interval between burst starts. Two intervals agree
 when they differ by at most 8 samples (0.4 us). When LEARN consecutive intervals
 agree, the train is learned and CAPSTAT_LEARNED is set (LEARN = 0 disables
@@ -63,7 +86,7 @@ Status field     Meaning
 GAIN             Tuner gain code, reset 96
 POWER            Upper 16 bits of the last window mean power
 CLIPS            Clipped ADC samples, wrapping
-IMPULSES         Burst starts, wrapping
+IMPULSES         Burst starts outside overloads, wrapping
 LEARNED          An impulse train is learned
 LOSS             The last window mean was below LOSS^2
 ================ ===========================================================
@@ -215,12 +238,16 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     against a tuner model (0.25 dB a code, 2 us settling),
                     hold during loss and return at the old code, one step
                     per PERIOD and a steady code in the dead band while
-                    TRACKING, a clipping impulse train while TRACKING that
-                    must not move the code, learning, a weak burst in the
-                    predicted window, forgetting, clip and impulse counts,
-                    an input 12 dB over the target while TRACKING (at least
-                    16 codes down within 4,096 samples, settled within
-                    100,000, fine steps one per PERIOD), fast attack
+                    TRACKING, a 407-sample noise burst at 30 times the RMS
+                    (every sample blanked, one impulse, window mean within
+                    1 dB, code unmoved), a clipping impulse train while
+                    TRACKING that must not move the code, learning, a weak
+                    burst in the predicted window, forgetting, clip and
+                    impulse counts, an input 12 dB over the target while
+                    TRACKING (at least 16 codes down within 4,096 samples,
+                    settled within 100,000, fine steps one per PERIOD), fast
+                    attack, and four 30 dB fades at 80 Hz with TRACKING set
+                    at the first null (see below)
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build
@@ -232,7 +259,15 @@ resampler_10m       break in mid-stream (10 MS/s at +200 ppm)
 =================== ==========================================================
 
 The capture test shortens the impulse train to a 20-sample burst every 3,000
-samples, so it runs in a few seconds. Its bound checker asserts that blanked
+samples, so it runs in a few seconds. Its fading envelope is a two-ray sum with
+nulls 30 dB below the peak every 12.5 ms. The AGC follows the first fade down
+outside TRACKING, and TRACKING is set at the null, so the return clips. After
+each null the test requires the clipping to span at most 65,536 samples from its
+first to its last clipped sample, to hold at most 64 clipped samples, and never
+to be learned as a train. Measured with make test TEST=capture: the first return
+clips on 39 samples over 39,858 samples (291 samples blanked before the overload
+is declared), the code falls from 142 to 45, and the three later fades, which
+TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
 a tracking step is one code and respects the hold, and that the counters move by
 at most one a sample.

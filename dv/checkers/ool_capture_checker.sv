@@ -15,7 +15,10 @@ module ool_capture_checker (
     input logic        learned_reg,
     input logic        burst_start,
     input logic [15:0] impulse_count_reg,
-    input logic [15:0] clip_count_reg
+    input logic [15:0] clip_count_reg,
+    input logic        overload_reg,
+    input logic        predicted,
+    input logic        window_clipped_reg
 );
 
   // Blanked samples are zero
@@ -76,6 +79,18 @@ module ool_capture_checker (
   ) + 16'd1))
   else $error("clip counter jumped");
 
+  // An overload is not blanked outside predicted windows
+  a_overload_unblanked :
+  assert property (@(posedge clk) disable iff (rst) overload_reg && !predicted |=> !m_blank)
+  else $error("overloaded sample blanked");
+
+  // Attacks come only from overload clipping
+  a_attack_cause :
+  assert property (@(posedge clk) disable iff (rst) attack_reg |-> $past(
+      overload_reg || window_clipped_reg
+  ))
+  else $error("attack without overload clipping");
+
 endmodule
 
 bind ool_capture ool_capture_checker u_checker (
@@ -93,5 +108,8 @@ bind ool_capture ool_capture_checker u_checker (
     .learned_reg      (learned_reg),
     .burst_start      (burst_start),
     .impulse_count_reg(impulse_count_reg),
-    .clip_count_reg   (clip_count_reg)
+    .clip_count_reg   (clip_count_reg),
+    .overload_reg     (overload_reg),
+    .predicted        (predicted),
+    .window_clipped_reg(window_clipped_reg)
 );
