@@ -419,7 +419,7 @@ module ool_capture (
   wire power_lost = power_mean_reg < loss_power_reg;
   wire far = (mean_scaled > coarse_high_reg) || (mean_scaled < coarse_low_reg);
   wire [DIR_W-1:0] direction = power_lost ? DIR_LOST :
-      (overload_reg || (mean_scaled > band_high_reg)) ? DIR_DOWN :
+      (mean_scaled > band_high_reg) ? DIR_DOWN :
       (mean_scaled < band_low_reg) ? DIR_UP : DIR_NONE;
 
   // Step only when two windows in a row agree, so a window that straddles a

@@ -46,9 +46,8 @@ and leaves the gain code alone.
 AGC
 ~~~
 
-The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16,
-and during an overload every window asks for a lower code whatever its mean. It
-steps only when two windows in a row ask for the same direction, so a window
+The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16.
+It steps only when two windows in a row ask for the same direction, so a window
 that straddles a loss or a return of the input never moves the code. Outside
 TRACKING the step is four codes while the mean is more than a factor of two
 from the target, and one code otherwise. The code rises at most once in four
@@ -265,7 +264,7 @@ outside TRACKING, and TRACKING is set at the null, so the return clips. After
 each null the test requires the clipping to span at most 65,536 samples from its
 first to its last clipped sample, to hold at most 64 clipped samples, and never
 to be learned as a train. Measured with make test TEST=capture: the first return
-clips on 39 samples over 39,858 samples (291 samples blanked before the overload
+clips on 37 samples over 49,001 samples (254 samples blanked before the overload
 is declared), the code falls from 142 to 45, and the three later fades, which
 TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
