@@ -383,7 +383,7 @@ module ool_capture (
       impulse_level_reg <= power_mean_reg * (multiple * multiple);
 
       // Attack at the end of every window that clipped during an overload, and
-      // on every CLIP_RUN + 1 clipped samples of an overload within a window
+      // on every CLIP_RUN + 1 clipped samples of an overload
       attack_reg <= window_done_reg && window_clipped_reg;
       if (!overload_reg) begin
         clip_run_reg <= {RUN_W{1'b0}};
