@@ -235,7 +235,8 @@ Test                What it checks
 =================== ==========================================================
 capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     against a tuner model (0.25 dB a code, 2 us settling),
-                    hold during loss and return at the old code, one step
+                    hold during loss and return at the old code (also
+                    with a 3 LSB noise floor during the loss), one step
                     per PERIOD and a steady code in the dead band while
                     TRACKING, a 407-sample noise burst at 30 times the RMS
                     (every sample blanked, one impulse, window mean within

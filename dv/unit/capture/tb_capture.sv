@@ -59,6 +59,7 @@ module tb_capture;
   real gain_db;
   real burst_level;
   real burst_rms;
+  real floor_rms;
   int noise_seed;
   bit fading;
   real fade_ratio;
@@ -129,6 +130,7 @@ module tb_capture;
     end
     value = antenna(sample_index);
     if (fading) value = value * fade(sample_index);
+    if (floor_rms != 0.0) value = value + floor_rms * real'($dist_normal(noise_seed, 0, 1000000)) / 1.0e6;
     if (burst_rms != 0.0) value = value + burst_rms * real'($dist_normal(noise_seed, 0, 1000000)) / 1.0e6;
     value = value * $pow(10.0, gain_db / 20.0) + DcOffset;
     if (burst_level != 0.0) begin
@@ -357,6 +359,7 @@ module tb_capture;
     sample_index = 0;
     burst_level = 0.0;
     burst_rms = 0.0;
+    floor_rms = 0.0;
     noise_seed = seed;
     fading = 1'b0;
     fade_ratio = 0.0;
@@ -388,19 +391,24 @@ module tb_capture;
     if (tuner_gain > code - 8) fail("no fast attack on sustained clipping");
     converge("from too high", 60000);
 
-    // Loss and return
-    code = tuner_gain;
-    $display("[%0t] %s: input lost at code %0d", $time, test_name, code);
-    antenna_rms = 0.0;
-    run(20000);
-    if (!status_loss) fail("loss not reported");
-    if (tuner_gain != code) fail($sformatf("code moved to %0d during loss", tuner_gain));
-    antenna_rms = 126.0 * 32.0;
-    run(3000);
-    if (tuner_gain != code)
-      fail($sformatf("code %0d after return, %0d before loss", tuner_gain, code));
-    if (status_loss) fail("loss still reported after return");
-    converge("after return", 20000);
+    // Loss and return, the second time over a noise floor of about 3 LSB
+    for (int k = 0; k < 2; k++) begin
+      code = tuner_gain;
+      $display("[%0t] %s: input lost at code %0d%s", $time, test_name, code,
+               k == 1 ? " over a noise floor" : "");
+      antenna_rms = 0.0;
+      floor_rms = (k == 1) ? 3.0 / $pow(10.0, gain_db / 20.0) : 0.0;
+      run(20000);
+      if (!status_loss) fail("loss not reported");
+      if (tuner_gain != code) fail($sformatf("code moved to %0d during loss", tuner_gain));
+      antenna_rms = 126.0 * 32.0;
+      floor_rms = 0.0;
+      run(3000);
+      if (tuner_gain != code)
+        fail($sformatf("code %0d after return, %0d before loss", tuner_gain, code));
+      if (status_loss) fail("loss still reported after return");
+      converge("after return", 20000);
+    end
 
     // Tracking: one step per PERIOD and a stable code inside the dead band
     cfg = make_cfg(1'b1);
