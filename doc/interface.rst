@@ -111,7 +111,9 @@ An overload is not blanked, is never learned as an impulse train, and ends after
 eight at once at the end of every 256-sample power window that clipped, and at
 every 33rd clipped sample, in any receiver state, whether or not the clipped
 samples were flagged. Clipped samples inside a predicted burst window of a
-learned train never count. An input 30 dB over the target takes its first
+learned train never count. Eight clipped bursts within 16,384 samples, too
+sparse for an overload, ask for one step down at the next step that the symbol
+period allows. An input 30 dB over the target takes its first
 attack step within 712 samples, and one 12 dB over loses at least 16 codes
 within 4,096 samples.
 Samples flagged by the impulse detector are excluded from the AGC's power

@@ -74,6 +74,7 @@ module ool_capture (
   localparam integer DENSE_BURSTS = 8;
   localparam integer DENSE_W = 4;
   localparam integer SPAN_W = 12;
+  localparam integer VOTE_SPAN_W = 14;
   localparam integer RELEASE_W = 12;
 
   // Configuration fields
@@ -175,15 +176,22 @@ module ool_capture (
   // Tell an overload from an impulse: a burst longer than IMPULSE_MAX samples,
   // or DENSE_BURSTS unpredicted bursts within one span of 2^SPAN_W samples.
   // The overload ends after 2^RELEASE_W - 1 samples without a detection.
+  // DENSE_BURSTS bursts within a longer span of 2^VOTE_SPAN_W samples are the
+  // sparse clipping of a signal just over the rails, and ask the AGC for one
+  // step down.
   reg [AGE_W-1:0] burst_age_reg;
-  reg [SPAN_W-1:0] span_reg;
+  reg [VOTE_SPAN_W-1:0] span_reg;
   reg [DENSE_W-1:0] dense_reg;
+  reg [DENSE_W-1:0] vote_bursts_reg;
   reg [RELEASE_W-1:0] release_reg;
 
+  wire unpredicted_burst = burst_start && !predicted;
   wire long_burst = detected && burst_open && (burst_age_reg == IMPULSE_MAX[AGE_W-1:0]);
-  wire dense_burst = burst_start && !predicted && (dense_reg == DENSE_BURSTS[DENSE_W-1:0] - 1'b1);
+  wire dense_burst = unpredicted_burst && (dense_reg == DENSE_BURSTS[DENSE_W-1:0] - 1'b1);
+  wire vote_full = unpredicted_burst && (vote_bursts_reg == DENSE_BURSTS[DENSE_W-1:0] - 1'b1);
   wire overload_enter = !overload_reg && (long_burst || dense_burst);
-  wire span_end = (span_reg == {SPAN_W{1'b1}});
+  wire span_end = (span_reg[SPAN_W-1:0] == {SPAN_W{1'b1}});
+  wire vote_span_end = (span_reg == {VOTE_SPAN_W{1'b1}});
 
   wire since_valid = since_reg != INTERVAL_MAX;
   wire signed [INTERVAL_W:0] interval_error = $signed(
@@ -262,11 +270,12 @@ module ool_capture (
   // Classify the burst as impulse or overload
   always @(posedge clk) begin
     if (rst) begin
-      burst_age_reg <= {AGE_W{1'b0}};
-      span_reg      <= {SPAN_W{1'b0}};
-      dense_reg     <= {DENSE_W{1'b0}};
-      release_reg   <= {RELEASE_W{1'b0}};
-      overload_reg  <= 1'b0;
+      burst_age_reg   <= {AGE_W{1'b0}};
+      span_reg        <= {VOTE_SPAN_W{1'b0}};
+      dense_reg       <= {DENSE_W{1'b0}};
+      vote_bursts_reg <= {DENSE_W{1'b0}};
+      release_reg     <= {RELEASE_W{1'b0}};
+      overload_reg    <= 1'b0;
     end else begin
       // Age the open burst
       if (burst_start) begin
@@ -279,8 +288,13 @@ module ool_capture (
       span_reg <= span_reg + 1'b1;
       if (span_end) begin
         dense_reg <= {DENSE_W{1'b0}};
-      end else if (burst_start && !predicted && (dense_reg != DENSE_BURSTS[DENSE_W-1:0])) begin
+      end else if (unpredicted_burst && (dense_reg != DENSE_BURSTS[DENSE_W-1:0])) begin
         dense_reg <= dense_reg + 1'b1;
+      end
+      if (vote_span_end) begin
+        vote_bursts_reg <= {DENSE_W{1'b0}};
+      end else if (unpredicted_burst && (vote_bursts_reg != DENSE_BURSTS[DENSE_W-1:0])) begin
+        vote_bursts_reg <= vote_bursts_reg + 1'b1;
       end
 
       // Hold the overload until the detector stays quiet
@@ -429,14 +443,17 @@ module ool_capture (
   reg [DIR_W-1:0] last_direction_reg;
   reg lost_reg;
   reg [RISE_W-1:0] rise_wait_reg;
+  reg down_vote_reg;
 
   // Raise the code at most once in RISE_WINDOWS windows, so that a short fade
   // does not drive it up by the depth of the fade
   wire step_allowed = !tracking || (hold_reg == {PERIOD_W{1'b0}});
-  wire rise_allowed = (direction != DIR_UP) || (rise_wait_reg == {RISE_W{1'b0}});
+  wire rise_allowed = (rise_wait_reg == {RISE_W{1'b0}});
   wire [GAIN_W-1:0] step = (!tracking && far) ? COARSE_STEP : FINE_STEP;
-  wire agreed = (direction == last_direction_reg) &&
-      ((direction == DIR_UP) || (direction == DIR_DOWN));
+  wire voted_down = down_vote_reg && !power_lost;
+  wire step_down = voted_down || (direction == DIR_DOWN);
+  wire agreed = voted_down || ((direction == last_direction_reg) &&
+      ((direction == DIR_UP) || (direction == DIR_DOWN)));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -445,6 +462,7 @@ module ool_capture (
       last_direction_reg <= DIR_NONE;
       lost_reg           <= 1'b0;
       rise_wait_reg      <= {RISE_W{1'b0}};
+      down_vote_reg      <= 1'b0;
     end else begin
       if (hold_reg != {PERIOD_W{1'b0}}) begin
         hold_reg <= hold_reg - 1'b1;
@@ -456,13 +474,19 @@ module ool_capture (
           rise_wait_reg <= rise_wait_reg - 1'b1;
         end
       end
+      if (vote_full) begin
+        down_vote_reg <= 1'b1;
+      end
       if (enable && attack_reg) begin
         gain_reg           <= (gain_reg > ATTACK_STEP) ? gain_reg - ATTACK_STEP : {GAIN_W{1'b0}};
         hold_reg           <= period;
         last_direction_reg <= DIR_NONE;
-      end else if (enable && window_done_reg && agreed && step_allowed && rise_allowed) begin
-        if (direction == DIR_DOWN) begin
-          gain_reg <= (gain_reg > step) ? gain_reg - step : {GAIN_W{1'b0}};
+        down_vote_reg      <= 1'b0;
+      end else if (enable && window_done_reg && agreed && step_allowed &&
+                   (step_down || rise_allowed)) begin
+        if (step_down) begin
+          gain_reg      <= (gain_reg > step) ? gain_reg - step : {GAIN_W{1'b0}};
+          down_vote_reg <= 1'b0;
         end else begin
           gain_reg      <= (gain_reg < GAIN_MAX - step) ? gain_reg + step : GAIN_MAX;
           rise_wait_reg <= RISE_WINDOWS[RISE_W-1:0] - 1'b1;

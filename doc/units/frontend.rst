@@ -56,6 +56,13 @@ samples and follows a fade more slowly than the fade's return. While
 TRACKING the step is one code and the code then holds for PERIOD ADC cycles. The
 code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
 
+In a Rayleigh fade the window mean is more often below the dead band than above
+it, so the code creeps up while TRACKING until the peaks clip. Sparse clipping
+therefore asks for a step down: when eight bursts outside predicted windows
+start within one 16,384-sample span of the free-running counter, the next step
+that the hold allows goes down by one step whatever the window means, unless
+the input is lost. An attack or a step down clears the request.
+
 The attack steps the code down by eight at once, in any state, during an
 overload: at the end of every window that held a clipped sample since the last
 attack, and at every 33rd clipped sample. Clipped samples inside a predicted
@@ -63,7 +70,7 @@ burst window do not count. These are the only steps of more than one code while
 TRACKING. A strong overload therefore takes its first attack a little over 512
 samples after the clipping starts and then about one every 35 samples, while
 sparse clipping at the peaks of a returning fade takes one attack per window
-once eight clipped bursts have come within a span.
+once eight clipped bursts have come within a 4,096-sample span.
 
 Impulse trains
 ~~~~~~~~~~~~~~
