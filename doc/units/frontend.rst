@@ -52,7 +52,8 @@ that straddles a loss or a return of the input never moves the code. Outside
 TRACKING the step is four codes while the mean is more than a factor of two
 from the target, and one code otherwise. The code rises at most once in four
 windows, so outside TRACKING it climbs by at most four codes (1 dB) in 1,024
-samples and follows a fade more slowly than the fade's return. While
+samples, and a short fade does not drive it up by the whole depth of the fade.
+While
 TRACKING the step is one code and the code then holds for PERIOD ADC cycles. The
 code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
 
