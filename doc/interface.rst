@@ -102,8 +102,9 @@ period, except on clipping. Outside TRACK and LOCKED the code rises by at most
 four codes in 1,024 samples.
 
 Clipping is an impulse or an overload. A clipped burst that ends within 512
-samples (25 us) of its start is an impulse: it is blanked whole, from its first
-detected sample to 8 samples after its last, and it never moves the code. A
+samples (25 us) of its start is an impulse: it is blanked whole, from 8 samples
+before its first detected sample to 8 samples after its last, and it never
+moves the code. A
 burst that goes on clipping past 512 samples, or the eighth clipped burst within
 4,096 samples, is an overload, such as the return of a fade at too high a gain.
 An overload is not blanked, is never learned as an impulse train, and ends after

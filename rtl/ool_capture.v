@@ -328,6 +328,25 @@ module ool_capture (
     end
   end
 
+  // Delay the stream by HOLD samples, so that a detection also flags the HOLD
+  // samples ahead of it, where a burst rises before it is detected
+  reg [HOLD*SAMPLE_W-1:0] delay_samples_reg;
+  reg [HOLD-1:0] delay_flags_reg;
+
+  wire lead_flag = detected && !overload_reg;
+  wire delayed_flag = delay_flags_reg[HOLD-1] || lead_flag;
+  wire [SAMPLE_W-1:0] delayed_sample = delay_samples_reg[HOLD*SAMPLE_W-1-:SAMPLE_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      delay_samples_reg <= {(HOLD * SAMPLE_W) {1'b0}};
+      delay_flags_reg   <= {HOLD{1'b0}};
+    end else begin
+      delay_samples_reg <= {delay_samples_reg[(HOLD-1)*SAMPLE_W-1:0], sample_reg};
+      delay_flags_reg   <= lead_flag ? {HOLD{1'b1}} : {delay_flags_reg[HOLD-2:0], flagged};
+    end
+  end
+
   // Zero and flag blanked samples
   reg [SAMPLE_W-1:0] out_sample_reg;
   reg out_blank_reg;
@@ -341,8 +360,8 @@ module ool_capture (
       impulse_count_reg <= {COUNT_W{1'b0}};
       clip_count_reg    <= {COUNT_W{1'b0}};
     end else begin
-      out_blank_reg  <= flagged && blank_enable;
-      out_sample_reg <= (flagged && blank_enable) ? {SAMPLE_W{1'b0}} : sample_reg;
+      out_blank_reg  <= delayed_flag && blank_enable;
+      out_sample_reg <= (delayed_flag && blank_enable) ? {SAMPLE_W{1'b0}} : delayed_sample;
       if (burst_start) begin
         impulse_count_reg <= impulse_count_reg + 1'b1;
       end

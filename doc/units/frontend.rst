@@ -17,8 +17,9 @@ A sample is detected as an impulse when it clips or when its power exceeds
 MULT^2 times the mean power of the previous 256-sample window. A burst starts at
 a detected sample that follows at least 32 undetected ones, and it stays open
 until 32 undetected samples have passed. Every detected sample and the 8 samples
-after it are flagged, so the quieter samples between the clipped ones of a long
-burst are flagged with them. Every sample inside a predicted burst window is
+on either side of it are flagged, so the rising edge of a burst and the quieter
+samples between the clipped ones of a long burst are flagged with them. The
+output is delayed by 8 samples for this. Every sample inside a predicted burst window is
 flagged as well once a train is learned. Flagged samples are zeroed and marked
 by m_blank when BLANK_EN is set, and they are left out of the AGC power window
 whether or not BLANK_EN is set. The window mean is also the detector's

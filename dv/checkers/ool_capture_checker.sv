@@ -79,9 +79,11 @@ module ool_capture_checker (
   ) + 16'd1))
   else $error("clip counter jumped");
 
-  // An overload is not blanked outside predicted windows
+  // An overload is not blanked outside predicted windows, eight samples of
+  // delay later
   a_overload_unblanked :
-  assert property (@(posedge clk) disable iff (rst) overload_reg && !predicted |=> !m_blank)
+  assert property (@(posedge clk) disable iff (rst) (overload_reg && !predicted) ##1 overload_reg
+      [* 8] |=> !m_blank)
   else $error("overloaded sample blanked");
 
   // Attacks come only from overload clipping

@@ -12,7 +12,7 @@ module tb_capture;
   localparam int Learn = 3;
   localparam int Period = 2000;
   localparam int DcOffset = 60;
-  localparam int Latency = 4;
+  localparam int Latency = 12;
   localparam int BurstLength = 20;
   localparam int TrainInterval = 3000;
   localparam int ImpulseMax = 512;
@@ -466,6 +466,25 @@ module tb_capture;
     run(4 * TrainInterval);
     if (status_learned) fail("stopped train still learned");
     if (changes != 0 || tuner_gain != code) fail("gain code moved during the train");
+
+    // Sparse clipping while tracking: lone clipped samples at irregular
+    // intervals of 1,000 to 2,000 samples step the code down one code at a time
+    $display("[%0t] %s: tracking, sparse clipping", $time, test_name);
+    code = tuner_gain;
+    changes = 0;
+    for (int k = 0; k < 32; k++) begin
+      burst_level = 4000.0;
+      run(1);
+      burst_level = 0.0;
+      run(1000 + $urandom_range(1000));
+    end
+    $display("[%0t] %s: code %0d to %0d after sparse clipping", $time, test_name, code, tuner_gain);
+    if (tuner_gain > code - 2 || tuner_gain < code - 4)
+      fail($sformatf("sparse clipping moved the code from %0d to %0d, expected 2 to 4 codes down",
+                     code, tuner_gain));
+    if (status_learned) fail("sparse clipping learned as a train");
+    if (u_dut.overload_reg) fail("sparse clipping taken as an overload");
+    converge("after sparse clipping", 60000);
 
     // Overload while tracking: an input 12 dB over the target clips often but
     // in short runs, and each three clipping windows in a row take an attack
