@@ -252,7 +252,9 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     1 dB, code unmoved), a clipping impulse train while
                     TRACKING that must not move the code, learning, a weak
                     burst in the predicted window, forgetting, clip and
-                    impulse counts, an input 12 dB over the target while
+                    impulse counts, 32 lone clipped samples 1,000 to 2,000
+                    samples apart while TRACKING (two to four codes down, no
+                    train, no overload), an input 12 dB over the target while
                     TRACKING (at least 16 codes down within 4,096 samples,
                     settled within 100,000, fine steps one per PERIOD), fast
                     attack, and four 30 dB fades at 80 Hz with TRACKING set
@@ -278,8 +280,9 @@ clips on 37 samples over 49,001 samples (254 samples blanked before the overload
 is declared), the code falls from 142 to 45, and the three later fades, which
 TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
-a tracking step is one code and respects the hold, and that the counters move by
-at most one a sample.
+a tracking step is one code and respects the hold, that the counters move by
+at most one a sample, that an overload is not blanked outside predicted
+windows, and that an attack follows overload clipping.
 
 Not built yet: the folded resampler, and the blank-flag check in the resampler
 test.
