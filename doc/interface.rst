@@ -104,21 +104,19 @@ four codes in 1,024 samples.
 Clipping is an impulse or an overload. A clipped burst that ends within 512
 samples (25 us) of its start is an impulse: it is blanked whole, from 8 samples
 before its first detected sample to 8 samples after its last, and it never
-moves the code. A
-burst that goes on clipping past 512 samples, or the eighth clipped burst within
-4,096 samples, is an overload, such as the return of a fade at too high a gain.
-An overload is not blanked, is never learned as an impulse train, and ends after
-4,095 samples without clipping. While it lasts the AGC steps its code down by
-eight at once at the end of every 256-sample power window that clipped, and at
-every 33rd clipped sample, in any receiver state, whether or not the clipped
-samples were flagged. Clipped samples inside a predicted burst window of a
-learned train never count. Eight clipped bursts within 16,384 samples, too
-sparse for an overload, ask for one step down at the next step that the symbol
-period allows. An input 30 dB over the target takes its first
-attack step within 712 samples, and one 12 dB over loses at least 16 codes
-within 4,096 samples.
-Samples flagged by the impulse detector are excluded from the AGC's power
-measurement.
+moves the code. A burst that goes on clipping past 512 samples, or the eighth
+clipped burst in one 4,096-sample span, is an overload, such as the return of a
+fade at too high a gain. An overload is not blanked, is never learned as an
+impulse train, and ends after 4,095 samples without a detected sample. While it
+lasts the AGC steps its code down by eight at once at the end of every
+256-sample power window that clipped, and at every 33rd clipped sample, in any
+receiver state, whether or not the clipped samples were flagged. Clipped
+samples inside a predicted burst window of a learned train never count. Eight
+clipped bursts in one 16,384-sample span, too sparse for an overload, ask for
+one step down at the next step that the symbol period allows. An input 30 dB
+over the target takes its first attack step within 712 samples, and one 12 dB
+over loses at least 16 codes within 4,096 samples. Samples flagged by the
+impulse detector are excluded from the AGC's power measurement.
 
 Output stream
 -------------
