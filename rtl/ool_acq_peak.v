@@ -21,6 +21,7 @@ module ool_acq_peak (
     det_start,
     det_cfo,
     det_lag,
+    det_lead,
     mode_mismatch
 );
 
@@ -36,11 +37,19 @@ module ool_acq_peak (
   localparam integer ANGLE_W = 16;
   localparam integer LAG_W = 3;
   localparam [LAG_W-1:0] LAG_CENTRE = 3'd2;
+  localparam integer RISE_W = 14;
+  localparam integer LEAD_W = 12;
+
+  // Leading edge of a correlation peak: the last sample whose metric lies
+  // below 2^-EDGE_LOG2 of the slot's previous peak, so |S| below 1/8 of it.
+  // One path rises from there to its peak in 7/8 of the guard length.
+  localparam integer EDGE_LOG2 = 6;
 
   // Peak spacing tolerance in samples, and the metric floor: a peak counts when
   // |S| > E / 2^(FLOOR_LOG2 / 2), so when |S| / (E / 2) exceeds 1/8. The
   // tolerance holds the 2 samples that an 8K peak drifts per symbol at 200 ppm.
   localparam integer TOLERANCE = 6;
+  localparam integer RELEASE_AGE = 32;
   localparam integer FLOOR_LOG2 = 8;
 
   localparam integer STATE_W = 2;
@@ -73,6 +82,7 @@ module ool_acq_peak (
   output reg [SAMPLE_CNT_W-1:0] det_start;
   output reg [ANGLE_W-1:0] det_cfo;
   output reg [LAG_W-1:0] det_lag;
+  output reg [LEAD_W-1:0] det_lead;
   output reg mode_mismatch;
 
   // Symbol period N + G of a slot
@@ -96,6 +106,28 @@ module ool_acq_peak (
   reg signed [METRIC_W-1:0] best_i_reg[0:SLOTS_N-1];
   reg signed [METRIC_W-1:0] best_q_reg[0:SLOTS_N-1];
   reg [LAG_W-1:0] best_lag_reg[0:SLOTS_N-1];
+
+  // Guard length L of a slot
+  function automatic [LEAD_W-1:0] slot_guard;
+    input [HYP_W-1:0] code;
+    reg [PERIOD_W-1:0] size;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [PERIOD_W-1:0] length;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      size = code[2] ? (1 << LOG2N_8K) : (1 << LOG2N_2K);
+      length = size >> (5 - code[1:0]);
+      slot_guard = length[LEAD_W-1:0];
+    end
+  endfunction
+
+  // Leading edge per slot
+  reg ref_valid_reg[0:SLOTS_N-1];
+  reg [METRIC_W-1:0] ref_num_reg[0:SLOTS_N-1];
+  reg [METRIC_W-1:0] ref_den_reg[0:SLOTS_N-1];
+  reg [SAMPLE_CNT_W-1:0] below_count_reg[0:SLOTS_N-1];
+  reg [SAMPLE_CNT_W-1:0] best_edge_reg[0:SLOTS_N-1];
+  reg [LEAD_W-1:0] prev_lead_reg[0:SLOTS_N-1];
 
   // Repetition state per slot
   reg [RUN_W-1:0] run_reg[0:SLOTS_N-1];
@@ -123,6 +155,13 @@ module ool_acq_peak (
   reg [LAG_W-1:0] p1_best_lag_reg;
   reg [RUN_W-1:0] p1_run_reg;
   reg [SAMPLE_CNT_W-1:0] p1_last_count_reg;
+  reg p1_ref_valid_reg;
+  reg [METRIC_W-1:0] p1_edge_num_reg;
+  reg [METRIC_W-1:0] p1_edge_den_reg;
+  reg [METRIC_W-1:0] p1_ref_num_reg;
+  reg [METRIC_W-1:0] p1_ref_den_reg;
+  reg [SAMPLE_CNT_W-1:0] p1_below_count_reg;
+  reg [SAMPLE_CNT_W-1:0] p1_best_edge_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -150,6 +189,13 @@ module ool_acq_peak (
       p1_best_lag_reg <= best_lag_reg[s_metric_slot];
       p1_run_reg <= run_reg[s_metric_slot];
       p1_last_count_reg <= last_count_reg[s_metric_slot];
+      p1_ref_valid_reg <= ref_valid_reg[s_metric_slot];
+      p1_edge_num_reg <= s_metric_num;
+      p1_edge_den_reg <= s_metric_den;
+      p1_ref_num_reg <= ref_num_reg[s_metric_slot];
+      p1_ref_den_reg <= ref_den_reg[s_metric_slot];
+      p1_below_count_reg <= below_count_reg[s_metric_slot];
+      p1_best_edge_reg <= best_edge_reg[s_metric_slot];
     end
   end
 
@@ -174,6 +220,11 @@ module ool_acq_peak (
   reg [LAG_W-1:0] q_best_lag_reg;
   reg [RUN_W-1:0] q_run_reg;
   reg [SAMPLE_CNT_W-1:0] gap_reg;
+  reg q_ref_valid_reg;
+  reg [2*METRIC_W-1:0] edge_new_reg;
+  reg [2*METRIC_W-1:0] edge_ref_reg;
+  reg [SAMPLE_CNT_W-1:0] q_below_count_reg;
+  reg [SAMPLE_CNT_W-1:0] q_best_edge_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -204,22 +255,35 @@ module ool_acq_peak (
       q_best_lag_reg <= p1_best_lag_reg;
       q_run_reg <= p1_run_reg;
       gap_reg <= p1_count_reg - p1_last_count_reg;
+      q_ref_valid_reg <= p1_ref_valid_reg;
+      edge_new_reg <= p1_edge_num_reg * p1_ref_den_reg;
+      edge_ref_reg <= p1_ref_num_reg * p1_edge_den_reg;
+      q_below_count_reg <= p1_below_count_reg;
+      q_best_edge_reg <= p1_best_edge_reg;
     end
   end
 
   // Stage 3: keep the larger value, and release a candidate that has held for
   // half a symbol. A run one peak short of a declaration releases its
   // candidate as soon as the spacing window of the next peak has passed,
-  // because a later maximum would fail the spacing anyway.
+  // because a later maximum would fail the spacing anyway. The early release
+  // also needs a candidate more than RELEASE_AGE samples old. A metric still
+  // rising at the end of the window would otherwise be released there, at a
+  // spacing that passes, as the long rise ahead of a stronger echo did for
+  // a guard four times shorter than the signal's.
   wire [PERIOD_W-1:0] q_period = slot_period(q_slot_reg);
   wire [SAMPLE_CNT_W-1:0] window_end = {{(SAMPLE_CNT_W - PERIOD_W) {1'b0}}, q_period} +
       TOLERANCE[SAMPLE_CNT_W-1:0];
   wire better = !q_best_valid_reg || (cross_new_reg > cross_best_reg);
   wire expired = q_best_valid_reg && (age_reg >= {{(SAMPLE_CNT_W - PERIOD_W + 1) {1'b0}},
                                                     q_period[PERIOD_W-1:1]});
-  wire window_passed = q_best_valid_reg && q_run_reg == RUN_DECLARE - 1'b1 && gap_reg > window_end;
+  wire window_passed = q_best_valid_reg && q_run_reg == RUN_DECLARE - 1'b1 && gap_reg > window_end
+      && age_reg > RELEASE_AGE[SAMPLE_CNT_W-1:0];
   wire replace = better || expired || window_passed;
   wire emit = !better && (expired || window_passed);
+  wire below = !q_ref_valid_reg ||
+      ({edge_new_reg, {EDGE_LOG2{1'b0}}} < {{EDGE_LOG2{1'b0}}, edge_ref_reg});
+  wire [SAMPLE_CNT_W-1:0] edge_count = below ? q_count_reg : q_below_count_reg;
 
   integer slot;
   always @(posedge clk) begin
@@ -229,6 +293,30 @@ module ool_acq_peak (
       end
     end else if (q_valid_reg && replace) begin
       best_valid_reg[q_slot_reg] <= 1'b1;
+    end
+  end
+
+  // Track the leading edge and take the released peak as the next reference
+  always @(posedge clk) begin
+    if (rst || start) begin
+      for (slot = 0; slot < SLOTS_N; slot = slot + 1) begin
+        ref_valid_reg[slot] <= 1'b0;
+      end
+    end else if (q_valid_reg && emit) begin
+      ref_valid_reg[q_slot_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_valid_reg && emit) begin
+      ref_num_reg[q_slot_reg] <= q_best_num_reg;
+      ref_den_reg[q_slot_reg] <= q_best_den_reg;
+    end
+    if (q_valid_reg && below) begin
+      below_count_reg[q_slot_reg] <= q_count_reg;
+    end
+    if (q_valid_reg && replace) begin
+      best_edge_reg[q_slot_reg] <= edge_count;
     end
   end
 
@@ -251,6 +339,7 @@ module ool_acq_peak (
   reg signed [METRIC_W-1:0] p2_i_reg;
   reg signed [METRIC_W-1:0] p2_q_reg;
   reg [LAG_W-1:0] p2_lag_reg;
+  reg [SAMPLE_CNT_W-1:0] p2_edge_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -269,6 +358,7 @@ module ool_acq_peak (
       p2_i_reg <= q_best_i_reg;
       p2_q_reg <= q_best_q_reg;
       p2_lag_reg <= q_best_lag_reg;
+      p2_edge_reg <= q_best_edge_reg;
     end
   end
 
@@ -284,6 +374,9 @@ module ool_acq_peak (
   reg [RUN_W-1:0] p3_run_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_q_reg;
+  reg [RISE_W-1:0] p3_rise_reg;
+
+  wire [SAMPLE_CNT_W-1:0] rise = p2_count_reg - p2_edge_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -305,6 +398,7 @@ module ool_acq_peak (
       p3_run_reg <= run_reg[p2_slot_reg];
       p3_phase_i_reg <= phase_i_reg[p2_slot_reg];
       p3_phase_q_reg <= phase_q_reg[p2_slot_reg];
+      p3_rise_reg <= (rise[SAMPLE_CNT_W-1:RISE_W] != 0) ? {RISE_W{1'b1}} : rise[RISE_W-1:0];
     end
   end
 
@@ -319,6 +413,13 @@ module ool_acq_peak (
   wire signed [PHASE_SUM_W-1:0] phase_i_next = p3_phase_i_reg + {{2{p3_i_reg[METRIC_W-1]}}, p3_i_reg};
   wire signed [PHASE_SUM_W-1:0] phase_q_next = p3_phase_q_reg + {{2{p3_q_reg[METRIC_W-1]}}, p3_q_reg};
 
+  // Lead of the first path ahead of the peak, from the rise, within 0 to L
+  wire [LEAD_W-1:0] p3_guard = slot_guard(p3_slot_reg);
+  wire [RISE_W:0] rise_excess = {1'b0, p3_rise_reg} - {3'd0, p3_guard - (p3_guard >> 3)};
+  wire [LEAD_W-1:0] lead_now = rise_excess[RISE_W] ? {LEAD_W{1'b0}}
+      : (rise_excess > {3'd0, p3_guard}) ? p3_guard : rise_excess[LEAD_W-1:0];
+  wire track_lead = repeat_peak && state_reg == ST_DONE && p3_slot_reg == {det_mode, det_guard};
+
   always @(posedge clk) begin
     if (rst || start) begin
       for (slot = 0; slot < SLOTS_N; slot = slot + 1) begin
@@ -332,6 +433,12 @@ module ool_acq_peak (
       end else if (p3_run_reg != RUN_DECLARE) begin
         run_reg[p3_slot_reg] <= p3_run_reg + 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_emit_reg) begin
+      prev_lead_reg[p3_slot_reg] <= lead_now;
     end
   end
 
@@ -354,12 +461,24 @@ module ool_acq_peak (
   reg [LAG_W-1:0] p4_lag_reg;
   reg signed [PHASE_SUM_W-1:0] p4_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p4_phase_q_reg;
+  reg p4_track_reg;
+  reg [LEAD_W-1:0] p4_lead_reg;
+  reg [LEAD_W-1:0] p4_prev_lead_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
       p4_declare_reg <= 1'b0;
+      p4_track_reg   <= 1'b0;
     end else begin
       p4_declare_reg <= p3_emit_reg && declare;
+      p4_track_reg   <= p3_emit_reg && track_lead;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_emit_reg) begin
+      p4_lead_reg <= lead_now;
+      p4_prev_lead_reg <= prev_lead_reg[p3_slot_reg];
     end
   end
 
@@ -398,6 +517,24 @@ module ool_acq_peak (
       det_lag <= LAG_CENTRE;
     end else if (p4_declare_reg && state_reg == ST_SEARCH) begin
       det_lag <= p4_lag_reg;
+    end
+  end
+
+  // Lead: the mean of the run's last two peaks, then a quarter of each
+  // further peak of the declared slot
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LEAD_W:0] lead_pair = {1'b0, p4_lead_reg} + {1'b0, p4_prev_lead_reg};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [LEAD_W:0] lead_step = {1'b0, p4_lead_reg} - {1'b0, det_lead};
+  wire [LEAD_W-1:0] lead_move = {{2{lead_step[LEAD_W]}}, lead_step[LEAD_W-1:2]};
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      det_lead <= {LEAD_W{1'b0}};
+    end else if (p4_declare_reg && state_reg == ST_SEARCH) begin
+      det_lead <= lead_pair[LEAD_W:1];
+    end else if (p4_track_reg) begin
+      det_lead <= det_lead + lead_move;
     end
   end
 

@@ -129,6 +129,8 @@ module ool_acq_products #(
   reg signed [SAMPLE_W-1:0] a_q_reg;
   reg signed [SAMPLE_W-1:0] c_i_reg[0:LAGS-1];
   reg signed [SAMPLE_W-1:0] c_q_reg[0:LAGS-1];
+  reg signed [SAMPLE_W-1:0] xl_i_reg[0:LAGS-1];
+  reg signed [SAMPLE_W-1:0] xl_q_reg[0:LAGS-1];
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -152,6 +154,10 @@ module ool_acq_products #(
       a_q_reg <= a_old[2*SAMPLE_W-1:SAMPLE_W];
       c_i_reg[0] <= tap_c[SAMPLE_W-1:0];
       c_q_reg[0] <= tap_c[2*SAMPLE_W-1:SAMPLE_W];
+      for (lag = 0; lag < LAGS; lag = lag + 1) begin
+        xl_i_reg[lag] <= x_old[SAMPLE_W-1:0];
+        xl_q_reg[lag] <= x_old[2*SAMPLE_W-1:SAMPLE_W];
+      end
       for (lag = 1; lag < LAGS; lag = lag + 1) begin
         c_i_reg[lag] <= c_hist_reg[s_tap_branch][lag-1][SAMPLE_W-1:0];
         c_q_reg[lag] <= c_hist_reg[s_tap_branch][lag-1][2*SAMPLE_W-1:SAMPLE_W];
@@ -159,10 +165,101 @@ module ool_acq_products #(
     end
   end
 
-  // Multiply
+  // Multiply in two parts. Each lag has its own copy of x, and every cross
+  // product is split on the tap's low six bits, because the full products
+  // behind one x register missed the clock at full size.
+  localparam integer PART = SAMPLE_W / 2;
+  localparam integer PART_W = SAMPLE_W + PART + 1;
+
+  function automatic signed [PART_W-1:0] part_low;
+    input signed [SAMPLE_W-1:0] value;
+    input [PART-1:0] tap;
+    begin
+      part_low = value * $signed({1'b0, tap});
+    end
+  endfunction
+
+  function automatic signed [PART_W-1:0] part_high;
+    input signed [SAMPLE_W-1:0] value;
+    input [SAMPLE_W-PART-1:0] tap;
+    begin
+      part_high = value * $signed(tap);
+    end
+  endfunction
+
+  function automatic signed [MULT_W-1:0] join_parts;
+    input signed [PART_W-1:0] high;
+    input signed [PART_W-1:0] low;
+    reg signed [MULT_W-1:0] high_wide;
+    reg signed [MULT_W-1:0] low_wide;
+    begin
+      high_wide  = {{(MULT_W - PART_W) {high[PART_W-1]}}, high};
+      low_wide   = {{(MULT_W - PART_W) {low[PART_W-1]}}, low};
+      join_parts = (high_wide <<< PART) + low_wide;
+    end
+  endfunction
+
   reg t2_valid_reg;
   reg t2_last_reg;
   reg [SAMPLE_CNT_W-1:0] t2_count_reg;
+  reg signed [PART_W-1:0] xa_rr_part_reg[0:1];
+  reg signed [PART_W-1:0] xa_qq_part_reg[0:1];
+  reg signed [PART_W-1:0] xa_qr_part_reg[0:1];
+  reg signed [PART_W-1:0] xa_rq_part_reg[0:1];
+  reg signed [PART_W-1:0] xc_rr_part_reg[0:LAGS-1][0:1];
+  reg signed [PART_W-1:0] xc_qq_part_reg[0:LAGS-1][0:1];
+  reg signed [PART_W-1:0] xc_qr_part_reg[0:LAGS-1][0:1];
+  reg signed [PART_W-1:0] xc_rq_part_reg[0:LAGS-1][0:1];
+  reg signed [MULT_W-1:0] xx_i_part_reg;
+  reg signed [MULT_W-1:0] xx_q_part_reg;
+  reg signed [MULT_W-1:0] aa_i_part_reg;
+  reg signed [MULT_W-1:0] aa_q_part_reg;
+  reg signed [MULT_W-1:0] cc_i_part_reg;
+  reg signed [MULT_W-1:0] cc_q_part_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      t2_valid_reg <= 1'b0;
+    end else begin
+      t2_valid_reg <= t1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t1_valid_reg) begin
+      t2_last_reg <= t1_last_reg;
+      t2_count_reg <= t1_count_reg;
+      xa_rr_part_reg[0] <= part_low(x_i_reg, a_i_reg[PART-1:0]);
+      xa_rr_part_reg[1] <= part_high(x_i_reg, a_i_reg[SAMPLE_W-1:PART]);
+      xa_qq_part_reg[0] <= part_low(x_q_reg, a_q_reg[PART-1:0]);
+      xa_qq_part_reg[1] <= part_high(x_q_reg, a_q_reg[SAMPLE_W-1:PART]);
+      xa_qr_part_reg[0] <= part_low(x_q_reg, a_i_reg[PART-1:0]);
+      xa_qr_part_reg[1] <= part_high(x_q_reg, a_i_reg[SAMPLE_W-1:PART]);
+      xa_rq_part_reg[0] <= part_low(x_i_reg, a_q_reg[PART-1:0]);
+      xa_rq_part_reg[1] <= part_high(x_i_reg, a_q_reg[SAMPLE_W-1:PART]);
+      for (lag = 0; lag < LAGS; lag = lag + 1) begin
+        xc_rr_part_reg[lag][0] <= part_low(xl_i_reg[lag], c_i_reg[lag][PART-1:0]);
+        xc_rr_part_reg[lag][1] <= part_high(xl_i_reg[lag], c_i_reg[lag][SAMPLE_W-1:PART]);
+        xc_qq_part_reg[lag][0] <= part_low(xl_q_reg[lag], c_q_reg[lag][PART-1:0]);
+        xc_qq_part_reg[lag][1] <= part_high(xl_q_reg[lag], c_q_reg[lag][SAMPLE_W-1:PART]);
+        xc_qr_part_reg[lag][0] <= part_low(xl_q_reg[lag], c_i_reg[lag][PART-1:0]);
+        xc_qr_part_reg[lag][1] <= part_high(xl_q_reg[lag], c_i_reg[lag][SAMPLE_W-1:PART]);
+        xc_rq_part_reg[lag][0] <= part_low(xl_i_reg[lag], c_q_reg[lag][PART-1:0]);
+        xc_rq_part_reg[lag][1] <= part_high(xl_i_reg[lag], c_q_reg[lag][SAMPLE_W-1:PART]);
+      end
+      xx_i_part_reg <= x_i_reg * x_i_reg;
+      xx_q_part_reg <= x_q_reg * x_q_reg;
+      aa_i_part_reg <= a_i_reg * a_i_reg;
+      aa_q_part_reg <= a_q_reg * a_q_reg;
+      cc_i_part_reg <= c_i_reg[LAG_CENTRE] * c_i_reg[LAG_CENTRE];
+      cc_q_part_reg <= c_q_reg[LAG_CENTRE] * c_q_reg[LAG_CENTRE];
+    end
+  end
+
+  // Join the parts
+  reg t3_valid_reg;
+  reg t3_last_reg;
+  reg [SAMPLE_CNT_W-1:0] t3_count_reg;
   reg signed [MULT_W-1:0] xa_rr_reg;
   reg signed [MULT_W-1:0] xa_qq_reg;
   reg signed [MULT_W-1:0] xa_qr_reg;
@@ -180,32 +277,32 @@ module ool_acq_products #(
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      t2_valid_reg <= 1'b0;
+      t3_valid_reg <= 1'b0;
     end else begin
-      t2_valid_reg <= t1_valid_reg;
+      t3_valid_reg <= t2_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (t1_valid_reg) begin
-      t2_last_reg <= t1_last_reg;
-      t2_count_reg <= t1_count_reg;
-      xa_rr_reg <= x_i_reg * a_i_reg;
-      xa_qq_reg <= x_q_reg * a_q_reg;
-      xa_qr_reg <= x_q_reg * a_i_reg;
-      xa_rq_reg <= x_i_reg * a_q_reg;
+    if (t2_valid_reg) begin
+      t3_last_reg <= t2_last_reg;
+      t3_count_reg <= t2_count_reg;
+      xa_rr_reg <= join_parts(xa_rr_part_reg[1], xa_rr_part_reg[0]);
+      xa_qq_reg <= join_parts(xa_qq_part_reg[1], xa_qq_part_reg[0]);
+      xa_qr_reg <= join_parts(xa_qr_part_reg[1], xa_qr_part_reg[0]);
+      xa_rq_reg <= join_parts(xa_rq_part_reg[1], xa_rq_part_reg[0]);
       for (lag = 0; lag < LAGS; lag = lag + 1) begin
-        xc_rr_reg[lag] <= x_i_reg * c_i_reg[lag];
-        xc_qq_reg[lag] <= x_q_reg * c_q_reg[lag];
-        xc_qr_reg[lag] <= x_q_reg * c_i_reg[lag];
-        xc_rq_reg[lag] <= x_i_reg * c_q_reg[lag];
+        xc_rr_reg[lag] <= join_parts(xc_rr_part_reg[lag][1], xc_rr_part_reg[lag][0]);
+        xc_qq_reg[lag] <= join_parts(xc_qq_part_reg[lag][1], xc_qq_part_reg[lag][0]);
+        xc_qr_reg[lag] <= join_parts(xc_qr_part_reg[lag][1], xc_qr_part_reg[lag][0]);
+        xc_rq_reg[lag] <= join_parts(xc_rq_part_reg[lag][1], xc_rq_part_reg[lag][0]);
       end
-      xx_i_reg <= x_i_reg * x_i_reg;
-      xx_q_reg <= x_q_reg * x_q_reg;
-      aa_i_reg <= a_i_reg * a_i_reg;
-      aa_q_reg <= a_q_reg * a_q_reg;
-      cc_i_reg <= c_i_reg[LAG_CENTRE] * c_i_reg[LAG_CENTRE];
-      cc_q_reg <= c_q_reg[LAG_CENTRE] * c_q_reg[LAG_CENTRE];
+      xx_i_reg <= xx_i_part_reg;
+      xx_q_reg <= xx_q_part_reg;
+      aa_i_reg <= aa_i_part_reg;
+      aa_q_reg <= aa_q_part_reg;
+      cc_i_reg <= cc_i_part_reg;
+      cc_q_reg <= cc_q_part_reg;
     end
   end
 
@@ -231,9 +328,9 @@ module ool_acq_products #(
     end
   endfunction
 
-  reg t3_valid_reg;
-  reg t3_last_reg;
-  reg [SAMPLE_CNT_W-1:0] t3_count_reg;
+  reg t4_valid_reg;
+  reg t4_last_reg;
+  reg [SAMPLE_CNT_W-1:0] t4_count_reg;
   reg signed [PROD_W-1:0] p2k_i_reg;
   reg signed [PROD_W-1:0] p2k_q_reg;
   reg signed [ENERGY_W-1:0] e2k_reg;
@@ -243,16 +340,16 @@ module ool_acq_products #(
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      t3_valid_reg <= 1'b0;
+      t4_valid_reg <= 1'b0;
     end else begin
-      t3_valid_reg <= t2_valid_reg;
+      t4_valid_reg <= t3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (t2_valid_reg) begin
-      t3_last_reg <= t2_last_reg;
-      t3_count_reg <= t2_count_reg;
+    if (t3_valid_reg) begin
+      t4_last_reg <= t3_last_reg;
+      t4_count_reg <= t3_count_reg;
       p2k_i_reg <= {xa_rr_reg[MULT_W-1], xa_rr_reg} + {xa_qq_reg[MULT_W-1], xa_qq_reg};
       p2k_q_reg <= {xa_qr_reg[MULT_W-1], xa_qr_reg} - {xa_rq_reg[MULT_W-1], xa_rq_reg};
       e2k_reg <= wide_energy(
@@ -296,9 +393,9 @@ module ool_acq_products #(
       sum_open_reg <= 1'b0;
       m_valid <= 1'b0;
     end else begin
-      m_valid <= t3_valid_reg && t3_last_reg;
-      if (t3_valid_reg) begin
-        sum_open_reg <= !t3_last_reg;
+      m_valid <= t4_valid_reg && t4_last_reg;
+      if (t4_valid_reg) begin
+        sum_open_reg <= !t4_last_reg;
       end
     end
   end
@@ -306,8 +403,8 @@ module ool_acq_products #(
   wire signed [BRANCH_SUM_W-1:0] zero_sum = {BRANCH_SUM_W{1'b0}};
 
   always @(posedge clk) begin
-    if (t3_valid_reg) begin
-      m_count <= t3_count_reg;
+    if (t4_valid_reg) begin
+      m_count <= t4_count_reg;
       s2k_i_reg <= (sum_open_reg ? s2k_i_reg : zero_sum) + wide_product(p2k_i_reg);
       s2k_q_reg <= (sum_open_reg ? s2k_q_reg : zero_sum) + wide_product(p2k_q_reg);
       s2k_e_reg <= (sum_open_reg ? s2k_e_reg : zero_sum) + wide_sum(e2k_reg);

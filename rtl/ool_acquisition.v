@@ -44,6 +44,7 @@ module ool_acquisition #(
     det_start,
     det_cfo,
     det_lag,
+    det_lead,
     search_start,
     int_valid,
     int_fail,
@@ -115,6 +116,7 @@ module ool_acquisition #(
   output wire [SAMPLE_CNT_W-1:0] det_start;
   output wire [CFO_W-1:0] det_cfo;
   output wire [2:0] det_lag;
+  output wire [11:0] det_lead;
 
   // Integer search
   input wire search_start;
@@ -207,6 +209,7 @@ module ool_acquisition #(
       .det_start     (det_start),
       .det_cfo       (det_cfo),
       .det_lag       (det_lag),
+      .det_lead      (det_lead),
       .mode_mismatch (mode_mismatch)
   );
 

@@ -207,6 +207,7 @@ module ool_top #(
   wire [  SAMPLE_CNT_W-1:0] acq_det_start;
   wire [              15:0] acq_det_cfo;
   wire [               2:0] acq_det_lag;
+  wire [              11:0] acq_det_lead;
   wire                      acq_search_start;
   wire                      acq_int_valid;
   wire                      acq_int_fail;
@@ -547,6 +548,7 @@ module ool_top #(
       .det_start        (acq_det_start),
       .det_cfo          (acq_det_cfo),
       .det_lag          (acq_det_lag),
+      .det_lead         (acq_det_lead),
       .search_start     (acq_search_start),
       .int_valid        (acq_int_valid),
       .int_fail         (acq_int_fail),
@@ -579,6 +581,7 @@ module ool_top #(
       .enable          (trk_enable),
       .det_cfo         (acq_det_cfo),
       .det_lag         (acq_det_lag),
+      .det_lead        (acq_det_lead),
       .int_valid       (acq_int_valid),
       .int_offset      (acq_int_offset),
       .meta_table      (meta_table),

@@ -8,7 +8,9 @@ module ool_tracking_window #(
     input  wire                    rst,
     input  wire                    load,
     input  wire                    enable,
+    input  wire                    mode,
     input  wire [             1:0] guard,
+    input  wire [            11:0] det_lead,
     input  wire [             7:0] window_backoff,
     input  wire [             7:0] path_fraction,
     input  wire [META_TABLE_W-1:0] meta_table,
@@ -42,20 +44,32 @@ module ool_tracking_window #(
   reg                        p0_last_reg;
   reg     [            17:0] p0_i_reg;
   reg     [            17:0] p0_q_reg;
-  reg     [     DELAY_W-1:0] p0_delay_reg;
-  reg                        p0_in_range_reg;
+  reg     [            12:0] p0_index_reg;
   reg                        p1_valid_reg;
   reg                        p1_first_reg;
   reg                        p1_last_reg;
   reg     [            35:0] p1_ii_reg;
   reg     [            35:0] p1_qq_reg;
-  reg     [     DELAY_W-1:0] p1_delay_reg;
-  reg                        p1_in_range_reg;
+  reg     [            12:0] p1_index_reg;
   reg                        p2_valid_reg;
   reg                        p2_last_reg;
   reg     [     POWER_W-1:0] p2_power_reg;
-  reg     [     DELAY_W-1:0] p2_delay_reg;
-  reg                        p2_in_range_reg;
+  reg     [            12:0] p2_index_reg;
+  reg                        p3_valid_reg;
+  reg                        p3_last_reg;
+  reg     [     POWER_W-1:0] p3_power_reg;
+  reg     [     DELAY_W-1:0] p3_delay_reg;
+  reg                        p3_in_range_reg;
+
+  // Tap ranges of the transform
+  reg     [     DELAY_W-1:0] lead_bias_reg     [             0:1];
+  reg     [             1:0] lead_on_reg;
+  reg     [     DELAY_W-1:0] reach_reg;
+  reg                        reach_on_reg;
+  reg     [     DELAY_W-1:0] early_next_reg;
+  reg     [     DELAY_W-1:0] early_reg;
+  reg     [     DELAY_W-1:0] late_reg;
+  reg     [     DELAY_W-1:0] points_reg;
 
   // Transform context, taken at its first point
   reg     [             1:0] cur_branch_reg;
@@ -115,15 +129,25 @@ module ool_tracking_window #(
   // verilator lint_on UNUSEDSIGNAL
   reg     [     DELAY_W-1:0] target_value_reg;
   reg     [     DELAY_W-1:0] offset_reg;
+  reg                        lead_taken_reg;
+  reg     [     DELAY_W-1:0] lead_move_reg;
 
   wire                       inverse;
   wire    [     DELAY_W-1:0] n_points;
   wire    [     DELAY_W-1:0] index_ext;
-  wire    [     DELAY_W-1:0] late_limit;
-  wire    [     DELAY_W-1:0] early_limit;
   wire                       late_range;
   wire                       early_range;
   wire    [     DELAY_W-1:0] delay_next;
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [      META_W-1:0] input_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [     DELAY_W-1:0] input_offset;
+  wire    [     DELAY_W-1:0] cur_points;
+  wire    [     DELAY_W-1:0] early_floor;
+  wire    [     DELAY_W-1:0] early_ceiling;
+  wire    [     DELAY_W-1:0] late_cap;
+  wire    [     DELAY_W-1:0] alias_span;
+  wire    [     DELAY_W-1:0] late_alias;
   wire    [       EXP_W-1:0] exp_diff;
   wire    [  PEAK_PAD_W-1:0] peak_padded;
   wire    [     POWER_W-1:0] threshold_next;
@@ -141,14 +165,78 @@ module ool_tracking_window #(
 
   assign inverse = s_bin_valid && (s_bin_tag[TAG_KIND_LSB] == KIND_INVERSE);
 
-  // Taps beyond a quarter symbol plus N/32 are images of the pilot grid,
-  // and the top N/32 taps are paths that arrive before the window.
-  assign n_points = 16'd1 << s_bin_log2n;
-  assign index_ext = {3'd0, s_bin_index};
-  assign late_limit = (n_points >> 2) + (n_points >> 5);
-  assign early_limit = n_points - (n_points >> 5);
-  assign late_range = index_ext < late_limit;
-  assign early_range = index_ext >= early_limit;
+  // Lead bias per mode: the acquisition's lead plus a margin of 9G/32
+  function [DELAY_W-1:0] guard_of;
+    input [3:0] log2n;
+    input [1:0] code;
+    begin
+      guard_of = 16'd1 << ({1'b0, log2n} - 5'd5 + {3'd0, code});
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lead_on_reg      <= 2'b00;
+      lead_bias_reg[0] <= {DELAY_W{1'b0}};
+      lead_bias_reg[1] <= {DELAY_W{1'b0}};
+    end else begin
+      lead_bias_reg[0] <= {4'd0, det_lead} + (guard_of(LOG2N_2K[3:0], guard) >> 2)
+          + (guard_of(LOG2N_2K[3:0], guard) >> 5);
+      lead_bias_reg[1] <= {4'd0, det_lead} + (guard_of(LOG2N_8K[3:0], guard) >> 2)
+          + (guard_of(LOG2N_8K[3:0], guard) >> 5);
+      lead_on_reg[0] <= {4'd0, det_lead} >= (guard_of(LOG2N_2K[3:0], guard) >> 3);
+      lead_on_reg[1] <= {4'd0, det_lead} >= (guard_of(LOG2N_8K[3:0], guard) >> 3);
+    end
+  end
+
+  // Reach of the early range from the symbol's own window offset. Without a
+  // lead the taps beyond a quarter symbol plus N/32 are images of the pilot
+  // grid and the top N/32 taps arrive before the window. With a lead the
+  // early range grows to cover it, and the late range shrinks so that a late
+  // path's image, N/3 away, never falls into the early range.
+  assign input_meta = meta_entry(meta_table, s_bin_tag[TAG_SYMBOL_LSB+:4]);
+  assign input_offset = input_meta[META_OFFSET_LSB+:OFFSET_W];
+  assign cur_points = 16'd1 << cur_log2n_reg;
+  assign early_floor = cur_points >> 5;
+  assign early_ceiling = guard_len + early_floor;
+  assign late_cap = (cur_points >> 2) + (cur_points >> 5);
+  assign alias_span = (cur_log2n_reg == LOG2N_8K[3:0]) ? 16'd2728 : 16'd680;
+  assign late_alias = alias_span - early_next_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reach_reg      <= {DELAY_W{1'b0}};
+      reach_on_reg   <= 1'b0;
+      early_next_reg <= 16'd64;
+      early_reg      <= 16'd64;
+      late_reg       <= 16'd576;
+      points_reg     <= 16'd2048;
+    end else begin
+      if (inverse && s_bin_first) begin
+        reach_reg    <= input_offset + lead_bias_reg[s_bin_log2n == LOG2N_8K[3:0]];
+        reach_on_reg <= lead_on_reg[s_bin_log2n == LOG2N_8K[3:0]];
+      end
+      if (p0_valid_reg && p0_first_reg) begin
+        if (!reach_on_reg || $signed(reach_reg) < $signed(early_floor)) begin
+          early_next_reg <= early_floor;
+        end else if ($signed(reach_reg) > $signed(early_ceiling)) begin
+          early_next_reg <= early_ceiling;
+        end else begin
+          early_next_reg <= reach_reg;
+        end
+      end
+      if (p1_valid_reg && p1_first_reg) begin
+        early_reg  <= early_next_reg;
+        late_reg   <= (late_alias < late_cap) ? late_alias : late_cap;
+        points_reg <= cur_points;
+      end
+    end
+  end
+
+  assign n_points = points_reg;
+  assign index_ext = {3'd0, p2_index_reg};
+  assign late_range = index_ext < late_reg;
+  assign early_range = index_ext + early_reg >= n_points;
   assign delay_next = early_range ? index_ext - n_points : index_ext;
 
   // Input stage
@@ -157,10 +245,12 @@ module ool_tracking_window #(
       p0_valid_reg <= 1'b0;
       p1_valid_reg <= 1'b0;
       p2_valid_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
     end else begin
       p0_valid_reg <= inverse;
       p1_valid_reg <= p0_valid_reg;
       p2_valid_reg <= p1_valid_reg;
+      p3_valid_reg <= p2_valid_reg;
     end
   end
 
@@ -169,8 +259,7 @@ module ool_tracking_window #(
     p0_last_reg     <= s_bin_last;
     p0_i_reg        <= s_bin_i;
     p0_q_reg        <= s_bin_q;
-    p0_delay_reg    <= delay_next;
-    p0_in_range_reg <= late_range || early_range;
+    p0_index_reg    <= s_bin_index;
   end
 
   function [35:0] square;
@@ -188,15 +277,21 @@ module ool_tracking_window #(
     p1_last_reg     <= p0_last_reg;
     p1_ii_reg       <= square(p0_i_reg);
     p1_qq_reg       <= square(p0_q_reg);
-    p1_delay_reg    <= p0_delay_reg;
-    p1_in_range_reg <= p0_in_range_reg;
+    p1_index_reg    <= p0_index_reg;
   end
 
   always @(posedge clk) begin
     p2_last_reg     <= p1_last_reg;
     p2_power_reg    <= {1'b0, p1_ii_reg} + {1'b0, p1_qq_reg};
-    p2_delay_reg    <= p1_delay_reg;
-    p2_in_range_reg <= p1_in_range_reg;
+    p2_index_reg    <= p1_index_reg;
+  end
+
+  // Delay of each tap
+  always @(posedge clk) begin
+    p3_last_reg     <= p2_last_reg;
+    p3_power_reg    <= p2_power_reg;
+    p3_delay_reg    <= delay_next;
+    p3_in_range_reg <= late_range || early_range;
   end
 
   function [META_W-1:0] meta_entry;
@@ -280,19 +375,19 @@ module ool_tracking_window #(
       done_reg     <= 1'b0;
     end else begin
       done_reg <= 1'b0;
-      if (p2_valid_reg) begin
-        if (p2_power_reg > peak_reg) begin
-          peak_reg <= p2_power_reg;
+      if (p3_valid_reg) begin
+        if (p3_power_reg > peak_reg) begin
+          peak_reg <= p3_power_reg;
         end
-        if (p2_in_range_reg && p2_power_reg > threshold_reg && (!found_reg || $signed(
-                p2_delay_reg
+        if (p3_in_range_reg && p3_power_reg > threshold_reg && (!found_reg || $signed(
+                p3_delay_reg
             ) < $signed(
                 earliest_reg
             ))) begin
-          earliest_reg <= p2_delay_reg;
+          earliest_reg <= p3_delay_reg;
           found_reg    <= 1'b1;
         end
-        if (p2_last_reg) begin
+        if (p3_last_reg) begin
           done_reg  <= 1'b1;
           peak_reg  <= {POWER_W{1'b0}};
           found_reg <= 1'b0;
@@ -302,18 +397,18 @@ module ool_tracking_window #(
   end
 
   always @(posedge clk) begin
-    if (p2_valid_reg && p2_last_reg) begin
+    if (p3_valid_reg && p3_last_reg) begin
       done_branch_reg <= last_branch_reg;
       done_symbol_reg <= last_symbol_reg;
       done_exp_reg <= last_exp_reg;
-      done_peak_reg <= (p2_power_reg > peak_reg) ? p2_power_reg : peak_reg;
-      done_found_reg    <= last_have_reg && (found_reg || (p2_in_range_reg && p2_power_reg > threshold_reg));
-      done_earliest_reg <= (p2_in_range_reg && p2_power_reg > threshold_reg
+      done_peak_reg <= (p3_power_reg > peak_reg) ? p3_power_reg : peak_reg;
+      done_found_reg    <= last_have_reg && (found_reg || (p3_in_range_reg && p3_power_reg > threshold_reg));
+      done_earliest_reg <= (p3_in_range_reg && p3_power_reg > threshold_reg
           && (!found_reg || $signed(
-          p2_delay_reg
+          p3_delay_reg
       ) < $signed(
           earliest_reg
-      ))) ? p2_delay_reg : earliest_reg;
+      ))) ? p3_delay_reg : earliest_reg;
     end
   end
 
@@ -462,15 +557,33 @@ module ool_tracking_window #(
     move_have_reg    <= first_path_reg[DELAY_W];
   end
 
+  // Move to the acquisition's first path as the loop is enabled. Impulse
+  // responses reach the loop only several symbols after TRACK begins, and
+  // before LOCK no cell is sent, so the window is moved there at once
+  // rather than G/8 per response. The loop refines it from the first
+  // response on.
+  always @(posedge clk) begin
+    lead_move_reg <= 16'd0 - {4'd0, det_lead} - {8'd0, window_backoff};
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      offset_reg    <= {DELAY_W{1'b0}};
-      win_adj_valid <= 1'b0;
-      win_adj       <= {DELAY_W{1'b0}};
+      offset_reg     <= {DELAY_W{1'b0}};
+      win_adj_valid  <= 1'b0;
+      win_adj        <= {DELAY_W{1'b0}};
+      lead_taken_reg <= 1'b0;
     end else begin
       win_adj_valid <= 1'b0;
       if (load) begin
-        offset_reg <= {DELAY_W{1'b0}};
+        offset_reg     <= {DELAY_W{1'b0}};
+        lead_taken_reg <= 1'b0;
+      end else if (enable && !lead_taken_reg) begin
+        lead_taken_reg <= 1'b1;
+        if (lead_on_reg[mode]) begin
+          win_adj_valid <= 1'b1;
+          win_adj       <= lead_move_reg;
+          offset_reg    <= offset_reg + lead_move_reg;
+        end
       end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND) begin
         win_adj_valid <= 1'b1;
         win_adj       <= move_clamped;

@@ -34,6 +34,10 @@ det_cfo              out   Fractional carrier offset, signed, in 2^-16 carrier
                            nominal frequency
 det_lag              out   Lag of the declared guard peak, 0 to 4 for N - 2 to
                            N + 2 (always 2 in 2K), which seeds the clock loop
+det_lead             out   Samples by which the first path lies ahead of
+                           det_start, from the leading edge of the correlation,
+                           0 to L. Set with det_valid, refined by every later
+                           peak of the declared hypothesis, zero after start
 search_start         in    Pulse. Run the integer search on the next two
                            forward transforms of each enabled branch (four in
                            8K when the declared lag is not N)
@@ -102,8 +106,14 @@ slot extends its run. The third peak of a run declares the hypothesis. Once a
 run holds two peaks, its candidate is released as soon as the sample count
 passes N + L + 6 after the second peak, because a larger maximum after that
 would fail the spacing anyway. The declaration then comes half a symbol
-earlier. Nothing waits for other hypotheses, so a 2K signal is declared as
-soon as its own peaks repeat. The first hypothesis to declare wins.
+earlier. This early release also needs a candidate more than 32 samples old.
+Without that, a metric still rising at the end of the spacing window is
+released there and passes the spacing. In echo_guard_edge the long rise ahead
+of the stronger echo did this for guard 1/16 while guard 1/4 was tracked, and
+the monitor's mode change restarted the receiver. The age costs at most 32
+samples of declaration time. Nothing waits for other hypotheses, so a 2K
+signal is declared as soon as its own peaks repeat. The first hypothesis to
+declare wins.
 
 At the declared peak, n is the last sample of a symbol, so det_start = n - N +
 1. The normalized sums (I16, Q16) of the three peaks are added and their angle,
@@ -112,6 +122,39 @@ product at lag D by 2 pi f D / fs. At D = N this is exactly 2 pi times the
 offset in carrier spacings. The lag of the declared peak is kept as det_lag
 inside the unit (2 for lag N) and selects the integer search's dwell and
 carrier positions.
+
+Leading edge
+------------
+
+The peak lies on the strongest combination of paths, which can be an echo
+that follows a weaker first path. Every path adds a triangle of half-width L
+to ``|S|``, so the first path shows as the start of the rise before the peak.
+Each metric sample is compared with 1/64 of the slot's previous released peak
+(``|S|`` at 1/8) by cross multiplication, and the count of the last sample
+below it is kept. When a sample becomes the candidate, that count goes with
+it. For a released peak the rise is the distance from that count to the peak,
+and the lead is the rise less 7L/8, the rise of a single path, limited to 0
+to L. det_lead is the mean lead of the last two peaks of the declared run, and
+each later peak of the declared hypothesis that repeats at its spacing moves
+it by a quarter of the difference. A first path whose triangle stays below
+1/8 of the peak is not seen, which is the case when it is more than about 9 dB
+below the strongest path at the guard edge.
+
+The lead reads the first path late by the part of its rise hidden under the
+threshold and by noise. A numpy evaluation of the correlation (2K, guard 1/4,
+16-QAM, 6 seeds of 6 symbols, single peaks) gave these errors of the first
+path estimate det_start - det_lead against the true first path:
+
+============================================ ============== ==============
+Channel                                      Mean (samples) Range
+============================================ ============== ==============
+First path 3 dB below an echo at 461, 25 dB  +65            -77 to +157
+The same at 10 dB                            +66            -80 to +139
+First path 3 dB above an echo at 461, 25 dB  +1             -63 to +59
+One path, 10 dB                              -1             -45 to +40
+============================================ ============== ==============
+
+In echo_guard_edge the unit reported leads of 380 to 453 for the true 461.
 
 Integer search
 --------------
@@ -216,7 +259,8 @@ keeps 0.82 of the peak at 200 ppm.
 
 The peak marks the end of the guard of the strongest combination of paths.
 When a later path is the stronger on every branch, det_start can be late by up
-to its delay, and the window loop of the tracking unit has to pull it back.
+to its delay. det_lead tells the window loop of the tracking unit how far to
+pull it back.
 The first hypothesis to declare wins, without comparing its metric with
 hypotheses that are still short of three peaks.
 

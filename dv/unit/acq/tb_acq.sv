@@ -198,6 +198,7 @@ module tb_acq;
   bit phase_seen;
   logic [1:0] phase_value_seen;
   logic [2:0] det_lag_seen;
+  logic [11:0] det_lead_seen;
 
   always @(posedge clk) begin
     if (det_valid) begin
@@ -209,6 +210,7 @@ module tb_acq;
       det_start_seen <= det_start;
       det_cfo_seen <= det_cfo;
       det_lag_seen <= u_dut.u_peak.det_lag;
+      det_lead_seen <= u_dut.det_lead;
     end
     if (mode_mismatch) mismatch_count <= mismatch_count + 1;
     if (int_valid || int_fail) begin
@@ -455,6 +457,13 @@ module tb_acq;
       // The chosen 8K lag must be the nearest unless the copy lies near a midpoint
       if (mode != 0 && (lag_error_x1024 < -768 || lag_error_x1024 > 768)) fail("wrong 8K lag");
       if (mode == 0 && det_lag_seen != 3'd2) fail("2K peak reported an outer lag");
+      // The stronger path comes first, so the leading edge must not claim an
+      // earlier one: the lead stays below G/8, where the window loop ignores it
+      $display("[%0d] %s: lead %0d at detection, %0d after the monitor (G/8 = %0d)", cycle,
+               test_name, det_lead_seen, u_dut.det_lead, (get("n_fft") >> (5 - det_guard_seen)) / 8);
+      if (det_lead_seen >= (get("n_fft") >> (5 - det_guard_seen)) / 8 ||
+          u_dut.det_lead >= (get("n_fft") >> (5 - det_guard_seen)) / 8)
+        fail("lead of a first path ahead of the strongest");
     end
     if (get("expect_mismatch") != 0 && mismatch_count == 0) fail("no mode mismatch reported");
     if (get("expect_mismatch") == 0 && mismatch_count != 0)

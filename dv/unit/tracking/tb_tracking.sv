@@ -27,6 +27,7 @@ module tb_tracking;
   logic enable = 1'b0;
   logic [15:0] det_cfo = 16'd0;
   logic [2:0] det_lag = 3'd2;
+  logic [11:0] det_lead = 12'd0;
   logic int_valid = 1'b0;
   logic [10:0] int_offset = 11'd0;
   logic [16*META_W-1:0] meta_table = '0;
@@ -67,6 +68,7 @@ module tb_tracking;
       .enable        (enable),
       .det_cfo       (det_cfo),
       .det_lag       (det_lag),
+      .det_lead      (det_lead),
       .int_valid     (int_valid),
       .int_offset    (int_offset),
       .meta_table    (meta_table),
@@ -644,6 +646,7 @@ module tb_tracking;
   bit fade[NB];
 
   bit full_scale = 0;
+  bit images = 0;
 
   task automatic send_profile(input int branch, input int index, input int exponent);
     int n;
@@ -656,8 +659,11 @@ module tb_tracking;
       logic signed [17:0] value_i, value_q;
       amplitude = 0.0;
       for (int p = 0; p < 2; p++) begin
-        delay = ((p == 0 ? first_path[branch] : late_path[branch]) - offset_now + n) % n;
-        if (k == delay) amplitude = (p == 0) ? (fade[branch] ? 0.02 : 0.5) : 1.0;
+        for (int copy = 0; copy < (images ? 3 : 1); copy++) begin
+          delay = ((p == 0 ? first_path[branch] : late_path[branch]) - offset_now + n
+                   + (copy * n + 1) / 3) % n;
+          if (k == delay) amplitude = (p == 0) ? (fade[branch] ? 0.02 : 0.5) : 1.0;
+        end
       end
       value_i = 18'($rtoi(amplitude * 60000.0 / (1 << exponent)) + ((k * 7) % 5) - 2);
       value_q = 18'(((k * 3) % 5) - 2);
@@ -762,6 +768,59 @@ module tb_tracking;
     end
     if (offset_now != 100 - 16)
       fail($sformatf("window offset %0d after the early echo", offset_now));
+
+    // A weaker first path 461 samples ahead of the window, which sits on the
+    // echo as acquisition places it. The images of the pilot grid repeat every
+    // N/3, so the first path also shows 222 samples late. The lead of 340
+    // samples is what acquisition's leading edge reads about 120 samples late.
+    // The window moves by the lead and the backoff as the loop is enabled,
+    // then twice more, G/8 and the rest.
+    $display("tracking: first path 461 samples ahead with a lead of 340");
+    enable <= 1'b0;
+    pulse_load(1'b0, 2'd3, 0.0);
+    offset_now = 0;
+    images = 1;
+    det_lead <= 12'd340;
+    repeat (4) @(posedge clk);
+    enable <= 1'b1;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = -461;
+      late_path[b]  = 0;
+    end
+    moves = 0;
+    for (index = 0; index < 16; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != -461 - 16)
+      fail($sformatf("window offset %0d with a lead of 340, expected %0d", offset_now, -461 - 16));
+    if (moves != 3) fail($sformatf("%0d moves to the first path, expected 3", moves));
+
+    // The same pair reversed, with a lead just above G/8 as noise gives it.
+    // The window starts on the stronger first path, the lead moves it 86
+    // samples early, and the loop brings it back to the backoff in two moves.
+    // The echo's image 222 samples ahead of it never pulls the window.
+    $display("tracking: echo 461 samples behind a stronger first path with a lead of 70");
+    enable <= 1'b0;
+    pulse_load(1'b0, 2'd3, 0.0);
+    offset_now = 0;
+    det_lead <= 12'd70;
+    repeat (4) @(posedge clk);
+    enable <= 1'b1;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = 461;
+      late_path[b]  = 0;
+    end
+    moves = 0;
+    for (index = 0; index < 16; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != -16 || moves != 3)
+      fail($sformatf("window at %0d after %0d moves with the first path at the window, expected -16",
+                     offset_now, moves));
+    det_lead <= 12'd0;
+    images = 0;
 
     // A full-scale tap and an odd fraction reach every slice of the scale product
     $display("tracking: full-scale profile with a fraction of 211/256");
