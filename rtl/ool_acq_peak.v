@@ -156,8 +156,6 @@ module ool_acq_peak (
   reg [RUN_W-1:0] p1_run_reg;
   reg [SAMPLE_CNT_W-1:0] p1_last_count_reg;
   reg p1_ref_valid_reg;
-  reg [METRIC_W-1:0] p1_edge_num_reg;
-  reg [METRIC_W-1:0] p1_edge_den_reg;
   reg [METRIC_W-1:0] p1_ref_num_reg;
   reg [METRIC_W-1:0] p1_ref_den_reg;
   reg [SAMPLE_CNT_W-1:0] p1_below_count_reg;
@@ -190,8 +188,6 @@ module ool_acq_peak (
       p1_run_reg <= run_reg[s_metric_slot];
       p1_last_count_reg <= last_count_reg[s_metric_slot];
       p1_ref_valid_reg <= ref_valid_reg[s_metric_slot];
-      p1_edge_num_reg <= s_metric_num;
-      p1_edge_den_reg <= s_metric_den;
       p1_ref_num_reg <= ref_num_reg[s_metric_slot];
       p1_ref_den_reg <= ref_den_reg[s_metric_slot];
       p1_below_count_reg <= below_count_reg[s_metric_slot];
@@ -221,8 +217,8 @@ module ool_acq_peak (
   reg [RUN_W-1:0] q_run_reg;
   reg [SAMPLE_CNT_W-1:0] gap_reg;
   reg q_ref_valid_reg;
-  reg [2*METRIC_W-1:0] edge_new_reg;
-  reg [2*METRIC_W-1:0] edge_ref_reg;
+  reg [METRIC_W-1:0] q_ref_num_reg;
+  reg [METRIC_W-1:0] q_ref_den_reg;
   reg [SAMPLE_CNT_W-1:0] q_below_count_reg;
   reg [SAMPLE_CNT_W-1:0] q_best_edge_reg;
 
@@ -256,8 +252,8 @@ module ool_acq_peak (
       q_run_reg <= p1_run_reg;
       gap_reg <= p1_count_reg - p1_last_count_reg;
       q_ref_valid_reg <= p1_ref_valid_reg;
-      edge_new_reg <= p1_edge_num_reg * p1_ref_den_reg;
-      edge_ref_reg <= p1_ref_num_reg * p1_edge_den_reg;
+      q_ref_num_reg <= p1_ref_num_reg;
+      q_ref_den_reg <= p1_ref_den_reg;
       q_below_count_reg <= p1_below_count_reg;
       q_best_edge_reg <= p1_best_edge_reg;
     end
@@ -281,9 +277,6 @@ module ool_acq_peak (
       && age_reg > RELEASE_AGE[SAMPLE_CNT_W-1:0];
   wire replace = better || expired || window_passed;
   wire emit = !better && (expired || window_passed);
-  wire below = !q_ref_valid_reg ||
-      ({edge_new_reg, {EDGE_LOG2{1'b0}}} < {{EDGE_LOG2{1'b0}}, edge_ref_reg});
-  wire [SAMPLE_CNT_W-1:0] edge_count = below ? q_count_reg : q_below_count_reg;
 
   integer slot;
   always @(posedge clk) begin
@@ -296,7 +289,7 @@ module ool_acq_peak (
     end
   end
 
-  // Track the leading edge and take the released peak as the next reference
+  // Take the released peak as the slot's next reference
   always @(posedge clk) begin
     if (rst || start) begin
       for (slot = 0; slot < SLOTS_N; slot = slot + 1) begin
@@ -312,11 +305,52 @@ module ool_acq_peak (
       ref_num_reg[q_slot_reg] <= q_best_num_reg;
       ref_den_reg[q_slot_reg] <= q_best_den_reg;
     end
-    if (q_valid_reg && below) begin
-      below_count_reg[q_slot_reg] <= q_count_reg;
+  end
+
+  // Compare with the reference a stage later, from registers of their own.
+  // The products share no operand register with the candidate compare, whose
+  // fanout they would otherwise add to. The slot's next sample comes eight
+  // cycles later, after the edge state is written.
+  reg r_valid_reg;
+  reg r_replace_reg;
+  reg [HYP_W-1:0] r_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] r_count_reg;
+  reg r_ref_valid_reg;
+  reg [SAMPLE_CNT_W-1:0] r_below_count_reg;
+  reg [2*METRIC_W-1:0] edge_new_reg;
+  reg [2*METRIC_W-1:0] edge_ref_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= q_valid_reg;
     end
-    if (q_valid_reg && replace) begin
-      best_edge_reg[q_slot_reg] <= edge_count;
+  end
+
+  always @(posedge clk) begin
+    if (q_valid_reg) begin
+      r_replace_reg <= replace;
+      r_slot_reg <= q_slot_reg;
+      r_count_reg <= q_count_reg;
+      r_ref_valid_reg <= q_ref_valid_reg;
+      r_below_count_reg <= q_below_count_reg;
+      edge_new_reg <= q_num_reg * q_ref_den_reg;
+      edge_ref_reg <= q_ref_num_reg * q_den_reg;
+    end
+  end
+
+  wire below = !r_ref_valid_reg ||
+      ({edge_new_reg, {EDGE_LOG2{1'b0}}} < {{EDGE_LOG2{1'b0}}, edge_ref_reg});
+  wire [SAMPLE_CNT_W-1:0] edge_count = below ? r_count_reg : r_below_count_reg;
+
+  // Track the leading edge
+  always @(posedge clk) begin
+    if (r_valid_reg && below) begin
+      below_count_reg[r_slot_reg] <= r_count_reg;
+    end
+    if (r_valid_reg && r_replace_reg) begin
+      best_edge_reg[r_slot_reg] <= edge_count;
     end
   end
 
@@ -374,9 +408,7 @@ module ool_acq_peak (
   reg [RUN_W-1:0] p3_run_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_q_reg;
-  reg [RISE_W-1:0] p3_rise_reg;
-
-  wire [SAMPLE_CNT_W-1:0] rise = p2_count_reg - p2_edge_reg;
+  reg [SAMPLE_CNT_W-1:0] p3_rise_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -398,7 +430,7 @@ module ool_acq_peak (
       p3_run_reg <= run_reg[p2_slot_reg];
       p3_phase_i_reg <= phase_i_reg[p2_slot_reg];
       p3_phase_q_reg <= phase_q_reg[p2_slot_reg];
-      p3_rise_reg <= (rise[SAMPLE_CNT_W-1:RISE_W] != 0) ? {RISE_W{1'b1}} : rise[RISE_W-1:0];
+      p3_rise_reg <= p2_count_reg - p2_edge_reg;
     end
   end
 
@@ -415,10 +447,11 @@ module ool_acq_peak (
 
   // Lead of the first path ahead of the peak, from the rise, within 0 to L
   wire [LEAD_W-1:0] p3_guard = slot_guard(p3_slot_reg);
-  wire [RISE_W:0] rise_excess = {1'b0, p3_rise_reg} - {3'd0, p3_guard - (p3_guard >> 3)};
+  wire [RISE_W-1:0] rise = (p3_rise_reg[SAMPLE_CNT_W-1:RISE_W] != 0) ? {RISE_W{1'b1}}
+      : p3_rise_reg[RISE_W-1:0];
+  wire [RISE_W:0] rise_excess = {1'b0, rise} - {3'd0, p3_guard - (p3_guard >> 3)};
   wire [LEAD_W-1:0] lead_now = rise_excess[RISE_W] ? {LEAD_W{1'b0}}
       : (rise_excess > {3'd0, p3_guard}) ? p3_guard : rise_excess[LEAD_W-1:0];
-  wire track_lead = repeat_peak && state_reg == ST_DONE && p3_slot_reg == {det_mode, det_guard};
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -461,17 +494,14 @@ module ool_acq_peak (
   reg [LAG_W-1:0] p4_lag_reg;
   reg signed [PHASE_SUM_W-1:0] p4_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p4_phase_q_reg;
-  reg p4_track_reg;
   reg [LEAD_W-1:0] p4_lead_reg;
   reg [LEAD_W-1:0] p4_prev_lead_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
       p4_declare_reg <= 1'b0;
-      p4_track_reg   <= 1'b0;
     end else begin
       p4_declare_reg <= p3_emit_reg && declare;
-      p4_track_reg   <= p3_emit_reg && track_lead;
     end
   end
 
@@ -520,21 +550,17 @@ module ool_acq_peak (
     end
   end
 
-  // Lead: the mean of the run's last two peaks, then a quarter of each
-  // further peak of the declared slot
+  // Lead: the mean of the run's last two peaks. It is not updated later,
+  // because a later peak can fall on another path than det_start.
   // verilator lint_off UNUSEDSIGNAL
   wire [LEAD_W:0] lead_pair = {1'b0, p4_lead_reg} + {1'b0, p4_prev_lead_reg};
   // verilator lint_on UNUSEDSIGNAL
-  wire [LEAD_W:0] lead_step = {1'b0, p4_lead_reg} - {1'b0, det_lead};
-  wire [LEAD_W-1:0] lead_move = {{2{lead_step[LEAD_W]}}, lead_step[LEAD_W-1:2]};
 
   always @(posedge clk) begin
     if (rst || start) begin
       det_lead <= {LEAD_W{1'b0}};
     end else if (p4_declare_reg && state_reg == ST_SEARCH) begin
       det_lead <= lead_pair[LEAD_W:1];
-    end else if (p4_track_reg) begin
-      det_lead <= det_lead + lead_move;
     end
   end
 

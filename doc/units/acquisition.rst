@@ -36,8 +36,7 @@ det_lag              out   Lag of the declared guard peak, 0 to 4 for N - 2 to
                            N + 2 (always 2 in 2K), which seeds the clock loop
 det_lead             out   Samples by which the first path lies ahead of
                            det_start, from the leading edge of the correlation,
-                           0 to L. Set with det_valid, refined by every later
-                           peak of the declared hypothesis, zero after start
+                           0 to L. Set with det_valid, zero after start
 search_start         in    Pulse. Run the integer search on the next two
                            forward transforms of each enabled branch (four in
                            8K when the declared lag is not N)
@@ -134,11 +133,20 @@ Each metric sample is compared with 1/64 of the slot's previous released peak
 below it is kept. When a sample becomes the candidate, that count goes with
 it. For a released peak the rise is the distance from that count to the peak,
 and the lead is the rise less 7L/8, the rise of a single path, limited to 0
-to L. det_lead is the mean lead of the last two peaks of the declared run, and
-each later peak of the declared hypothesis that repeats at its spacing moves
-it by a quarter of the difference. A first path whose triangle stays below
-1/8 of the peak is not seen, which is the case when it is more than about 9 dB
-below the strongest path at the guard edge.
+to L. det_lead is the mean lead of the last two peaks of the declared run.
+Both lie within 6 samples of the spacing, so on the same path as det_start. A
+peak without an earlier released peak of its slot since start has no
+reference, and its lead is zero. Later peaks do not change det_lead, because
+with paths of nearly equal strength the peak can move to the other path, and
+a lead measured from there does not apply to det_start.
+
+A first path whose triangle stays below 1/8 of the peak is not seen. Because
+the threshold follows the peak, the edge is found late by (L/8)(V/p1 - 1),
+where V is the peak and p1 the first path's triangle, both in ``|S|``. The
+window loop allows 9L/32 for this (see the tracking unit), so the first path
+is found when the stronger path is at most 2.25 + d/L times as strong as the
+first path at delay d: 5.0 dB at d = 0.9 L and 4.4 dB at d = 0.5 L, less the
+noise of the edge.
 
 The lead reads the first path late by the part of its rise hidden under the
 threshold and by noise. A numpy evaluation of the correlation (2K, guard 1/4,

@@ -379,13 +379,68 @@ Window loop
 
 For each inverse transform the power ``|x|^2`` is compared with PATH_FRACTION/256
 of the same branch's previous peak, brought to the current block exponent. The
-first path is the earliest tap above it, counting taps below N/4 + N/32 as late
-(positive delay) and the top N/32 taps as early (negative delay). Other taps
-are images of the pilot grid. The first path of symbol m is referred to the
-common timebase with symbol m's own OFFSET, and the latest value of every
-branch admitted for m is kept. The window target is the earliest of them minus
-BACKOFF. A move is made when the target differs from the current offset by
-more than one sample, limited to G/8, and at most once per inverse transform.
+first path is the earliest tap above it, counting taps below the late limit as
+late (positive delay) and taps within the early reach E of the top as early
+(negative delay). Other taps are images of the pilot grid. The first path of
+symbol m is referred to the common timebase with symbol m's own OFFSET, and the
+latest value of every branch admitted for m is kept. The window target is the
+earliest of them minus BACKOFF. A move is made when the target differs from
+the current offset by more than one sample, limited to G/8, and at most once
+per inverse transform.
+
+The impulse response comes from pilots on every third carrier, so it repeats
+every P = N/3 taps (682.7 in 2K). A first path d samples ahead of the window
+also shows P - d samples late, and no rule on the response alone can tell the
+two apart. The acquisition unit therefore reports det_lead, the distance by
+which the leading edge of its guard correlation puts the first path ahead of
+det_start (see the acquisition unit). The loop uses it in two ways when it is
+at least G/8:
+
+* When the loop is enabled (TRACK) it moves the window once by
+  -(det_lead + BACKOFF). Responses arrive only several symbols later, and no
+  cell is sent before LOCK.
+* For each inverse transform the early reach is
+  E = O + det_lead + 9G/32, limited to N/32 to G + N/32, where O is the
+  transform's own OFFSET. The late limit is the smaller of N/4 + N/32 and
+  P - 2 - E, so that no late path's image enters the early range.
+
+With a smaller det_lead the ranges are N/32 early and N/4 + N/32 late, as
+before. E shrinks as the window moves toward the first path, so the late range
+grows back. The ranges are set from the symbol's metadata entry at the first
+point of each transform, and the taps are classified one stage later than
+their power, to give that time.
+
+================================ ================================================
+Item                             Value
+================================ ================================================
+Early range                      N/32 taps, up to G + N/32 with a lead
+Late range                       N/4 + N/32 taps, P - 2 - E with a lead
+Lead threshold                   det_lead >= G/8
+Margin for a late lead estimate  9G/32 (144 samples in 2K guard 1/4)
+First path found, stronger echo  echo at most 2.25 + d/G times the first path
+                                 (5.0 dB at 0.9 G, 4.4 dB at 0.5 G), less noise
+Late echo with a false lead      delay below P - 9G/32 - det_lead
+Move per inverse transform       at most G/8, plus the one move at TRACK
+Recovery bound                   the first path is held from the
+                                 ceil(8 d / G) + 8-th symbol sent (echo d
+                                 samples behind a first path within the limit
+                                 above)
+================================ ================================================
+
+The 9G/32 margin is bounded on both sides. The lead reads the first path late
+by (G/8)(V/p1 - 1), V being the strongest tent and p1 the first path's in
+``|S|``, plus noise of about +/-60 samples in 2K guard 1/4, and E must still
+reach it. A late echo's image must stay outside E, which a lead that noise puts
+just above G/8 on a channel whose first path is the strongest makes hardest:
+with an echo at 461 samples and a lead of 70, E leaves 8 samples to the
+echo's image. In echo_guard_edge (make test TEST=echo_guard_edge, seed 1) the
+acquisition reported a lead of 398 for the true 461, the window moved by -414
+at TRACK and by -64 on the first usable response, and the MER of the sent
+symbols settled at 18.37 dB from the 10th symbol sent (limit 16), the first
+reading 14.20 dB. Before the change the window stayed on the echo, the
+receiver restarted on a false guard 1/16 declaration of the mode monitor, and
+the MER read -2.7 dB. Without the move at TRACK the loop needed eight G/8 moves
+from its second response, and the MER settled from the 17th symbol sent.
 
 Arctangent
 ----------
@@ -444,7 +499,11 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        offsets, a restart in mid-track with a load and a stale
                        detection beside it and work in flight, a second restart,
                        a fresh load, then the window loop in 2K with a fading
-                       first path, a 110-sample move and an early echo, each
+                       first path, a 110-sample move and an early echo, a
+                       first path 461 samples ahead of a stronger echo with a
+                       lead of 340 (three moves to -477) and the pair reversed
+                       with a lead of 70 (back to -16), both with the pilot
+                       grid's images, each
                        profile's next threshold checked, last with full-scale
                        taps and a fraction of 211/256, then 300 symbols in 2K,
                        guard 1/4, at +150 ppm on four branches of a two-path
