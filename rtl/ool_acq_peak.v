@@ -262,11 +262,13 @@ module ool_acq_peak (
   // Stage 3: keep the larger value, and release a candidate that has held for
   // half a symbol. A run one peak short of a declaration releases its
   // candidate as soon as the spacing window of the next peak has passed,
-  // because a later maximum would fail the spacing anyway. The early release
-  // also needs a candidate more than RELEASE_AGE samples old. A metric still
-  // rising at the end of the window would otherwise be released there, at a
-  // spacing that passes, as the long rise ahead of a stronger echo did for
-  // a guard four times shorter than the signal's.
+  // because a later maximum would fail the spacing anyway. A metric still
+  // rising or flat at the end of the window is released there, at a spacing
+  // that passes. That holds the run of a signal whose echo of equal strength
+  // gives the correlation a flat top, but while monitoring it declared a
+  // guard four times shorter than the signal's on the long rise ahead of a
+  // stronger echo. While monitoring, the early release therefore needs a
+  // candidate more than RELEASE_AGE samples old, a true maximum.
   wire [PERIOD_W-1:0] q_period = slot_period(q_slot_reg);
   wire [SAMPLE_CNT_W-1:0] window_end = {{(SAMPLE_CNT_W - PERIOD_W) {1'b0}}, q_period} +
       TOLERANCE[SAMPLE_CNT_W-1:0];
@@ -274,7 +276,7 @@ module ool_acq_peak (
   wire expired = q_best_valid_reg && (age_reg >= {{(SAMPLE_CNT_W - PERIOD_W + 1) {1'b0}},
                                                     q_period[PERIOD_W-1:1]});
   wire window_passed = q_best_valid_reg && q_run_reg == RUN_DECLARE - 1'b1 && gap_reg > window_end
-      && age_reg > RELEASE_AGE[SAMPLE_CNT_W-1:0];
+      && (state_reg != ST_DONE || age_reg > RELEASE_AGE[SAMPLE_CNT_W-1:0]);
   wire replace = better || expired || window_passed;
   wire emit = !better && (expired || window_passed);
 

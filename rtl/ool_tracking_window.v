@@ -165,7 +165,8 @@ module ool_tracking_window #(
 
   assign inverse = s_bin_valid && (s_bin_tag[TAG_KIND_LSB] == KIND_INVERSE);
 
-  // Lead bias per mode: the acquisition's lead plus a margin of 9G/32
+  // Lead bias per mode: the acquisition's lead plus a margin of 9G/32. A lead
+  // within N/32, the early range without it, is not used.
   function [DELAY_W-1:0] guard_of;
     input [3:0] log2n;
     input [1:0] code;
@@ -184,8 +185,8 @@ module ool_tracking_window #(
           + (guard_of(LOG2N_2K[3:0], guard) >> 5);
       lead_bias_reg[1] <= {4'd0, det_lead} + (guard_of(LOG2N_8K[3:0], guard) >> 2)
           + (guard_of(LOG2N_8K[3:0], guard) >> 5);
-      lead_on_reg[0] <= {4'd0, det_lead} >= (guard_of(LOG2N_2K[3:0], guard) >> 3);
-      lead_on_reg[1] <= {4'd0, det_lead} >= (guard_of(LOG2N_8K[3:0], guard) >> 3);
+      lead_on_reg[0] <= det_lead > 12'd64;
+      lead_on_reg[1] <= det_lead > 12'd256;
     end
   end
 

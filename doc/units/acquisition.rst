@@ -221,10 +221,15 @@ from the sum of the base-4 digits of k.
 Timing
 ------
 
-Every stage holds one multiply or one wide add. The 12 x 12 products, the
-16 x 16 squares and cross products and the 18 x 18 power squares each have a
-stage of their own, and the lag choice compares two pairs of 32-bit powers per
-stage. One path runs from a RAM output to a RAM input: the accumulator read
+Every stage holds one multiply or one wide add. The 12 x 12 cross products of
+the guard correlation are split on the tap's low six bits into two parts in
+one stage and joined in the next, and each 8K lag has its own copy of x(n - 2).
+At full size the whole products behind one shared x register missed the clock
+by up to 89 ps. The squares, the 16 x 16 cross products of the peak logic and
+the 18 x 18 power squares each have a stage of their own, and the lag choice
+compares two pairs of 32-bit powers per stage. The leading-edge products use
+the metric a stage after the candidate compare, because synthesis merges
+equal registers and sharing the compare's operands cost 150 ps. One path runs from a RAM output to a RAM input: the accumulator read
 data, a 20-bit add and the write data of the same bank in the next cycle. It
 holds the macro's clock-to-output time and one adder. The correlation reads
 two banks a cycle and adds each through a 4-to-1 bank select into its own
@@ -232,12 +237,16 @@ two banks a cycle and adds each through a 4-to-1 bank select into its own
 two additions over three stages, because a single 28 x 8 multiply did not
 close.
 
-Synthesis of the unit alone (full build, slow corner, 2,778 ps clock with 50 ps
-of uncertainty and a fifth of the period on every port) has no setup
-violation, with a worst slack of 64 ps on the upper margin partial product.
-The area is 44,400 um2, of which 34,900 um2 are the ten 2,048 x 39 and four
-256 x 32 RAM macros. Before the clock-offset lags it was 27,300 um2 with six 2,048 x 39
-macros.
+Synthesis of the unit alone (make synth-unit SYNTH_UNIT=ool_acquisition
+SYNTH_UNIT_LIST="rtl/lib.f rtl/acq.f", full build, slow corner, 2,778 ps clock
+with 50 ps of uncertainty and a fifth of the period on every port) has no
+setup violation, with a worst slack of 10 ps on the upper margin partial
+product, whose logic did not change. The area is 45,900 um2, of which 34,900
+um2 are the ten 2,048 x 39 and four 256 x 32 RAM macros. Before the products
+were split and the leading edge was added, the same run gave a worst slack of
+110 ps (the peak compare's cross product) and 44,400 um2, and the lag products
+had more than 100 ps in both runs. Before the clock-offset lags the area was
+27,300 um2 with six 2,048 x 39 macros.
 
 Memories
 --------

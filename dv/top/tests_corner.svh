@@ -152,11 +152,13 @@
     int recovered = 0;
     int recover_limit;
     real settle_db = 1.5;
+    real min_mer = -100.0;
     real mer;
     real final_mer;
     real tail[$];
     real delay = tc.path_delay;
     void'($value$plusargs("settle_db=%f", settle_db));
+    void'($value$plusargs("min_mer=%f", min_mer));
     recover_limit = $rtoi($ceil(8.0 * delay / tc.guard_len())) + 8;
     void'($value$plusargs("recover_limit=%d", recover_limit));
     $display("echo_guard_edge: echo %.1f dB above the first path near %.0f samples, guard %0d",
@@ -188,6 +190,8 @@
     if (recovered > recover_limit)
       tb_error($sformatf("MER settled only from the %0d-th symbol sent, limit %0d", recovered,
                          recover_limit));
+    if (final_mer < min_mer)
+      tb_error($sformatf("settled MER %.2f dB, below %.2f dB", final_mer, min_mer));
   endtask
 
   // Whether blanked samples reach transmitted symbol t's FFT window: 2 a burst lies well

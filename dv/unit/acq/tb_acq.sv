@@ -457,12 +457,13 @@ module tb_acq;
       // The chosen 8K lag must be the nearest unless the copy lies near a midpoint
       if (mode != 0 && (lag_error_x1024 < -768 || lag_error_x1024 > 768)) fail("wrong 8K lag");
       if (mode == 0 && det_lag_seen != 3'd2) fail("2K peak reported an outer lag");
-      // The stronger path comes first, so the leading edge must not claim an
-      // earlier one: the lead stays below G/8, where the window loop ignores it
-      $display("[%0d] %s: lead %0d at detection, %0d after the monitor (G/8 = %0d)", cycle,
-               test_name, det_lead_seen, u_dut.det_lead, (get("n_fft") >> (5 - det_guard_seen)) / 8);
-      if (det_lead_seen >= (get("n_fft") >> (5 - det_guard_seen)) / 8 ||
-          u_dut.det_lead >= (get("n_fft") >> (5 - det_guard_seen)) / 8)
+      // The stronger path comes first and the echo lies G/4 later. A lead that
+      // the window loop takes (above N/32) must not move the window by more
+      // than the echo leaves of the guard, 3G/4 less the backoff of 16.
+      $display("[%0d] %s: lead %0d at detection (N/32 = %0d, limit %0d)", cycle, test_name,
+               det_lead_seen, get("n_fft") / 32, (get("n_fft") >> (5 - det_guard_seen)) * 3 / 4 - 16);
+      if (det_lead_seen > get("n_fft") / 32 &&
+          det_lead_seen >= (get("n_fft") >> (5 - det_guard_seen)) * 3 / 4 - 16)
         fail("lead of a first path ahead of the strongest");
     end
     if (get("expect_mismatch") != 0 && mismatch_count == 0) fail("no mode mismatch reported");
