@@ -105,14 +105,17 @@ slot extends its run. The third peak of a run declares the hypothesis. Once a
 run holds two peaks, its candidate is released as soon as the sample count
 passes N + L + 6 after the second peak, because a larger maximum after that
 would fail the spacing anyway. The declaration then comes half a symbol
-earlier. This early release also needs a candidate more than 32 samples old.
-Without that, a metric still rising at the end of the spacing window is
-released there and passes the spacing. In echo_guard_edge the long rise ahead
-of the stronger echo did this for guard 1/16 while guard 1/4 was tracked, and
-the monitor's mode change restarted the receiver. The age costs at most 32
-samples of declaration time. Nothing waits for other hypotheses, so a 2K
-signal is declared as soon as its own peaks repeat. The first hypothesis to
-declare wins.
+earlier. A metric still rising or flat at the end of the spacing window is
+released there, at a spacing that passes. During the search this holds the
+run of a signal whose echo of equal strength gives the correlation a flat top
+(echo_guard_edge_0db declares only this way). While monitoring, the early
+release also needs a candidate more than 32 samples old, a true maximum. In
+echo_guard_edge the long rise ahead of the stronger echo had otherwise
+declared guard 1/16 while guard 1/4 was tracked, and the monitor's mode change
+restarted the receiver. A real guard change still gives true maxima at the
+new spacing, released at most 32 samples later. Nothing waits for other
+hypotheses, so a 2K signal is declared as soon as its own peaks repeat. The
+first hypothesis to declare wins.
 
 At the declared peak, n is the last sample of a symbol, so det_start = n - N +
 1. The normalized sums (I16, Q16) of the three peaks are added and their angle,
@@ -162,7 +165,8 @@ First path 3 dB above an echo at 461, 25 dB  +1             -63 to +59
 One path, 10 dB                              -1             -45 to +40
 ============================================ ============== ==============
 
-In echo_guard_edge the unit reported leads of 380 to 453 for the true 461.
+In echo_guard_edge the unit declared a lead of 398 for the true 461, and the
+later peaks read 380 to 453.
 
 Integer search
 --------------

@@ -393,8 +393,8 @@ every P = N/3 taps (682.7 in 2K). A first path d samples ahead of the window
 also shows P - d samples late, and no rule on the response alone can tell the
 two apart. The acquisition unit therefore reports det_lead, the distance by
 which the leading edge of its guard correlation puts the first path ahead of
-det_start (see the acquisition unit). The loop uses it in two ways when it is
-at least G/8:
+det_start (see the acquisition unit). A lead within N/32 is covered by the
+early range without it. The loop uses a larger lead in two ways:
 
 * When the loop is enabled (TRACK) it moves the window once by
   -(det_lead + BACKOFF). Responses arrive only several symbols later, and no
@@ -404,9 +404,9 @@ at least G/8:
   transform's own OFFSET. The late limit is the smaller of N/4 + N/32 and
   P - 2 - E, so that no late path's image enters the early range.
 
-With a smaller det_lead the ranges are N/32 early and N/4 + N/32 late, as
-before. E shrinks as the window moves toward the first path, so the late range
-grows back. The ranges are set from the symbol's metadata entry at the first
+With det_lead at N/32 or less the ranges are N/32 early and N/4 + N/32 late,
+as before. E shrinks as the window moves toward the first path, so the late
+range grows back. The ranges are set from the symbol's metadata entry at the first
 point of each transform, and the taps are classified one stage later than
 their power, to give that time.
 
@@ -415,7 +415,7 @@ Item                             Value
 ================================ ================================================
 Early range                      N/32 taps, up to G + N/32 with a lead
 Late range                       N/4 + N/32 taps, P - 2 - E with a lead
-Lead threshold                   det_lead >= G/8
+Lead used                        det_lead > N/32
 Margin for a late lead estimate  9G/32 (144 samples in 2K guard 1/4)
 First path found, stronger echo  echo at most 2.25 + d/G times the first path
                                  (5.0 dB at 0.9 G, 4.4 dB at 0.5 G), less noise
@@ -431,16 +431,35 @@ The 9G/32 margin is bounded on both sides. The lead reads the first path late
 by (G/8)(V/p1 - 1), V being the strongest tent and p1 the first path's in
 ``|S|``, plus noise of about +/-60 samples in 2K guard 1/4, and E must still
 reach it. A late echo's image must stay outside E, which a lead that noise puts
-just above G/8 on a channel whose first path is the strongest makes hardest:
+just above N/32 on a channel whose first path is the strongest makes hardest:
 with an echo at 461 samples and a lead of 70, E leaves 8 samples to the
-echo's image. In echo_guard_edge (make test TEST=echo_guard_edge, seed 1) the
-acquisition reported a lead of 398 for the true 461, the window moved by -414
-at TRACK and by -64 on the first usable response, and the MER of the sent
-symbols settled at 18.37 dB from the 10th symbol sent (limit 16), the first
-reading 14.20 dB. Before the change the window stayed on the echo, the
-receiver restarted on a false guard 1/16 declaration of the mode monitor, and
-the MER read -2.7 dB. Without the move at TRACK the loop needed eight G/8 moves
-from its second response, and the MER settled from the 17th symbol sent.
+echo's image.
+
+The three echo cases run 2K, guard 1/4, one branch, a static echo at 461
+samples (0.9 G), 25 dB, +30 kHz and +20 ppm (make test TEST=<name>, seed 1).
+
+=================== ========== ============== ========== ======================
+Test                Echo       Lead (true)    First sent Settled
+=================== ========== ============== ========== ======================
+echo_guard_edge     +3 dB      398 (461)      10.16 dB   18.36 dB from the 11th
+                                                         symbol sent (limit 16)
+echo_guard_edge_0db 0 dB       7 (0)          5.34 dB    4.30 dB from the first
+echo_guard_edge_6db +6 dB      258 (461)      1.66 dB    2.02 dB, fails its
+                                                         15 dB floor
+=================== ========== ============== ========== ======================
+
+Before the change echo_guard_edge kept the window on the echo, the receiver
+restarted on a false guard 1/16 declaration of the mode monitor, and the MER
+read -2.7 dB. With the move at TRACK left out, the loop needed eight G/8
+moves from its second response and the MER settled from the 17th symbol sent.
+In echo_guard_edge_0db the correlation has a flat top and acquisition declared
+on the first path, where the loop keeps the window; its low MER comes from the
+channel's deep notches, and it read the same before the change. In
+echo_guard_edge_6db the edge is read 203 samples late, beyond the margin. The
+window moves by -274 at TRACK, the first path is then 203 samples ahead,
+outside the early range of 128, and the loop returns the window to the echo.
+The floating-point model reads 1.97 dB there too, against 22.8 dB with the
+true channel.
 
 Arctangent
 ----------
