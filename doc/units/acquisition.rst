@@ -244,12 +244,14 @@ close.
 Synthesis of the unit alone (make synth-unit SYNTH_UNIT=ool_acquisition
 SYNTH_UNIT_LIST="rtl/lib.f rtl/acq.f", full build, slow corner, 2,778 ps clock
 with 50 ps of uncertainty and a fifth of the period on every port) has no
-setup violation, with a worst slack of 10 ps on the upper margin partial
-product, whose logic did not change. The area is 45,900 um2, of which 34,900
-um2 are the ten 2,048 x 39 and four 256 x 32 RAM macros. Before the products
-were split and the leading edge was added, the same run gave a worst slack of
-110 ps (the peak compare's cross product) and 44,400 um2, and the lag products
-had more than 100 ps in both runs. Before the clock-offset lags the area was
+setup violation, with a worst slack of 83 ps on the peak compare's cross
+product. The area is 45,900 um2, of which 34,900 um2 are the ten 2,048 x 39
+and four 256 x 32 RAM macros. Before the products were split and the leading
+edge was added, the same run gave a worst slack of 110 ps on the same endpoint
+and 44,400 um2. The lag products had more than 100 ps in both runs, so the
+unit run does not show the full-size failure, and make synth was not run
+again. One intermediate run gave 10 ps on the upper margin partial product,
+whose logic did not change, so the figure moves by about 70 ps between runs. Before the clock-offset lags the area was
 27,300 um2 with six 2,048 x 39 macros.
 
 Memories
