@@ -35,6 +35,13 @@ module ool_tracking_window #(
   localparam integer POWER_W = 37;
   localparam integer DELAY_W = 16;
   localparam [DELAY_W-1:0] DEADBAND = 16'd1;
+
+  // Images of the pilot grid lie N/3 apart. Two taps less leave room for the
+  // spread of an image, whose spacing is not a whole number of taps.
+  localparam [DELAY_W-1:0] ALIAS_2K = 16'd680;
+  localparam [DELAY_W-1:0] ALIAS_8K = 16'd2728;
+  localparam [11:0] LEAD_FLOOR_2K = 12'd64;
+  localparam [11:0] LEAD_FLOOR_8K = 12'd256;
   localparam integer SLICES = (POWER_W + 7) / 8;
   localparam integer PEAK_PAD_W = 8 * SLICES;
 
@@ -185,8 +192,8 @@ module ool_tracking_window #(
           + (guard_of(LOG2N_2K[3:0], guard) >> 5);
       lead_bias_reg[1] <= {4'd0, det_lead} + (guard_of(LOG2N_8K[3:0], guard) >> 2)
           + (guard_of(LOG2N_8K[3:0], guard) >> 5);
-      lead_on_reg[0] <= det_lead > 12'd64;
-      lead_on_reg[1] <= det_lead > 12'd256;
+      lead_on_reg[0] <= det_lead > LEAD_FLOOR_2K;
+      lead_on_reg[1] <= det_lead > LEAD_FLOOR_8K;
     end
   end
 
@@ -194,14 +201,14 @@ module ool_tracking_window #(
   // lead the taps beyond a quarter symbol plus N/32 are images of the pilot
   // grid and the top N/32 taps arrive before the window. With a lead the
   // early range grows to cover it, and the late range shrinks so that a late
-  // path's image, N/3 away, never falls into the early range.
+  // path's image never falls into the early range.
   assign input_meta = meta_entry(meta_table, s_bin_tag[TAG_SYMBOL_LSB+:4]);
   assign input_offset = input_meta[META_OFFSET_LSB+:OFFSET_W];
   assign cur_points = 16'd1 << cur_log2n_reg;
   assign early_floor = cur_points >> 5;
   assign early_ceiling = guard_len + early_floor;
   assign late_cap = (cur_points >> 2) + (cur_points >> 5);
-  assign alias_span = (cur_log2n_reg == LOG2N_8K[3:0]) ? 16'd2728 : 16'd680;
+  assign alias_span = (cur_log2n_reg == LOG2N_8K[3:0]) ? ALIAS_8K : ALIAS_2K;
   assign late_alias = alias_span - early_next_reg;
 
   always @(posedge clk) begin
