@@ -34,6 +34,9 @@ det_cfo              out   Fractional carrier offset, signed, in 2^-16 carrier
                            nominal frequency
 det_lag              out   Lag of the declared guard peak, 0 to 4 for N - 2 to
                            N + 2 (always 2 in 2K), which seeds the clock loop
+det_lead             out   Samples by which the first path lies ahead of
+                           det_start, from the leading edge of the correlation,
+                           0 to L. Set with det_valid, zero after start
 search_start         in    Pulse. Run the integer search on the next two
                            forward transforms of each enabled branch (four in
                            8K when the declared lag is not N)
@@ -102,8 +105,17 @@ slot extends its run. The third peak of a run declares the hypothesis. Once a
 run holds two peaks, its candidate is released as soon as the sample count
 passes N + L + 6 after the second peak, because a larger maximum after that
 would fail the spacing anyway. The declaration then comes half a symbol
-earlier. Nothing waits for other hypotheses, so a 2K signal is declared as
-soon as its own peaks repeat. The first hypothesis to declare wins.
+earlier. A metric still rising or flat at the end of the spacing window is
+released there, at a spacing that passes. During the search this holds the
+run of a signal whose echo of equal strength gives the correlation a flat top
+(echo_guard_edge_0db declares only this way). While monitoring, the early
+release also needs a candidate more than 32 samples old, a true maximum. In
+echo_guard_edge the long rise ahead of the stronger echo had otherwise
+declared guard 1/16 while guard 1/4 was tracked, and the monitor's mode change
+restarted the receiver. A real guard change still gives true maxima at the
+new spacing, released at most 32 samples later. Nothing waits for other
+hypotheses, so a 2K signal is declared as soon as its own peaks repeat. The
+first hypothesis to declare wins.
 
 At the declared peak, n is the last sample of a symbol, so det_start = n - N +
 1. The normalized sums (I16, Q16) of the three peaks are added and their angle,
@@ -112,6 +124,49 @@ product at lag D by 2 pi f D / fs. At D = N this is exactly 2 pi times the
 offset in carrier spacings. The lag of the declared peak is kept as det_lag
 inside the unit (2 for lag N) and selects the integer search's dwell and
 carrier positions.
+
+Leading edge
+------------
+
+The peak lies on the strongest combination of paths, which can be an echo
+that follows a weaker first path. Every path adds a triangle of half-width L
+to ``|S|``, so the first path shows as the start of the rise before the peak.
+Each metric sample is compared with 1/64 of the slot's previous released peak
+(``|S|`` at 1/8) by cross multiplication, and the count of the last sample
+below it is kept. When a sample becomes the candidate, that count goes with
+it. For a released peak the rise is the distance from that count to the peak,
+and the lead is the rise less 7L/8, the rise of a single path, limited to 0
+to L. det_lead is the mean lead of the last two peaks of the declared run.
+Both lie within 6 samples of the spacing, so on the same path as det_start. A
+peak without an earlier released peak of its slot since start has no
+reference, and its lead is zero. Later peaks do not change det_lead, because
+with paths of nearly equal strength the peak can move to the other path, and
+a lead measured from there does not apply to det_start.
+
+A first path whose triangle stays below 1/8 of the peak is not seen. Because
+the threshold follows the peak, the edge is found late by (L/8)(V/p1 - 1),
+where V is the peak and p1 the first path's triangle, both in ``|S|``. The
+window loop allows 9L/32 for this (see the tracking unit), so the first path
+is found when the stronger path is at most 2.25 + d/L times as strong as the
+first path at delay d: 5.0 dB at d = 0.9 L and 4.4 dB at d = 0.5 L, less the
+noise of the edge.
+
+The lead reads the first path late by the part of its rise hidden under the
+threshold and by noise. A numpy evaluation of the correlation (2K, guard 1/4,
+16-QAM, 6 seeds of 6 symbols, single peaks) gave these errors of the first
+path estimate det_start - det_lead against the true first path:
+
+============================================ ============== ==============
+Channel                                      Mean (samples) Range
+============================================ ============== ==============
+First path 3 dB below an echo at 461, 25 dB  +65            -77 to +157
+The same at 10 dB                            +66            -80 to +139
+First path 3 dB above an echo at 461, 25 dB  +1             -63 to +59
+One path, 10 dB                              -1             -45 to +40
+============================================ ============== ==============
+
+In echo_guard_edge the unit declared a lead of 398 for the true 461, and the
+later peaks read 380 to 453.
 
 Integer search
 --------------
@@ -170,10 +225,15 @@ from the sum of the base-4 digits of k.
 Timing
 ------
 
-Every stage holds one multiply or one wide add. The 12 x 12 products, the
-16 x 16 squares and cross products and the 18 x 18 power squares each have a
-stage of their own, and the lag choice compares two pairs of 32-bit powers per
-stage. One path runs from a RAM output to a RAM input: the accumulator read
+Every stage holds one multiply or one wide add. The 12 x 12 cross products of
+the guard correlation are split on the tap's low six bits into two parts in
+one stage and joined in the next, and each 8K lag has its own copy of x(n - 2).
+At full size the whole products behind one shared x register missed the clock
+by up to 89 ps. The squares, the 16 x 16 cross products of the peak logic and
+the 18 x 18 power squares each have a stage of their own, and the lag choice
+compares two pairs of 32-bit powers per stage. The leading-edge products use
+the metric a stage after the candidate compare, because synthesis merges
+equal registers and sharing the compare's operands cost 150 ps. One path runs from a RAM output to a RAM input: the accumulator read
 data, a 20-bit add and the write data of the same bank in the next cycle. It
 holds the macro's clock-to-output time and one adder. The correlation reads
 two banks a cycle and adds each through a 4-to-1 bank select into its own
@@ -181,12 +241,18 @@ two banks a cycle and adds each through a 4-to-1 bank select into its own
 two additions over three stages, because a single 28 x 8 multiply did not
 close.
 
-Synthesis of the unit alone (full build, slow corner, 2,778 ps clock with 50 ps
-of uncertainty and a fifth of the period on every port) has no setup
-violation, with a worst slack of 64 ps on the upper margin partial product.
-The area is 44,400 um2, of which 34,900 um2 are the ten 2,048 x 39 and four
-256 x 32 RAM macros. Before the clock-offset lags it was 27,300 um2 with six 2,048 x 39
-macros.
+Synthesis of the unit alone (make synth-unit SYNTH_UNIT=ool_acquisition
+SYNTH_UNIT_LIST="rtl/lib.f rtl/acq.f", full build, slow corner, 2,778 ps clock
+with 50 ps of uncertainty and a fifth of the period on every port) has no
+setup violation, with a worst slack of 83 ps on the peak compare's cross
+product. The area is 45,900 um2, of which 34,900 um2 are the ten 2,048 x 39
+and four 256 x 32 RAM macros. Before the products were split and the leading
+edge was added, the same run gave a worst slack of 110 ps on the same endpoint
+and 44,400 um2. The lag products had more than 100 ps in both runs, so the
+unit run does not show the full-size failure, and make synth was not run
+again. One intermediate run gave 10 ps on the upper margin partial product,
+whose logic did not change, so the figure moves by about 70 ps between runs. Before the clock-offset lags the area was
+27,300 um2 with six 2,048 x 39 macros.
 
 Memories
 --------
@@ -216,7 +282,8 @@ keeps 0.82 of the peak at 200 ppm.
 
 The peak marks the end of the guard of the strongest combination of paths.
 When a later path is the stronger on every branch, det_start can be late by up
-to its delay, and the window loop of the tracking unit has to pull it back.
+to its delay. det_lead tells the window loop of the tracking unit how far to
+pull it back.
 The first hypothesis to declare wins, without comparing its metric with
 hypotheses that are still short of three peaks.
 
