@@ -40,6 +40,10 @@ module ool_cell_router #(
     m_cp_upper_q,
     m_cp_lower_i,
     m_cp_lower_q,
+    m_cp_top_i,
+    m_cp_top_q,
+    m_cp_bottom_i,
+    m_cp_bottom_q,
     m_cp_drift,
     m_tps_valid,
     m_tps_branch,
@@ -62,7 +66,7 @@ module ool_cell_router #(
   localparam integer PREV_ADDR_W = BRANCH_W + PREV_ORDINAL_W;
   localparam integer WIDE_W = FFT_DW + 26;
   localparam integer SHIFT_W = 6;
-  localparam integer TAG_W = 1 + 1 + 1 + 1 + 1 + 1 + BRANCH_W + SYM_W + 2 * CELL_W;
+  localparam integer TAG_W = 1 + 1 + 1 + 1 + 1 + 1 + 1 + BRANCH_W + SYM_W + 2 * CELL_W;
   localparam integer PRODUCT_W = 2 * CELL_W;
   localparam integer SUM_SHIFT = 8;
 
@@ -103,6 +107,10 @@ module ool_cell_router #(
   output wire [ACC_W-1:0] m_cp_upper_q;
   output wire [ACC_W-1:0] m_cp_lower_i;
   output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [ACC_W-1:0] m_cp_top_i;
+  output wire [ACC_W-1:0] m_cp_top_q;
+  output wire [ACC_W-1:0] m_cp_bottom_i;
+  output wire [ACC_W-1:0] m_cp_bottom_q;
   output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
@@ -442,6 +450,11 @@ module ool_cell_router #(
       {s4_cell_q_reg[CELL_W-1], s4_cell_q_reg, 1'b0}
   );
 
+  // Split each half again at a quarter of the active carriers
+  localparam integer QUARTER_2K = CARRIERS_2K / 4;
+  localparam integer QUARTER_8K = CARRIERS_8K / 4;
+  wire signed [FREQ_W-1:0] s4_quarter = s4_mode_reg ? QUARTER_8K[FREQ_W-1:0] : QUARTER_2K[FREQ_W-1:0];
+
   reg s5_valid_reg;
   reg s5_first_reg;
   reg s5_last_reg;
@@ -449,6 +462,7 @@ module ool_cell_router #(
   reg s5_tps_reg;
   reg s5_upper_reg;
   reg s5_lower_reg;
+  reg s5_outer_reg;
   reg s5_sp_reg;
   reg s5_sign_reg;
   reg [COLUMN_W-1:0] s5_column_reg;
@@ -480,6 +494,7 @@ module ool_cell_router #(
     s5_tps_reg           <= s4_tps_reg;
     s5_upper_reg         <= !s4_freq_reg[FREQ_W-1] && (s4_freq_reg != {FREQ_W{1'b0}});
     s5_lower_reg         <= s4_freq_reg[FREQ_W-1];
+    s5_outer_reg         <= (s4_freq_reg > s4_quarter) || (s4_freq_reg < -s4_quarter);
     s5_sp_reg            <= s4_sp_reg;
     s5_sign_reg          <= s4_sign_reg;
     s5_column_reg        <= s4_column_reg;
@@ -559,6 +574,7 @@ module ool_cell_router #(
         s5_tps_reg,
         s5_upper_reg,
         s5_lower_reg,
+        s5_outer_reg,
         s5_branch_reg,
         s5_symbol_reg,
         s5_cell_i_reg,
@@ -576,6 +592,7 @@ module ool_cell_router #(
   wire rot_tps = rot_tag[TAG_W-4];
   wire rot_upper = rot_tag[TAG_W-5];
   wire rot_lower = rot_tag[TAG_W-6];
+  wire rot_outer = rot_tag[TAG_W-7];
   wire [BRANCH_W-1:0] rot_branch = rot_tag[2*CELL_W+SYM_W+:BRANCH_W];
   wire [SYM_W-1:0] rot_symbol = rot_tag[2*CELL_W+:SYM_W];
   wire signed [CELL_W-1:0] new_i = rot_tag[CELL_W+:CELL_W];
@@ -593,6 +610,7 @@ module ool_cell_router #(
   reg copy_tps_reg;
   reg copy_upper_reg;
   reg copy_lower_reg;
+  reg copy_outer_reg;
   reg [BRANCH_W-1:0] copy_branch_reg;
   reg [SYM_W-1:0] copy_symbol_reg;
   (* keep *) reg signed [CELL_W-1:0] copy_ac_new_reg;
@@ -623,6 +641,7 @@ module ool_cell_router #(
     copy_tps_reg    <= rot_tps;
     copy_upper_reg  <= rot_upper;
     copy_lower_reg  <= rot_lower;
+    copy_outer_reg  <= rot_outer;
     copy_branch_reg <= rot_branch;
     copy_symbol_reg <= rot_symbol;
   end
@@ -652,6 +671,7 @@ module ool_cell_router #(
   reg half_tps_reg;
   reg half_upper_reg;
   reg half_lower_reg;
+  reg half_outer_reg;
   reg [BRANCH_W-1:0] half_branch_reg;
   reg [SYM_W-1:0] half_symbol_reg;
   reg signed [CELL_W+BYTE_W-1:0] half_high_reg[0:7];
@@ -672,6 +692,7 @@ module ool_cell_router #(
     half_tps_reg     <= copy_tps_reg;
     half_upper_reg   <= copy_upper_reg;
     half_lower_reg   <= copy_lower_reg;
+    half_outer_reg   <= copy_outer_reg;
     half_branch_reg  <= copy_branch_reg;
     half_symbol_reg  <= copy_symbol_reg;
     half_high_reg[0] <= copy_ac_new_reg * $signed(copy_ac_old_reg[CELL_W-1-:BYTE_W]);
@@ -709,6 +730,7 @@ module ool_cell_router #(
   reg m1_tps_reg;
   reg m1_upper_reg;
   reg m1_lower_reg;
+  reg m1_outer_reg;
   reg [BRANCH_W-1:0] m1_branch_reg;
   reg [SYM_W-1:0] m1_symbol_reg;
   reg signed [PRODUCT_W-1:0] m1_ac_reg;
@@ -735,6 +757,7 @@ module ool_cell_router #(
     m1_tps_reg    <= half_tps_reg;
     m1_upper_reg  <= half_upper_reg;
     m1_lower_reg  <= half_lower_reg;
+    m1_outer_reg  <= half_outer_reg;
     m1_branch_reg <= half_branch_reg;
     m1_symbol_reg <= half_symbol_reg;
     m1_ac_reg     <= join_bytes(half_high_reg[0], half_low_reg[0]);
@@ -755,6 +778,7 @@ module ool_cell_router #(
   reg m2_tps_reg;
   reg m2_upper_reg;
   reg m2_lower_reg;
+  reg m2_outer_reg;
   reg [BRANCH_W-1:0] m2_branch_reg;
   reg [SYM_W-1:0] m2_symbol_reg;
   reg signed [PRODUCT_W:0] m2_re_reg;
@@ -777,6 +801,7 @@ module ool_cell_router #(
     m2_tps_reg        <= m1_tps_reg;
     m2_upper_reg      <= m1_upper_reg;
     m2_lower_reg      <= m1_lower_reg;
+    m2_outer_reg      <= m1_outer_reg;
     m2_branch_reg     <= m1_branch_reg;
     m2_symbol_reg     <= m1_symbol_reg;
     m2_re_reg         <= {m1_ac_reg[PRODUCT_W-1], m1_ac_reg} + {m1_bd_reg[PRODUCT_W-1], m1_bd_reg};
@@ -793,6 +818,7 @@ module ool_cell_router #(
   reg m3_tps_reg;
   reg m3_upper_reg;
   reg m3_lower_reg;
+  reg m3_outer_reg;
   reg [BRANCH_W-1:0] m3_branch_reg;
   reg [SYM_W-1:0] m3_symbol_reg;
   reg [ACC_W-1:0] m3_re_reg;
@@ -821,6 +847,7 @@ module ool_cell_router #(
     m3_tps_reg <= m2_tps_reg;
     m3_upper_reg <= m2_upper_reg;
     m3_lower_reg <= m2_lower_reg;
+    m3_outer_reg <= m2_outer_reg;
     m3_branch_reg <= m2_branch_reg;
     m3_symbol_reg <= m2_symbol_reg;
     m3_re_reg <= m2_re_scaled[ACC_W-1:0];
@@ -846,6 +873,12 @@ module ool_cell_router #(
   wire [SUM_W-1:0] lower_im_sum;
   wire m3_upper_cp = m3_cp_reg && m3_upper_reg;
   wire m3_lower_cp = m3_cp_reg && m3_lower_reg;
+  wire m3_top_cp = m3_upper_cp && m3_outer_reg;
+  wire m3_bottom_cp = m3_lower_cp && m3_outer_reg;
+  wire [SUM_W-1:0] top_re_sum;
+  wire [SUM_W-1:0] top_im_sum;
+  wire [SUM_W-1:0] bottom_re_sum;
+  wire [SUM_W-1:0] bottom_im_sum;
 
   function [SUM_W-1:0] widen;
     input [ACC_W-1:0] value;
@@ -986,6 +1019,59 @@ module ool_cell_router #(
       .sum    (lower_im_sum)
   );
 
+  // Outer quarters of the continual pilots
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_top_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_top_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_top_cp)),
+      .sum    (top_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_top_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_top_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_top_cp)),
+      .sum    (top_im_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_bottom_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_bottom_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_bottom_cp)),
+      .sum    (bottom_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_bottom_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_bottom_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_bottom_cp)),
+      .sum    (bottom_im_sum)
+  );
+
   // Keep the transform's drift for its report
   reg [15:0] tail_drift_reg;
   reg [15:0] done_drift_reg;
@@ -1011,6 +1097,10 @@ module ool_cell_router #(
   reg [ACC_W-1:0] upper_im_reg;
   reg [ACC_W-1:0] lower_re_reg;
   reg [ACC_W-1:0] lower_im_reg;
+  reg [ACC_W-1:0] top_re_reg;
+  reg [ACC_W-1:0] top_im_reg;
+  reg [ACC_W-1:0] bottom_re_reg;
+  reg [ACC_W-1:0] bottom_im_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1040,6 +1130,10 @@ module ool_cell_router #(
       upper_im_reg  <= report(upper_im_sum);
       lower_re_reg  <= report(lower_re_sum);
       lower_im_reg  <= report(lower_im_sum);
+      top_re_reg    <= report(top_re_sum);
+      top_im_reg    <= report(top_im_sum);
+      bottom_re_reg <= report(bottom_re_sum);
+      bottom_im_reg <= report(bottom_im_sum);
     end
   end
 
@@ -1053,6 +1147,10 @@ module ool_cell_router #(
   assign m_cp_upper_q  = upper_im_reg;
   assign m_cp_lower_i  = lower_re_reg;
   assign m_cp_lower_q  = lower_im_reg;
+  assign m_cp_top_i    = top_re_reg;
+  assign m_cp_top_q    = top_im_reg;
+  assign m_cp_bottom_i = bottom_re_reg;
+  assign m_cp_bottom_q = bottom_im_reg;
   assign m_cp_drift    = done_drift_reg;
   assign m_tps_valid   = done_reg;
   assign m_tps_branch  = done_branch_reg;

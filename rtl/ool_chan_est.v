@@ -46,6 +46,10 @@ module ool_chan_est #(
     m_cp_upper_q,
     m_cp_lower_i,
     m_cp_lower_q,
+    m_cp_top_i,
+    m_cp_top_q,
+    m_cp_bottom_i,
+    m_cp_bottom_q,
     m_cp_drift,
     m_tps_valid,
     m_tps_branch,
@@ -160,6 +164,10 @@ module ool_chan_est #(
   output wire [ACC_W-1:0] m_cp_upper_q;
   output wire [ACC_W-1:0] m_cp_lower_i;
   output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [ACC_W-1:0] m_cp_top_i;
+  output wire [ACC_W-1:0] m_cp_top_q;
+  output wire [ACC_W-1:0] m_cp_bottom_i;
+  output wire [ACC_W-1:0] m_cp_bottom_q;
   output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
@@ -256,6 +264,10 @@ module ool_chan_est #(
       .m_cp_upper_q    (m_cp_upper_q),
       .m_cp_lower_i    (m_cp_lower_i),
       .m_cp_lower_q    (m_cp_lower_q),
+      .m_cp_top_i      (m_cp_top_i),
+      .m_cp_top_q      (m_cp_top_q),
+      .m_cp_bottom_i   (m_cp_bottom_i),
+      .m_cp_bottom_q   (m_cp_bottom_q),
       .m_cp_drift      (m_cp_drift),
       .m_tps_valid     (m_tps_valid),
       .m_tps_branch    (m_tps_branch),
