@@ -265,17 +265,24 @@ module ool_top #(
   wire [        ACC_W-1:0] cp_upper_q;
   wire [        ACC_W-1:0] cp_lower_i;
   wire [        ACC_W-1:0] cp_lower_q;
+  wire [        ACC_W-1:0] cp_top_i;
+  wire [        ACC_W-1:0] cp_top_q;
+  wire [        ACC_W-1:0] cp_bottom_i;
+  wire [        ACC_W-1:0] cp_bottom_q;
   wire [              15:0] cp_drift;
   wire                      tps_valid;
   wire [      BRANCH_W-1:0] tps_branch;
   wire [         SYM_W-1:0] tps_symbol;
   wire [        ACC_W-1:0] tps_sum_i;
   wire [        ACC_W-1:0] tps_sum_q;
+  // The scattered-pilot sums no longer drive the clock loop
+  // verilator lint_off UNUSEDSIGNAL
   wire                      sp_valid;
   wire [      BRANCH_W-1:0] sp_branch;
   wire [         SYM_W-1:0] sp_symbol;
   wire [        ACC_W-1:0] sp_sum_i;
   wire [        ACC_W-1:0] sp_sum_q;
+  // verilator lint_on UNUSEDSIGNAL
   wire [    NB*NOISE_W-1:0] branch_mer;
   wire                      interp_cubic;
   wire [              15:0] doppler_metric;
@@ -591,12 +598,11 @@ module ool_top #(
       .s_cp_upper_q    (cp_upper_q),
       .s_cp_lower_i    (cp_lower_i),
       .s_cp_lower_q    (cp_lower_q),
+      .s_cp_top_i      (cp_top_i),
+      .s_cp_top_q      (cp_top_q),
+      .s_cp_bottom_i   (cp_bottom_i),
+      .s_cp_bottom_q   (cp_bottom_q),
       .s_cp_drift      (cp_drift),
-      .s_sp_valid      (sp_valid),
-      .s_sp_branch     (sp_branch),
-      .s_sp_symbol     (sp_symbol),
-      .s_sp_sum_i      (sp_sum_i),
-      .s_sp_sum_q      (sp_sum_q),
       .s_bin_valid     (bin_valid),
       .s_bin_first     (bin_first),
       .s_bin_last      (bin_last),
@@ -749,6 +755,10 @@ module ool_top #(
       .m_cp_upper_q     (cp_upper_q),
       .m_cp_lower_i     (cp_lower_i),
       .m_cp_lower_q     (cp_lower_q),
+      .m_cp_top_i       (cp_top_i),
+      .m_cp_top_q       (cp_top_q),
+      .m_cp_bottom_i    (cp_bottom_i),
+      .m_cp_bottom_q    (cp_bottom_q),
       .m_cp_drift       (cp_drift),
       .m_tps_valid      (tps_valid),
       .m_tps_branch     (tps_branch),

@@ -36,13 +36,11 @@ module ool_tracking #(
     input  wire [               31:0] s_cp_upper_q,
     input  wire [               31:0] s_cp_lower_i,
     input  wire [               31:0] s_cp_lower_q,
+    input  wire [               31:0] s_cp_top_i,
+    input  wire [               31:0] s_cp_top_q,
+    input  wire [               31:0] s_cp_bottom_i,
+    input  wire [               31:0] s_cp_bottom_q,
     input  wire [               15:0] s_cp_drift,
-    // Scattered-pilot products
-    input  wire                       s_sp_valid,
-    input  wire [                1:0] s_sp_branch,
-    input  wire [               15:0] s_sp_symbol,
-    input  wire [               31:0] s_sp_sum_i,
-    input  wire [               31:0] s_sp_sum_q,
     // FFT output
     input  wire                       s_bin_valid,
     input  wire                       s_bin_first,
@@ -68,7 +66,6 @@ module ool_tracking #(
 
   localparam integer NB = NUM_BRANCHES;
   localparam integer OP_W = 3;
-  localparam integer SP_W = 34;
   localparam integer ANGLE_TAG_W = BRANCH_W + SYM_W;
 
   // Multiplier operations
@@ -77,6 +74,7 @@ module ool_tracking #(
   localparam [OP_W-1:0] OP_DRIFT = 3'd2;
   localparam [OP_W-1:0] OP_CLOCK = 3'd3;
   localparam [OP_W-1:0] OP_CARRIER = 3'd4;
+  localparam [OP_W-1:0] OP_SLOPE = 3'd5;
 
   // The loop counts as settled after this many quiet symbols, quiet
   // meaning under 1/32 of a sample of drift per symbol.
@@ -84,20 +82,24 @@ module ool_tracking #(
   localparam [15:0] CALM_DRIFT = 16'd8;
   localparam [15:0] WILD_DRIFT = 16'd128;
 
-  // In 8K the half-band detector takes over after two symbols in a row
-  // under a quarter sample of drift, well inside its range of 1.1 samples
-  localparam [15:0] NEAR_DRIFT = 16'd64;
-  localparam [1:0] NEAR_SYMBOLS = 2'd2;
-
   // A drift above 2.5 samples per symbol is beyond the 200 ppm range even for
   // the longest symbol, so such a measurement is dropped
   localparam [15:0] DRIFT_LIMIT = 16'd640;
 
-  localparam [3:0] WARM_ANGLES = 4'd5;
-
-  // Half-band gain 256 N / S for the distance S between the mean carriers of
-  // the two halves of the continual-pilot table, the same in both modes
+  // Half-band gain 256 N / S in 2K for the distance S between the mean
+  // carriers of the two halves of the continual-pilot table (923 carriers).
+  // Quarter gain 16 x 256 N / (3 s0 + 4 s1 + 3 s2) in 8K for the distances
+  // s0 to s2 between the mean carriers of neighbouring quarters (1,756, 1,708
+  // and 1,786 carriers).
   localparam [31:0] HALFBAND_SCALE = 32'd570;
+  localparam [31:0] QUARTER_SCALE = 32'd1922;
+
+  // The residual drift turns each carrier's angle by the table's mean carrier
+  // offset from the centre (57.7 carriers in 2K, 167.8 in 8K) times the drift.
+  // Scale 65536 x 256 x offset / N turns a drift in 1/256 sample into the
+  // angle in 2^-16 turn.
+  localparam [31:0] CARRIER_SLOPE_2K = 32'd472405;
+  localparam [31:0] CARRIER_SLOPE_8K = 32'd343671;
 
   // Carrier step of the current mode
   reg     [             31:0] carrier_word_reg;
@@ -107,39 +109,9 @@ module ool_tracking #(
   reg     [        SYM_W-1:0] angle_symbol_reg    [0:NB-1];
   reg     [           NB-1:0] angle_have_reg;
 
-  // Scattered-pilot sums of the open symbol
-  reg     [             31:0] sp_i_reg            [0:NB-1];
-  reg     [             31:0] sp_q_reg            [0:NB-1];
-  reg     [           NB-1:0] sp_have_reg;
-  reg     [        SYM_W-1:0] sp_symbol_reg;
-
-  // Closed symbol
-  reg                         close_reg;
-  reg                         select_reg;
-  reg     [           NB-1:0] include_reg;
-  reg     [        SYM_W-1:0] close_symbol_reg;
-  reg     [             31:0] close_i_reg         [0:NB-1];
-  reg     [             31:0] close_q_reg         [0:NB-1];
-  reg     [           NB-1:0] close_have_reg;
-  reg                         sum_a_valid_reg;
-  reg     [         SP_W-1:0] sum_a_i_reg;
-  reg     [         SP_W-1:0] sum_a_q_reg;
-  reg     [         SP_W-1:0] sum_b_i_reg;
-  reg     [         SP_W-1:0] sum_b_q_reg;
-  reg     [        SYM_W-1:0] sum_symbol_reg;
-  reg                         sum_valid_reg;
-  reg     [         SP_W-1:0] sum_i_reg;
-  reg     [         SP_W-1:0] sum_q_reg;
-
   // Timing detector
-  reg     [             15:0] theta_hist_reg      [   0:3];
-  reg     [        SYM_W-1:0] theta_symbol_reg    [   0:3];
-  reg     [              3:0] theta_have_reg;
   reg     [             15:0] drift_reg;
-  reg     [        SYM_W-1:0] drift_symbol_reg;
   reg     [              3:0] calm_reg;
-  reg     [              1:0] near_reg;
-  reg                         near_ok_reg;
   reg                         settled_reg;
 
   // Operation scheduler
@@ -148,6 +120,11 @@ module ool_tracking #(
   reg                         drift_pending_reg;
   reg                         clock_pending_reg;
   reg     [           NB-1:0] carrier_pending_reg;
+  reg     [           NB-1:0] carrier_wait_reg;
+  reg                         slope_pending_reg;
+  reg     [             15:0] slope_operand_reg;
+  reg                         slope_add_reg;
+  reg     [             15:0] slope_angle_reg;
   reg     [             15:0] int_operand_reg;
   reg     [             15:0] drift_operand_reg;
   reg     [             15:0] clock_operand_reg;
@@ -166,25 +143,11 @@ module ool_tracking #(
   wire                        cp_angle_valid;
   wire    [             15:0] cp_angle;
   wire    [  ANGLE_TAG_W-1:0] cp_angle_tag;
-  wire                        sp_angle_valid;
-  wire    [             15:0] sp_angle;
-  wire    [        SYM_W-1:0] sp_angle_tag;
-  wire                        sp_close;
-  wire    [              3:0] close_entry;
-  wire    [       META_W-1:0] close_meta;
-  wire                        close_meta_ok;
-  wire    [           NB-1:0] include_mask;
-  wire    [             15:0] delta_theta;
-  wire    [             31:0] drift_scale;
-  wire    [              3:0] drift_entry;
-  wire    [              3:0] drift_prev_entry;
-  wire    [       META_W-1:0] drift_meta;
-  wire    [       META_W-1:0] drift_prev_meta;
-  wire                        drift_meta_ok;
-  wire    [             15:0] move;
   wire    [             31:0] drift_wide;
-  reg     [             15:0] move_reg;
+  wire    [             31:0] residual_wide;
   reg     [             31:0] drift_wide_reg;
+  reg     [             31:0] residual_wide_reg;
+  reg     [             15:0] residual_reg;
   reg     [             15:0] drift_total_reg;
   reg     [              1:0] drift_stage_reg;
   wire                        drift_ready;
@@ -196,14 +159,15 @@ module ool_tracking #(
   // verilator lint_on UNUSEDSIGNAL
   wire                        clear;
   wire                        cp_close_valid;
+  wire                        cp_close_measured;
   wire    [        SYM_W-1:0] cp_close_symbol;
   wire    [           NB-1:0] cp_close_include;
   wire                        halfband_valid;
+  // verilator lint_off UNUSEDSIGNAL
   wire    [        SYM_W-1:0] halfband_symbol;
+  // verilator lint_on UNUSEDSIGNAL
   wire    [             15:0] halfband_angle;
   wire    [             15:0] halfband_drift;
-  wire                        use_halfband;
-  reg                         drift_halfband_reg;
   reg     [             15:0] drift_applied_reg;
   reg     [             31:0] addend_reg;
   integer                     b;
@@ -213,20 +177,6 @@ module ool_tracking #(
   // A restart clears what a load clears and leaves the acquisition offset at
   // zero, whatever the detection reads
   assign clear = load || restart;
-
-  function [META_W-1:0] meta_entry;
-    input [META_TABLE_W-1:0] table_bits;
-    input [3:0] entry;
-    integer e;
-    begin
-      meta_entry = {META_W{1'b0}};
-      for (e = 0; e < META_DEPTH; e = e + 1) begin
-        if (entry == e[3:0]) begin
-          meta_entry = table_bits[e*META_W+:META_W];
-        end
-      end
-    end
-  endfunction
 
   // Carrier step of the current mode
   always @(posedge clk) begin
@@ -267,181 +217,32 @@ module ool_tracking #(
     end
   end
 
-  // Collect scattered-pilot sums until the next symbol starts
-  assign sp_close = s_sp_valid && (sp_have_reg != {NB{1'b0}}) && (s_sp_symbol != sp_symbol_reg);
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      sp_have_reg    <= {NB{1'b0}};
-      sp_symbol_reg  <= {SYM_W{1'b0}};
-      close_reg      <= 1'b0;
-      close_have_reg <= {NB{1'b0}};
-    end else begin
-      close_reg <= sp_close;
-      if (sp_close) begin
-        close_symbol_reg <= sp_symbol_reg;
-        close_have_reg   <= sp_have_reg;
-        for (b = 0; b < NB; b = b + 1) begin
-          close_i_reg[b] <= sp_i_reg[b];
-          close_q_reg[b] <= sp_q_reg[b];
-        end
-      end
-      if (s_sp_valid) begin
-        sp_symbol_reg         <= s_sp_symbol;
-        sp_i_reg[s_sp_branch] <= s_sp_sum_i;
-        sp_q_reg[s_sp_branch] <= s_sp_sum_q;
-        if (sp_close) begin
-          sp_have_reg <= {NB{1'b0}} | ({{(NB - 1) {1'b0}}, 1'b1} << s_sp_branch);
-        end else begin
-          sp_have_reg[s_sp_branch] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // All enabled branches until the clock loop settles, then the valid ones
-  assign close_entry = close_symbol_reg[3:0];
-  assign close_meta = meta_entry(meta_table, close_entry);
-  assign close_meta_ok = close_meta[META_LIVE] && (close_meta[META_INDEX_LSB+:SYM_W] == close_symbol_reg);
-  assign include_mask = settled_reg ? (close_have_reg & (close_meta_ok ? close_meta[META_VALID_LSB+:NB] : {NB{1'b0}}))
-      : close_have_reg;
-
-  // Register the selection before the sums
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      select_reg <= 1'b0;
-    end else begin
-      select_reg <= close_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    include_reg <= include_mask;
-  end
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      sum_a_valid_reg <= 1'b0;
-      sum_valid_reg   <= 1'b0;
-    end else begin
-      sum_a_valid_reg <= select_reg && (include_reg != {NB{1'b0}});
-      sum_valid_reg   <= sum_a_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (select_reg) begin
-      sum_symbol_reg <= close_symbol_reg;
-      sum_a_i_reg <= pick(
-          close_i_reg[0], include_reg[0]
-      ) + pick(
-          close_i_reg[NB>1?1 : 0], NB > 1 && include_reg[NB>1?1 : 0]
-      );
-      sum_a_q_reg <= pick(
-          close_q_reg[0], include_reg[0]
-      ) + pick(
-          close_q_reg[NB>1?1 : 0], NB > 1 && include_reg[NB>1?1 : 0]
-      );
-      sum_b_i_reg <= pick(
-          close_i_reg[NB>2?2 : 0], NB > 2 && include_reg[NB>2?2 : 0]
-      ) + pick(
-          close_i_reg[NB>3?3 : 0], NB > 3 && include_reg[NB>3?3 : 0]
-      );
-      sum_b_q_reg <= pick(
-          close_q_reg[NB>2?2 : 0], NB > 2 && include_reg[NB>2?2 : 0]
-      ) + pick(
-          close_q_reg[NB>3?3 : 0], NB > 3 && include_reg[NB>3?3 : 0]
-      );
-    end
-    if (sum_a_valid_reg) begin
-      sum_i_reg <= sum_a_i_reg + sum_b_i_reg;
-      sum_q_reg <= sum_a_q_reg + sum_b_q_reg;
-    end
-  end
-
-  function [SP_W-1:0] pick;
+  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + addend_reg
+      + {31'd0, mult_product[15]};
+  assign residual_wide = {{8{mult_product[39]}}, mult_product[39:16]} + {31'd0, mult_product[15]};
+  function [15:0] saturate;
     input [31:0] value;
-    input use_value;
     begin
-      pick = use_value ? {{(SP_W - 32) {value[31]}}, value} : {SP_W{1'b0}};
+      if (value[31:15] == 17'd0 || value[31:15] == 17'h1FFFF) begin
+        saturate = value[15:0];
+      end else begin
+        saturate = value[31] ? 16'h8000 : 16'h7FFF;
+      end
     end
   endfunction
 
-  // Timing estimate of the symbol
-  ool_atan #(
-      .IN_W (SP_W),
-      .TAG_W(SYM_W)
-  ) u_sp_atan (
-      .clk    (clk),
-      .rst    (rst || clear),
-      .s_valid(sum_valid_reg),
-      .s_x    (sum_i_reg),
-      .s_y    (sum_q_reg),
-      .s_tag  (sum_symbol_reg),
-      .m_valid(sp_angle_valid),
-      .m_angle(sp_angle),
-      .m_tag  (sp_angle_tag)
-  );
-
-  // Compare with the symbol four back, which has the same scattered-pilot
-  // comb: combs of neighbouring symbols see a frequency-selective channel
-  // differently, so their angles differ even without any drift
-  wire [1:0] theta_slot = sp_angle_tag[1:0];
-  reg [3:0] warm_reg;
-  wire        theta_ready = theta_have_reg[theta_slot] && (warm_reg == WARM_ANGLES) &&
-      (sp_angle_tag == theta_symbol_reg[theta_slot] + 16'd4);
-
-  // Drift in 1/256 sample per symbol is -dtheta N / (4 x 3072) over four symbols
-  assign delta_theta = theta_hist_reg[theta_slot] - sp_angle;
-  assign drift_scale = (log2n == LOG2N_8K[3:0]) ? 32'd43691 : 32'd10923;
-
-  // Restart the difference chain until tracking runs, because pilots taken
-  // before the pilot phase is known give meaningless angles
-  always @(posedge clk) begin
-    if (rst || clear || !enable) begin
-      theta_have_reg <= 4'd0;
-      warm_reg       <= 4'd0;
-    end else if (sp_angle_valid) begin
-      theta_have_reg[theta_slot] <= 1'b1;
-      if (warm_reg != WARM_ANGLES) begin
-        warm_reg <= warm_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sp_angle_valid) begin
-      theta_hist_reg[theta_slot]   <= sp_angle;
-      theta_symbol_reg[theta_slot] <= sp_angle_tag;
-    end
-  end
-
-  // A window move between the two symbols shifts the estimate by itself
-  assign drift_entry = drift_symbol_reg[3:0];
-  assign drift_prev_entry = drift_symbol_reg[3:0] - 4'd4;
-  assign drift_meta = meta_entry(meta_table, drift_entry);
-  assign drift_prev_meta = meta_entry(meta_table, drift_prev_entry);
-  assign drift_meta_ok = drift_meta[META_LIVE] && drift_prev_meta[META_LIVE]
-      && (drift_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg)
-      && (drift_prev_meta[META_INDEX_LSB+:SYM_W] == drift_symbol_reg - 16'd4);
-  assign move = drift_meta_ok ? (drift_meta[META_OFFSET_LSB+:OFFSET_W] - drift_prev_meta[META_OFFSET_LSB+:OFFSET_W])
-      : 16'd0;
-  assign drift_wide = {{8{mult_product[39]}}, mult_product[39:16]} + addend_reg
-      + {31'd0, mult_product[15]};
-  assign drift_total = (drift_wide_reg[31:15] == 17'd0 || drift_wide_reg[31:15] == 17'h1FFFF) ? drift_wide_reg[15:0]
-      : (drift_wide_reg[31] ? 16'h8000 : 16'h7FFF);
+  assign drift_total = saturate(drift_wide_reg);
   assign drift_mean = {drift_reg[15], drift_reg} + {drift_total_reg[15], drift_total_reg};
   assign drift_abs = drift_total_reg[15] ? (~drift_total_reg + 1'b1) : drift_total_reg;
   assign drift_in_range = drift_abs <= DRIFT_LIMIT;
 
-  // Read the move or the applied drift while the multiplier runs, then add
-  // and saturate
+  // Add the applied drift back, then saturate
   always @(posedge clk) begin
-    move_reg <= move;
-    addend_reg      <= drift_halfband_reg ? {{16{drift_applied_reg[15]}}, drift_applied_reg}
-        : {{10{move_reg[15]}}, move_reg, 6'd0};
-    drift_wide_reg <= drift_wide;
-    drift_total_reg <= drift_total;
+    addend_reg        <= {{16{drift_applied_reg[15]}}, drift_applied_reg};
+    drift_wide_reg    <= drift_wide;
+    residual_wide_reg <= residual_wide;
+    drift_total_reg   <= drift_total;
+    residual_reg      <= saturate(residual_wide_reg);
   end
 
   always @(posedge clk) begin
@@ -476,31 +277,6 @@ module ool_tracking #(
     end
   end
 
-  // Half-band detector in 2K, and in 8K once the scattered-pilot detector
-  // has pulled the clock near, because its range is only 1.1 samples a symbol
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      near_reg    <= 2'd0;
-      near_ok_reg <= 1'b0;
-    end else if (drift_ready && drift_in_range) begin
-      if (drift_abs < NEAR_DRIFT) begin
-        if (near_reg != NEAR_SYMBOLS) begin
-          near_reg <= near_reg + 2'd1;
-        end
-        if (near_reg + 2'd1 >= NEAR_SYMBOLS) begin
-          near_ok_reg <= 1'b1;
-        end
-      end else begin
-        near_reg <= 2'd0;
-        if (drift_abs >= WILD_DRIFT) begin
-          near_ok_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign use_halfband = (log2n == LOG2N_2K[3:0]) || near_ok_reg;
-
   ool_tracking_halfband #(
       .NUM_BRANCHES(NB),
       .META_TABLE_W(META_TABLE_W)
@@ -510,6 +286,7 @@ module ool_tracking #(
       .clear          (clear),
       .enable         (enable),
       .settled        (settled_reg),
+      .long_symbol    (log2n == LOG2N_8K[3:0]),
       .meta_table     (meta_table),
       .s_cp_valid     (s_cp_valid),
       .s_cp_branch    (s_cp_branch),
@@ -518,8 +295,13 @@ module ool_tracking #(
       .s_cp_upper_q   (s_cp_upper_q),
       .s_cp_lower_i   (s_cp_lower_i),
       .s_cp_lower_q   (s_cp_lower_q),
+      .s_cp_top_i     (s_cp_top_i),
+      .s_cp_top_q     (s_cp_top_q),
+      .s_cp_bottom_i  (s_cp_bottom_i),
+      .s_cp_bottom_q  (s_cp_bottom_q),
       .s_cp_drift     (s_cp_drift),
       .m_close_valid  (cp_close_valid),
+      .m_close_measured(cp_close_measured),
       .m_close_symbol (cp_close_symbol),
       .m_close_include(cp_close_include),
       .m_valid        (halfband_valid),
@@ -539,9 +321,10 @@ module ool_tracking #(
       int_operand_reg     <= 16'd0;
       drift_operand_reg   <= 16'd0;
       clock_operand_reg   <= 16'd0;
-      drift_symbol_reg    <= {SYM_W{1'b0}};
-      drift_halfband_reg  <= 1'b0;
       drift_applied_reg   <= 16'd0;
+      carrier_wait_reg    <= {NB{1'b0}};
+      slope_pending_reg   <= 1'b0;
+      slope_operand_reg   <= 16'd0;
       for (b = 0; b < NB; b = b + 1) begin
         carrier_operand_reg[b] <= 16'd0;
       end
@@ -553,6 +336,7 @@ module ool_tracking #(
           OP_INT:   int_pending_reg <= 1'b0;
           OP_DRIFT: drift_pending_reg <= 1'b0;
           OP_CLOCK: clock_pending_reg <= 1'b0;
+          OP_SLOPE: slope_pending_reg <= 1'b0;
           default:  carrier_pending_reg[op_tag[BRANCH_W-1:0]] <= 1'b0;
         endcase
       end
@@ -563,23 +347,18 @@ module ool_tracking #(
         drift_pending_reg   <= 1'b0;
         clock_pending_reg   <= 1'b0;
         carrier_pending_reg <= {NB{1'b0}};
+        carrier_wait_reg    <= {NB{1'b0}};
+        slope_pending_reg   <= 1'b0;
       end else begin
         if (int_valid) begin
           int_pending_reg <= 1'b1;
           int_operand_reg <= {{5{int_offset[10]}}, int_offset};
         end
 
-        if (halfband_valid && use_halfband) begin
-          drift_pending_reg  <= 1'b1;
-          drift_operand_reg  <= halfband_angle;
-          drift_symbol_reg   <= halfband_symbol;
-          drift_halfband_reg <= 1'b1;
-          drift_applied_reg  <= halfband_drift;
-        end else if (sp_angle_valid && theta_ready && !use_halfband) begin
-          drift_pending_reg  <= 1'b1;
-          drift_operand_reg  <= delta_theta;
-          drift_symbol_reg   <= sp_angle_tag;
-          drift_halfband_reg <= 1'b0;
+        if (halfband_valid) begin
+          drift_pending_reg <= 1'b1;
+          drift_operand_reg <= halfband_angle;
+          drift_applied_reg <= halfband_drift;
         end
 
         if (drift_ready && enable && drift_in_range) begin
@@ -587,14 +366,45 @@ module ool_tracking #(
           clock_operand_reg <= drift_total_reg;
         end
 
-        // Carrier loops follow the same branch selection
+        // Carrier loops follow the same branch selection. A symbol that the
+        // clock detector measures waits for its residual drift, because that
+        // drift turns the angle by the table's mean carrier offset.
         if (cp_close_valid && enable) begin
           for (b = 0; b < NB; b = b + 1) begin
             if (cp_close_include[b] && angle_have_reg[b] && angle_symbol_reg[b] == cp_close_symbol) begin
-              carrier_pending_reg[b] <= 1'b1;
               carrier_operand_reg[b] <= angle_reg[b];
+              if (cp_close_measured) begin
+                carrier_wait_reg[b] <= 1'b1;
+              end else begin
+                carrier_pending_reg[b] <= 1'b1;
+              end
             end
           end
+        end
+
+        // Turn the residual drift into an angle, or release the angles
+        // unchanged when the drift is out of range
+        if (drift_ready && drift_in_range) begin
+          slope_pending_reg <= carrier_wait_reg != {NB{1'b0}};
+          slope_operand_reg <= residual_reg;
+        end else if (drift_ready) begin
+          for (b = 0; b < NB; b = b + 1) begin
+            if (carrier_wait_reg[b]) begin
+              carrier_pending_reg[b] <= 1'b1;
+            end
+          end
+          carrier_wait_reg <= {NB{1'b0}};
+        end
+
+        // Correct the waiting angles and queue them
+        if (slope_add_reg) begin
+          for (b = 0; b < NB; b = b + 1) begin
+            if (carrier_wait_reg[b]) begin
+              carrier_pending_reg[b] <= 1'b1;
+              carrier_operand_reg[b] <= carrier_operand_reg[b] + slope_angle_reg;
+            end
+          end
+          carrier_wait_reg <= {NB{1'b0}};
         end
       end
     end
@@ -616,13 +426,18 @@ module ool_tracking #(
     end else if (drift_pending_reg) begin
       op_valid = 1'b1;
       op_a     = drift_operand_reg;
-      op_b     = drift_halfband_reg ? HALFBAND_SCALE : drift_scale;
+      op_b     = (log2n == LOG2N_8K[3:0]) ? QUARTER_SCALE : HALFBAND_SCALE;
       op_tag   = {OP_DRIFT, {BRANCH_W{1'b0}}};
     end else if (clock_pending_reg) begin
       op_valid = 1'b1;
       op_a     = clock_operand_reg;
       op_b     = rate_nominal;
       op_tag   = {OP_CLOCK, {BRANCH_W{1'b0}}};
+    end else if (slope_pending_reg) begin
+      op_valid = 1'b1;
+      op_a     = slope_operand_reg;
+      op_b     = (log2n == LOG2N_8K[3:0]) ? CARRIER_SLOPE_8K : CARRIER_SLOPE_2K;
+      op_tag   = {OP_SLOPE, {BRANCH_W{1'b0}}};
     end else begin
       for (b = NB - 1; b >= 0; b = b - 1) begin
         if (carrier_pending_reg[b]) begin
@@ -653,6 +468,19 @@ module ool_tracking #(
 
   assign mult_op = mult_tag[OP_W+BRANCH_W-1:BRANCH_W];
   assign mult_branch = mult_tag[BRANCH_W-1:0];
+
+  // Round the carrier angle correction to 2^-16 turn
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      slope_add_reg <= 1'b0;
+    end else begin
+      slope_add_reg <= mult_valid && mult_op == OP_SLOPE;
+    end
+  end
+
+  always @(posedge clk) begin
+    slope_angle_reg <= mult_product[31:16] + {15'd0, mult_product[15]};
+  end
 
   // Loop filters and words
   ool_tracking_filter #(

@@ -1,4 +1,4 @@
-// Half-band clock detector
+// Continual-pilot clock detector
 
 module ool_tracking_halfband #(
     parameter integer NUM_BRANCHES = 4,
@@ -9,6 +9,7 @@ module ool_tracking_halfband #(
     input  wire                    clear,
     input  wire                    enable,
     input  wire                    settled,
+    input  wire                    long_symbol,
     input  wire [META_TABLE_W-1:0] meta_table,
     input  wire                    s_cp_valid,
     input  wire [             1:0] s_cp_branch,
@@ -17,8 +18,13 @@ module ool_tracking_halfband #(
     input  wire [            31:0] s_cp_upper_q,
     input  wire [            31:0] s_cp_lower_i,
     input  wire [            31:0] s_cp_lower_q,
+    input  wire [            31:0] s_cp_top_i,
+    input  wire [            31:0] s_cp_top_q,
+    input  wire [            31:0] s_cp_bottom_i,
+    input  wire [            31:0] s_cp_bottom_q,
     input  wire [            15:0] s_cp_drift,
     output wire                    m_close_valid,
+    output wire                    m_close_measured,
     output wire [            15:0] m_close_symbol,
     output wire [NUM_BRANCHES-1:0] m_close_include,
     output wire                    m_valid,
@@ -31,12 +37,23 @@ module ool_tracking_halfband #(
 
   localparam integer NB = NUM_BRANCHES;
   localparam integer SUM_W = 34;
-  localparam integer HALF_W = 4 * 32;
+  localparam integer PARTS = 8;
+  localparam integer BAND_W = PARTS * 32;
+  localparam integer SLOPE_W = 21;
 
   // Symbols after the loops are enabled whose products are not yet used,
   // because their older cells may come from before the last NCO change
   localparam [1:0] WARM_SYMBOLS = 2'd2;
 
+  // Parts of each branch's report
+  localparam integer PART_UPPER_I = 0;
+  localparam integer PART_UPPER_Q = 1;
+  localparam integer PART_LOWER_I = 2;
+  localparam integer PART_LOWER_Q = 3;
+  localparam integer PART_TOP_I = 4;
+  localparam integer PART_TOP_Q = 5;
+  localparam integer PART_BOTTOM_I = 6;
+  localparam integer PART_BOTTOM_Q = 7;
 
   function [META_W-1:0] meta_entry;
     input [META_TABLE_W-1:0] table_bits;
@@ -83,12 +100,12 @@ module ool_tracking_halfband #(
     end
   end
 
-  // Store each branch's halves two cycles late, after the closed symbol's
+  // Store each branch's sums two cycles late, after the closed symbol's
   // sums have read the old values
   reg [1:0] store_valid_reg;
   reg [BRANCH_W-1:0] store_branch_reg[0:1];
-  reg [HALF_W-1:0] store_halves_reg[0:1];
-  reg [HALF_W-1:0] halves_reg[0:NB-1];
+  reg [BAND_W-1:0] store_bands_reg[0:1];
+  reg [BAND_W-1:0] bands_reg[0:NB-1];
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -100,11 +117,20 @@ module ool_tracking_halfband #(
 
   always @(posedge clk) begin
     store_branch_reg[0] <= s_cp_branch;
-    store_halves_reg[0] <= {s_cp_upper_i, s_cp_upper_q, s_cp_lower_i, s_cp_lower_q};
+    store_bands_reg[0] <= {
+      s_cp_upper_i,
+      s_cp_upper_q,
+      s_cp_lower_i,
+      s_cp_lower_q,
+      s_cp_top_i,
+      s_cp_top_q,
+      s_cp_bottom_i,
+      s_cp_bottom_q
+    };
     store_branch_reg[1] <= store_branch_reg[0];
-    store_halves_reg[1] <= store_halves_reg[0];
+    store_bands_reg[1] <= store_bands_reg[0];
     if (store_valid_reg[1]) begin
-      halves_reg[store_branch_reg[1]] <= store_halves_reg[1];
+      bands_reg[store_branch_reg[1]] <= store_bands_reg[1];
     end
   end
 
@@ -113,6 +139,7 @@ module ool_tracking_halfband #(
   reg [SYM_W-1:0] close_symbol_reg;
   reg [NB-1:0] close_have_reg;
   reg [15:0] close_drift_reg;
+  reg close_long_reg;
   reg [1:0] warm_reg;
 
   always @(posedge clk) begin
@@ -132,6 +159,7 @@ module ool_tracking_halfband #(
       close_symbol_reg <= open_symbol_reg;
       close_have_reg   <= open_have_reg;
       close_drift_reg  <= open_drift_reg;
+      close_long_reg   <= long_symbol;
     end
   end
 
@@ -159,113 +187,217 @@ module ool_tracking_halfband #(
     include_reg <= include_mask;
   end
 
-  // Add the halves over the chosen branches, in pairs
-  wire [HALF_W-1:0] halves[0:3];
+  // Add the sums over the chosen branches, in pairs
+  wire [BAND_W-1:0] bands[0:3];
   wire [3:0] use_branch;
 
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_branch
       if (g < NB) begin : g_present
-        assign halves[g] = halves_reg[g];
+        assign bands[g] = bands_reg[g];
         assign use_branch[g] = include_reg[g];
       end else begin : g_absent
-        assign halves[g] = {HALF_W{1'b0}};
+        assign bands[g] = {BAND_W{1'b0}};
         assign use_branch[g] = 1'b0;
       end
     end
   endgenerate
 
   reg pair_valid_reg;
-  reg [SUM_W-1:0] pair_reg[0:7];
-  reg [SUM_W-1:0] upper_i_reg;
-  reg [SUM_W-1:0] upper_q_reg;
-  reg [SUM_W-1:0] lower_i_reg;
-  reg [SUM_W-1:0] lower_q_reg;
-  reg upper_valid_reg;
-  reg lower_valid_reg;
+  reg [SUM_W-1:0] pair_reg[0:2*PARTS-1];
+  reg total_valid_reg;
+  reg [SUM_W-1:0] total_reg[0:PARTS-1];
   integer part;
 
   always @(posedge clk) begin
     if (rst || clear) begin
       pair_valid_reg  <= 1'b0;
-      upper_valid_reg <= 1'b0;
-      lower_valid_reg <= 1'b0;
+      total_valid_reg <= 1'b0;
     end else begin
       pair_valid_reg  <= select_reg;
-      upper_valid_reg <= pair_valid_reg;
-      lower_valid_reg <= upper_valid_reg;
+      total_valid_reg <= pair_valid_reg;
     end
   end
 
-  // Part 0 to 3 are upper i, upper q, lower i and lower q
   always @(posedge clk) begin
     if (select_reg) begin
-      for (part = 0; part < 4; part = part + 1) begin
+      for (part = 0; part < PARTS; part = part + 1) begin
         pair_reg[part] <= pick(
-            halves[0][HALF_W-1-32*part-:32], use_branch[0]
+            bands[0][BAND_W-1-32*part-:32], use_branch[0]
         ) + pick(
-            halves[1][HALF_W-1-32*part-:32], use_branch[1]
+            bands[1][BAND_W-1-32*part-:32], use_branch[1]
         );
-        pair_reg[part+4] <= pick(
-            halves[2][HALF_W-1-32*part-:32], use_branch[2]
+        pair_reg[part+PARTS] <= pick(
+            bands[2][BAND_W-1-32*part-:32], use_branch[2]
         ) + pick(
-            halves[3][HALF_W-1-32*part-:32], use_branch[3]
+            bands[3][BAND_W-1-32*part-:32], use_branch[3]
         );
       end
     end
     if (pair_valid_reg) begin
-      upper_i_reg <= pair_reg[0] + pair_reg[4];
-      upper_q_reg <= pair_reg[1] + pair_reg[5];
-      lower_i_reg <= pair_reg[2] + pair_reg[6];
-      lower_q_reg <= pair_reg[3] + pair_reg[7];
+      for (part = 0; part < PARTS; part = part + 1) begin
+        total_reg[part] <= pair_reg[part] + pair_reg[part+PARTS];
+      end
     end
   end
 
-  // One arctangent for both halves, the upper one first
+  // Queue the vectors for the arctangent, highest carriers first: the upper
+  // and lower halves in 2K, the four quarters in 8K
+  reg [3:0] vector_valid_reg;
+  reg [SUM_W-1:0] vector_i_reg[0:3];
+  reg [SUM_W-1:0] vector_q_reg[0:3];
+  reg [1:0] vector_index_reg;
+  integer v;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      vector_valid_reg <= 4'd0;
+      vector_index_reg <= 2'd0;
+    end else if (total_valid_reg) begin
+      vector_valid_reg <= close_long_reg ? 4'b1111 : 4'b0011;
+      vector_index_reg <= 2'd0;
+    end else begin
+      vector_valid_reg <= {1'b0, vector_valid_reg[3:1]};
+      vector_index_reg <= vector_index_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (total_valid_reg && close_long_reg) begin
+      vector_i_reg[0] <= total_reg[PART_TOP_I];
+      vector_q_reg[0] <= total_reg[PART_TOP_Q];
+      vector_i_reg[1] <= total_reg[PART_UPPER_I] - total_reg[PART_TOP_I];
+      vector_q_reg[1] <= total_reg[PART_UPPER_Q] - total_reg[PART_TOP_Q];
+      vector_i_reg[2] <= total_reg[PART_LOWER_I] - total_reg[PART_BOTTOM_I];
+      vector_q_reg[2] <= total_reg[PART_LOWER_Q] - total_reg[PART_BOTTOM_Q];
+      vector_i_reg[3] <= total_reg[PART_BOTTOM_I];
+      vector_q_reg[3] <= total_reg[PART_BOTTOM_Q];
+    end else if (total_valid_reg) begin
+      vector_i_reg[0] <= total_reg[PART_UPPER_I];
+      vector_q_reg[0] <= total_reg[PART_UPPER_Q];
+      vector_i_reg[1] <= total_reg[PART_LOWER_I];
+      vector_q_reg[1] <= total_reg[PART_LOWER_Q];
+    end else begin
+      for (v = 0; v < 3; v = v + 1) begin
+        vector_i_reg[v] <= vector_i_reg[v+1];
+        vector_q_reg[v] <= vector_q_reg[v+1];
+      end
+    end
+  end
+
   wire atan_valid;
   wire [15:0] atan_angle;
-  wire atan_lower;
+  wire [1:0] atan_index;
 
   ool_atan #(
       .IN_W (SUM_W),
-      .TAG_W(1)
+      .TAG_W(2)
   ) u_atan (
       .clk    (clk),
       .rst    (rst || clear),
-      .s_valid(upper_valid_reg || lower_valid_reg),
-      .s_x    (lower_valid_reg ? lower_i_reg : upper_i_reg),
-      .s_y    (lower_valid_reg ? lower_q_reg : upper_q_reg),
-      .s_tag  (lower_valid_reg),
+      .s_valid(vector_valid_reg[0]),
+      .s_x    (vector_i_reg[0]),
+      .s_y    (vector_q_reg[0]),
+      .s_tag  (vector_index_reg),
       .m_valid(atan_valid),
       .m_angle(atan_angle),
-      .m_tag  (atan_lower)
+      .m_tag  (atan_index)
   );
 
-  // Angle of L conj(U), which is minus the angle of U conj(L)
-  reg [15:0] upper_angle_reg;
+  // Angle differences between neighbouring bands, each the lower band's angle
+  // less the upper one's, so one half-band difference or three quarter ones
+  reg [15:0] previous_angle_reg;
+  reg diff_valid_reg;
+  reg [1:0] diff_index_reg;
+  reg [15:0] diff_reg;
+
+  always @(posedge clk) begin
+    if (atan_valid) begin
+      previous_angle_reg <= atan_angle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      diff_valid_reg <= 1'b0;
+    end else begin
+      diff_valid_reg <= atan_valid && (atan_index != 2'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    diff_index_reg <= atan_index;
+    diff_reg       <= atan_angle - previous_angle_reg;
+  end
+
+  // Weight the quarter differences 3, 4 and 3, the least-squares slope over
+  // four equally spaced bands, and the half-band difference by 16 so that
+  // the shift below returns it unchanged
+  reg weight_valid_reg;
+  reg [1:0] weight_index_reg;
+  reg [SLOPE_W-1:0] weight_reg;
+  wire [SLOPE_W-1:0] diff_wide = {{(SLOPE_W - 16) {diff_reg[15]}}, diff_reg};
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      weight_valid_reg <= 1'b0;
+    end else begin
+      weight_valid_reg <= diff_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    weight_index_reg <= diff_index_reg;
+    if (!close_long_reg) begin
+      weight_reg <= diff_wide << 4;
+    end else if (diff_index_reg == 2'd2) begin
+      weight_reg <= diff_wide << 2;
+    end else begin
+      weight_reg <= (diff_wide << 1) + diff_wide;
+    end
+  end
+
+  reg slope_valid_reg;
+  reg [SLOPE_W-1:0] slope_reg;
+  wire slope_last = close_long_reg ? (weight_index_reg == 2'd3) : (weight_index_reg == 2'd1);
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      slope_valid_reg <= 1'b0;
+    end else begin
+      slope_valid_reg <= weight_valid_reg && slope_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (weight_valid_reg) begin
+      slope_reg <= ((weight_index_reg == 2'd1) ? {SLOPE_W{1'b0}} : slope_reg) + weight_reg;
+    end
+  end
+
+  // Round to 2^-12 turn; three quarter differences of half a turn each fit
+  // 16 bits after the shift
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SLOPE_W-1:0] slope_rounded = slope_reg + {{(SLOPE_W - 4) {1'b0}}, 4'd8};
+  // verilator lint_on UNUSEDSIGNAL
+
   reg result_valid_reg;
   reg [15:0] result_angle_reg;
   reg [SYM_W-1:0] result_symbol_reg;
   reg [15:0] result_drift_reg;
 
   always @(posedge clk) begin
-    if (atan_valid && !atan_lower) begin
-      upper_angle_reg <= atan_angle;
-    end
-  end
-
-  always @(posedge clk) begin
     if (rst || clear) begin
       result_valid_reg <= 1'b0;
     end else begin
-      result_valid_reg <= atan_valid && atan_lower;
+      result_valid_reg <= slope_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (atan_valid && atan_lower) begin
-      result_angle_reg  <= atan_angle - upper_angle_reg;
+    if (slope_valid_reg) begin
+      result_angle_reg  <= slope_rounded[19:4];
       result_symbol_reg <= close_symbol_reg;
       result_drift_reg  <= close_drift_reg;
     end
@@ -275,6 +407,7 @@ module ool_tracking_halfband #(
   // symbol's angles are still held and the next one's are not yet out of
   // the arctangent
   assign m_close_valid = chosen_reg;
+  assign m_close_measured = select_reg;
   assign m_close_symbol = close_symbol_reg;
   assign m_close_include = include_reg;
 
