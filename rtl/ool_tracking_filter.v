@@ -76,6 +76,16 @@ module ool_tracking_filter #(
   reg     [             7:0] carrier_ki_reg     [0:NB-1];
 
   // Loop filter pipeline
+  reg     [             1:0] pre_valid_reg;
+  reg                        pre1_clock_reg;
+  reg     [             1:0] pre1_branch_reg;
+  reg     [            31:0] pre1_error_reg;
+  reg     [             7:0] pre1_ki_shift_reg;
+  reg     [             7:0] pre1_kp_shift_reg;
+  reg                        pre2_clock_reg;
+  reg     [             1:0] pre2_branch_reg;
+  reg     [            32:0] pre2_ki_reg;
+  reg     [            32:0] pre2_kp_reg;
   reg     [             3:0] pi_valid_reg;
   reg                        pi1_clock_reg;
   reg     [             1:0] pi1_branch_reg;
@@ -149,14 +159,20 @@ module ool_tracking_filter #(
     end
   endfunction
 
-  // Round half up, so that a small error moves the integrator either way
-  function [31:0] gain;
+  // Shift with one bit below the LSB, for rounding half up, so that a small
+  // error moves the integrator either way
+  function [32:0] shift_gain;
     input [31:0] error;
     input [7:0] shift;
-    reg [32:0] shifted;
     begin
-      shifted = $unsigned($signed({error, 1'b0}) >>> shift[4:0]);
-      gain = shifted[32:1] + {31'd0, shifted[0]};
+      shift_gain = $unsigned($signed({error, 1'b0}) >>> shift[4:0]);
+    end
+  endfunction
+
+  function [31:0] round_gain;
+    input [32:0] shifted;
+    begin
+      round_gain = shifted[32:1] + {31'd0, shifted[0]};
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -195,22 +211,37 @@ module ool_tracking_filter #(
   // Loop filters, proportional plus integral
   always @(posedge clk) begin
     if (rst || clear) begin
-      pi_valid_reg <= 4'd0;
+      pre_valid_reg <= 2'd0;
+      pi_valid_reg  <= 4'd0;
     end else begin
-      pi_valid_reg <= {pi_valid_reg[2:0], s_clock_valid || s_carrier_valid};
+      pre_valid_reg <= {pre_valid_reg[0], s_clock_valid || s_carrier_valid};
+      pi_valid_reg  <= {pi_valid_reg[2:0], pre_valid_reg[1]};
     end
   end
 
+  // Choose the error and the shifts, shift, then round, in three stages,
+  // because the choice, the shift and the rounding add together miss the
+  // clock
   always @(posedge clk) begin
-    pi1_clock_reg  <= s_clock_valid;
-    pi1_branch_reg <= s_branch;
+    pre1_clock_reg  <= s_clock_valid;
+    pre1_branch_reg <= s_branch;
     if (s_clock_valid) begin
-      pi1_ki_reg <= gain(clock_error, settled ? loop_clock[15:8] : FAST_KI_SHIFT);
-      pi1_kp_reg <= gain(clock_error, settled ? loop_clock[7:0] : FAST_KP_SHIFT);
+      pre1_error_reg    <= clock_error;
+      pre1_ki_shift_reg <= settled ? loop_clock[15:8] : FAST_KI_SHIFT;
+      pre1_kp_shift_reg <= settled ? loop_clock[7:0] : FAST_KP_SHIFT;
     end else begin
-      pi1_ki_reg <= gain(s_product[47:16], carrier_ki_reg[s_branch]);
-      pi1_kp_reg <= gain(s_product[47:16], loop_carrier[7:0]);
+      pre1_error_reg    <= s_product[47:16];
+      pre1_ki_shift_reg <= carrier_ki_reg[s_branch];
+      pre1_kp_shift_reg <= loop_carrier[7:0];
     end
+    pre2_clock_reg  <= pre1_clock_reg;
+    pre2_branch_reg <= pre1_branch_reg;
+    pre2_ki_reg     <= shift_gain(pre1_error_reg, pre1_ki_shift_reg);
+    pre2_kp_reg     <= shift_gain(pre1_error_reg, pre1_kp_shift_reg);
+    pi1_clock_reg   <= pre2_clock_reg;
+    pi1_branch_reg  <= pre2_branch_reg;
+    pi1_ki_reg      <= round_gain(pre2_ki_reg);
+    pi1_kp_reg      <= round_gain(pre2_kp_reg);
     pi2_clock_reg  <= pi1_clock_reg;
     pi2_branch_reg <= pi1_branch_reg;
     pi2_kp_reg     <= pi1_kp_reg;
