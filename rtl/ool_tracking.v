@@ -82,6 +82,9 @@ module ool_tracking #(
   localparam [15:0] CALM_DRIFT = 16'd8;
   localparam [15:0] WILD_DRIFT = 16'd128;
 
+  // Largest residual drift at which the carrier angles are corrected and used
+  localparam [15:0] CARRIER_DRIFT = 16'd128;
+
   // A drift above 2.5 samples per symbol is beyond the 200 ppm range even for
   // the longest symbol, so such a measurement is dropped
   localparam [15:0] DRIFT_LIMIT = 16'd640;
@@ -148,6 +151,7 @@ module ool_tracking #(
   reg     [             31:0] drift_wide_reg;
   reg     [             31:0] residual_wide_reg;
   reg     [             15:0] residual_reg;
+  wire    [             15:0] residual_abs;
   reg     [             15:0] drift_total_reg;
   reg     [              1:0] drift_stage_reg;
   wire                        drift_ready;
@@ -235,6 +239,7 @@ module ool_tracking #(
   assign drift_mean = {drift_reg[15], drift_reg} + {drift_total_reg[15], drift_total_reg};
   assign drift_abs = drift_total_reg[15] ? (~drift_total_reg + 1'b1) : drift_total_reg;
   assign drift_in_range = drift_abs <= DRIFT_LIMIT;
+  assign residual_abs = residual_reg[15] ? (~residual_reg + 1'b1) : residual_reg;
 
   // Add the applied drift back, then saturate
   always @(posedge clk) begin
@@ -366,33 +371,26 @@ module ool_tracking #(
           clock_operand_reg <= drift_total_reg;
         end
 
-        // Carrier loops follow the same branch selection. A symbol that the
-        // clock detector measures waits for its residual drift, because that
-        // drift turns the angle by the table's mean carrier offset.
-        if (cp_close_valid && enable) begin
+        // Carrier loops follow the same branch selection, and their angles
+        // wait for the symbol's residual drift, which turns each angle by
+        // the table's mean carrier offset. A symbol that the clock detector
+        // does not measure gives no carrier update.
+        if (cp_close_valid && enable && cp_close_measured) begin
           for (b = 0; b < NB; b = b + 1) begin
             if (cp_close_include[b] && angle_have_reg[b] && angle_symbol_reg[b] == cp_close_symbol) begin
               carrier_operand_reg[b] <= angle_reg[b];
-              if (cp_close_measured) begin
-                carrier_wait_reg[b] <= 1'b1;
-              end else begin
-                carrier_pending_reg[b] <= 1'b1;
-              end
+              carrier_wait_reg[b]    <= 1'b1;
             end
           end
         end
 
-        // Turn the residual drift into an angle, or release the angles
-        // unchanged when the drift is out of range
-        if (drift_ready && drift_in_range) begin
+        // Turn the residual drift into an angle. Above half a sample the
+        // pilots of the whole band no longer add coherently and the angle of
+        // their sum is not linear in the drift, so the angles are dropped.
+        if (drift_ready && drift_in_range && residual_abs <= CARRIER_DRIFT) begin
           slope_pending_reg <= carrier_wait_reg != {NB{1'b0}};
           slope_operand_reg <= residual_reg;
         end else if (drift_ready) begin
-          for (b = 0; b < NB; b = b + 1) begin
-            if (carrier_wait_reg[b]) begin
-              carrier_pending_reg[b] <= 1'b1;
-            end
-          end
           carrier_wait_reg <= {NB{1'b0}};
         end
 

@@ -40,6 +40,7 @@ module ool_tracking_halfband #(
   localparam integer PARTS = 8;
   localparam integer BAND_W = PARTS * 32;
   localparam integer SLOPE_W = 21;
+  localparam integer UNWRAP_W = 18;
 
   // Symbols after the loops are enabled whose products are not yet used,
   // because their older cells may come from before the last NCO change
@@ -308,96 +309,230 @@ module ool_tracking_halfband #(
   // Angle differences between neighbouring bands, each the lower band's angle
   // less the upper one's, so one half-band difference or three quarter ones
   reg [15:0] previous_angle_reg;
-  reg diff_valid_reg;
-  reg [1:0] diff_index_reg;
-  reg [15:0] diff_reg;
+  reg diff_last_reg;
+  reg [15:0] delta_reg[1:3];
+  wire atan_last = close_long_reg ? (atan_index == 2'd3) : (atan_index == 2'd1);
 
   always @(posedge clk) begin
     if (atan_valid) begin
       previous_angle_reg <= atan_angle;
     end
-  end
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      diff_valid_reg <= 1'b0;
-    end else begin
-      diff_valid_reg <= atan_valid && (atan_index != 2'd0);
+    if (atan_valid && atan_index != 2'd0) begin
+      delta_reg[atan_index] <= atan_angle - previous_angle_reg;
     end
   end
 
   always @(posedge clk) begin
-    diff_index_reg <= atan_index;
-    diff_reg       <= atan_angle - previous_angle_reg;
+    if (rst || clear) begin
+      diff_last_reg <= 1'b0;
+    end else begin
+      diff_last_reg <= atan_valid && atan_last;
+    end
+  end
+
+  // Unwrap the quarter differences by majority. The three are nearly equal
+  // at any drift, so a difference that has wrapped past half a turn alone is
+  // moved by a turn towards the two that agree, which are found as the pair
+  // with the smallest difference.
+  function [15:0] magnitude;
+    input [15:0] value;
+    begin
+      magnitude = value[15] ? (~value + 1'b1) : value;
+    end
+  endfunction
+
+  function [UNWRAP_W-1:0] widen;
+    input [15:0] value;
+    begin
+      widen = {{(UNWRAP_W - 16) {value[15]}}, value};
+    end
+  endfunction
+
+  reg pair_step_reg;
+  reg [15:0] gap_12_reg;
+  reg [15:0] gap_13_reg;
+  reg [15:0] gap_23_reg;
+  reg [15:0] pair_delta_reg[1:3];
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      pair_step_reg <= 1'b0;
+    end else begin
+      pair_step_reg <= diff_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    gap_12_reg <= delta_reg[2] - delta_reg[1];
+    gap_13_reg <= delta_reg[3] - delta_reg[1];
+    gap_23_reg <= delta_reg[3] - delta_reg[2];
+    for (v = 1; v <= 3; v = v + 1) begin
+      pair_delta_reg[v] <= delta_reg[v];
+    end
+  end
+
+  // Keep the agreeing pair, the first of them as read, and the centre of
+  // the pair as the reference for the third
+  reg anchor_step_reg;
+  reg [1:0] odd_reg;
+  reg [UNWRAP_W-1:0] anchor_first_reg;
+  reg [UNWRAP_W-1:0] anchor_second_reg;
+  reg [UNWRAP_W-1:0] centre_reg;
+  reg [15:0] odd_delta_reg;
+  wire agree_13 = magnitude(gap_13_reg) <= magnitude(gap_12_reg)
+      && magnitude(gap_13_reg) <= magnitude(gap_23_reg);
+  wire agree_12 = !agree_13 && magnitude(gap_12_reg) <= magnitude(gap_23_reg);
+  wire [UNWRAP_W-1:0] gap_13_half = {{(UNWRAP_W - 15) {gap_13_reg[15]}}, gap_13_reg[15:1]};
+  wire [UNWRAP_W-1:0] gap_12_half = {{(UNWRAP_W - 15) {gap_12_reg[15]}}, gap_12_reg[15:1]};
+  wire [UNWRAP_W-1:0] gap_23_half = {{(UNWRAP_W - 15) {gap_23_reg[15]}}, gap_23_reg[15:1]};
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      anchor_step_reg <= 1'b0;
+    end else begin
+      anchor_step_reg <= pair_step_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (agree_13) begin
+      odd_reg           <= 2'd2;
+      anchor_first_reg  <= widen(pair_delta_reg[1]);
+      anchor_second_reg <= widen(pair_delta_reg[1]) + widen(gap_13_reg);
+      centre_reg        <= widen(pair_delta_reg[1]) + gap_13_half;
+      odd_delta_reg     <= pair_delta_reg[2];
+    end else if (agree_12) begin
+      odd_reg           <= 2'd3;
+      anchor_first_reg  <= widen(pair_delta_reg[1]);
+      anchor_second_reg <= widen(pair_delta_reg[1]) + widen(gap_12_reg);
+      centre_reg        <= widen(pair_delta_reg[1]) + gap_12_half;
+      odd_delta_reg     <= pair_delta_reg[3];
+    end else begin
+      odd_reg           <= 2'd1;
+      anchor_first_reg  <= widen(pair_delta_reg[2]);
+      anchor_second_reg <= widen(pair_delta_reg[2]) + widen(gap_23_reg);
+      centre_reg        <= widen(pair_delta_reg[2]) + gap_23_half;
+      odd_delta_reg     <= pair_delta_reg[1];
+    end
+  end
+
+  // Bring the third difference within half a turn of the pair's centre
+  reg place_step_reg;
+  reg [1:0] place_odd_reg;
+  reg [UNWRAP_W-1:0] place_first_reg;
+  reg [UNWRAP_W-1:0] place_second_reg;
+  reg [UNWRAP_W-1:0] place_centre_reg;
+  reg [15:0] place_offset_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      place_step_reg <= 1'b0;
+    end else begin
+      place_step_reg <= anchor_step_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    place_odd_reg    <= odd_reg;
+    place_first_reg  <= anchor_first_reg;
+    place_second_reg <= anchor_second_reg;
+    place_centre_reg <= centre_reg;
+    place_offset_reg <= odd_delta_reg - centre_reg[15:0];
+  end
+
+  // Put the three back in carrier order
+  reg order_step_reg;
+  reg [UNWRAP_W-1:0] unwrapped_reg[1:3];
+  wire [UNWRAP_W-1:0] odd_unwrapped = place_centre_reg + widen(place_offset_reg);
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      order_step_reg <= 1'b0;
+    end else begin
+      order_step_reg <= place_step_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    case (place_odd_reg)
+      2'd1: begin
+        unwrapped_reg[1] <= odd_unwrapped;
+        unwrapped_reg[2] <= place_first_reg;
+        unwrapped_reg[3] <= place_second_reg;
+      end
+      2'd2: begin
+        unwrapped_reg[1] <= place_first_reg;
+        unwrapped_reg[2] <= odd_unwrapped;
+        unwrapped_reg[3] <= place_second_reg;
+      end
+      default: begin
+        unwrapped_reg[1] <= place_first_reg;
+        unwrapped_reg[2] <= place_second_reg;
+        unwrapped_reg[3] <= odd_unwrapped;
+      end
+    endcase
   end
 
   // Weight the quarter differences 3, 4 and 3, the least-squares slope over
-  // four equally spaced bands, and the half-band difference by 16 so that
-  // the shift below returns it unchanged
-  reg weight_valid_reg;
-  reg [1:0] weight_index_reg;
-  reg [SLOPE_W-1:0] weight_reg;
-  wire [SLOPE_W-1:0] diff_wide = {{(SLOPE_W - 16) {diff_reg[15]}}, diff_reg};
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      weight_valid_reg <= 1'b0;
-    end else begin
-      weight_valid_reg <= diff_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    weight_index_reg <= diff_index_reg;
-    if (!close_long_reg) begin
-      weight_reg <= diff_wide << 4;
-    end else if (diff_index_reg == 2'd2) begin
-      weight_reg <= diff_wide << 2;
-    end else begin
-      weight_reg <= (diff_wide << 1) + diff_wide;
-    end
-  end
-
+  // four equally spaced bands
+  reg outer_step_reg;
+  reg [SLOPE_W-1:0] outer_reg;
+  reg [SLOPE_W-1:0] inner_reg;
+  reg triple_step_reg;
+  reg [SLOPE_W-1:0] triple_reg;
+  reg [SLOPE_W-1:0] inner_hold_reg;
   reg slope_valid_reg;
   reg [SLOPE_W-1:0] slope_reg;
-  wire slope_last = close_long_reg ? (weight_index_reg == 2'd3) : (weight_index_reg == 2'd1);
 
   always @(posedge clk) begin
     if (rst || clear) begin
+      outer_step_reg  <= 1'b0;
+      triple_step_reg <= 1'b0;
       slope_valid_reg <= 1'b0;
     end else begin
-      slope_valid_reg <= weight_valid_reg && slope_last;
+      outer_step_reg  <= order_step_reg;
+      triple_step_reg <= outer_step_reg;
+      slope_valid_reg <= triple_step_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (weight_valid_reg) begin
-      slope_reg <= ((weight_index_reg == 2'd1) ? {SLOPE_W{1'b0}} : slope_reg) + weight_reg;
-    end
+    outer_reg      <= {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[1][UNWRAP_W-1]}}, unwrapped_reg[1]}
+        + {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[3][UNWRAP_W-1]}}, unwrapped_reg[3]};
+    inner_reg      <= {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[2][UNWRAP_W-1]}}, unwrapped_reg[2]} << 2;
+    triple_reg     <= (outer_reg << 1) + outer_reg;
+    inner_hold_reg <= inner_reg;
+    slope_reg      <= triple_reg + inner_hold_reg;
   end
 
-  // Round to 2^-12 turn; three quarter differences of half a turn each fit
-  // 16 bits after the shift
+  // Round to 2^-12 turn and saturate. Three differences of half a turn fit
+  // 16 bits after the shift, and only a sum far beyond the range saturates.
   // verilator lint_off UNUSEDSIGNAL
   wire [SLOPE_W-1:0] slope_rounded = slope_reg + {{(SLOPE_W - 4) {1'b0}}, 4'd8};
   // verilator lint_on UNUSEDSIGNAL
+  wire slope_fits = slope_rounded[SLOPE_W-1] == slope_rounded[19];
+  wire [15:0] slope_angle = slope_fits ? slope_rounded[19:4]
+      : (slope_rounded[SLOPE_W-1] ? 16'h8000 : 16'h7FFF);
 
+  // The half-band difference goes out as it is, as soon as it is known
   reg result_valid_reg;
   reg [15:0] result_angle_reg;
   reg [SYM_W-1:0] result_symbol_reg;
   reg [15:0] result_drift_reg;
+  wire result_half = diff_last_reg && !close_long_reg;
+  wire result_quarter = slope_valid_reg && close_long_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
       result_valid_reg <= 1'b0;
     end else begin
-      result_valid_reg <= slope_valid_reg;
+      result_valid_reg <= result_half || result_quarter;
     end
   end
 
   always @(posedge clk) begin
-    if (slope_valid_reg) begin
-      result_angle_reg  <= slope_rounded[19:4];
+    if (result_half || result_quarter) begin
+      result_angle_reg  <= result_half ? delta_reg[1] : slope_angle;
       result_symbol_reg <= close_symbol_reg;
       result_drift_reg  <= close_drift_reg;
     end

@@ -21,8 +21,9 @@ ool_tracking.v           Loop detectors and the shared multiplier's schedule
 ool_tracking_filter.v    Loop filters, carrier gears, NCO and rate words
 ool_tracking_mult.v      Shared loop multiplier (16 by 32 bits in 16 by 8
                          slices, four stages)
-ool_tracking_halfband.v  Half-band clock detector: branch sums and the angle
-                         between the two halves
+ool_tracking_halfband.v  Continual-pilot clock detector: branch sums, the
+                         angle between the two halves (2K) and the slope
+                         over four quarters (8K)
 ool_tracking_window.v    Window loop from the impulse-response power profile
 ool_atan.v               Pipelined CORDIC arctangent, 20 cycles, shared with
                          acquisition
@@ -206,7 +207,7 @@ acquisition's 8K guard peak. Each lag step away from N is one sample in 8,192
 A lag below N means a symbol shorter than nominal and gives a negative offset,
 which is how CLOCK_OFFSET reads the generator's positive --sfo. The seed leaves
 at most about 61 ppm (0.63 samples per symbol at guard 1/4) for the loop, which
-is inside the half-band detector's range. In 2K the lag is always N, so the
+is well inside the quarter detector's range of 2.29 samples per symbol. In 2K the lag is always N, so the
 rate word starts at rate_nominal.
 
 The restart input clears everything that trk_load clears and sets cfo to zero
@@ -223,24 +224,19 @@ Loop              Detector and filter
 Carrier, per      e = angle(cp_sum) as a fraction of a turn, one carrier per turn
 branch            per symbol. loop = I + (e carrier) >> KP, I += (e carrier) >> KI,
                   with KI stepped through 2, 4 and 6 before the register's
-Sample clock,     Half-band detector (see below), in 8K before settling the
-common            scattered-pilot detector theta = angle(sum of sp_sum) with
-                  d = -(theta_l - theta_l-4) N / (4 2 pi 12) + (OFFSET_l - OFFSET_l-4) / 4
-                  in samples per symbol. The rate error d rate_nominal / N drives
+Sample clock,     Continual-pilot detector (see below), the two halves in 2K
+common            and four quarters in 8K, gives the drift d in samples per
+                  symbol. The rate error d rate_nominal / N drives
                   offset = I + err >> KP, I += err >> KI, both clamped to 202 ppm
 Window, common    First path from the inverse transforms, see below
 ================= ==============================================================
 
-The carrier loops and the half-band clock detector update once per symbol,
-when the first continual-pilot sum of the next symbol arrives. At that moment
-every branch's angle of the closed symbol is still held, and the next symbol's
-first angle is still in the arctangent. The scattered-pilot detector, where it
-is used, updates when the first scattered-pilot sum of the next symbol
-arrives. The drift product is rounded to the nearest 1/256 sample. The
-scattered-pilot drift compares each symbol with the one four symbols earlier, which carries the same scattered-pilot comb, because neighbouring
-combs sample a frequency-selective channel at different carriers and their
-angles differ by far more than the drift. The first five angles after TRACK
-starts only fill the history, and a drift above 2.5 samples per symbol (beyond
+The carrier loops and the clock detector close a symbol when the first
+continual-pilot sum of the next symbol arrives. At that moment every branch's
+angle of the closed symbol is still held, and the next symbol's first angle is
+still in the arctangent, so the carrier operands are taken then. The drift
+product is rounded to the nearest 1/256 sample. The first two symbols after
+TRACK starts give no drift, and a drift above 2.5 samples per symbol (beyond
 the 200 ppm range) is dropped. Until the clock has settled the loop uses fixed
 shifts (KI 2, KP 6), which pull in a 150 ppm offset within about ten symbols,
 and then the register's gains. Each carrier loop pulls in the same way, with
@@ -257,6 +253,21 @@ the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values in 1/256 sample, and
 is positive when the signal arrives later.
 
+The drift left after the router's rotation turns every continual pilot by
+exp(-j 2 pi f d_res / N), so the whole sum cp_sum is turned by its value at the
+table's mean carrier, which lies 57.7 carriers above the centre in 2K and 167.8
+in 8K. During an 8K pull-in this reads as a carrier error of up to 0.03
+carrier. The carrier operands of a symbol that the clock detector measures
+therefore wait for its residual d_res (the detector's product before the
+add-back of d_applied). One more use of the shared multiplier turns d_res into
+the angle 65536 x 256 x offset / N x d_res in 2^-16 turn (scale 472,405 in 2K
+and 343,671 in 8K), which is added to every waiting operand before the carrier
+products are queued. The carrier loops of the two warm-up symbols, and of a
+symbol whose drift is out of range, take their angles unchanged. The
+correction delays each carrier update by about 30 cycles. Like the detector
+gains, the mean carrier is that of the project's tables, and another table
+leaves a bias of the difference times the residual.
+
 The router first looked up the older cell's offset as that of symbol l - 1.
 After the pilot alignment that entry is stale, and in mer_2k the first product
 after it read -0.47 turn, which the carrier loop took as a 0.15 carrier step
@@ -267,8 +278,8 @@ The carrier loops were first triggered by the first scattered-pilot sum of
 the next symbol. That sum comes about K/12 cycles after its transform is
 routed, when branch 0's angle of the next symbol has already replaced the
 closed one, so at the top level branch 0's carrier loop never updated. The
-tracking test now presents each scattered-pilot sum 40 cycles after its
-continual-pilot sum and fails on that trigger.
+tracking test presents each branch's sums 41 cycles after the previous
+branch's, longer than the arctangent, and failed on that trigger.
 
 Without the gears the carrier loops ran at the register's KI of 8 from the
 first update, a time constant of about 230 updates, and since they update only
@@ -280,81 +291,93 @@ about 0.001 carrier, which the rounding removes.
 Taking N rather than N + G as the symbol length in the clock loop changes only
 its gain (by at most 20 %), not its final value.
 
-Half-band clock detector
-------------------------
+Continual-pilot clock detector
+------------------------------
 
 On a fading two-path channel the scattered-pilot slope follows the channel's
 power-weighted mean delay, and the pilot spacing of 12 carriers aliases the
 echo's ripple into it. The slope then moves by more than the drift itself, and
 at the requirements' command conditions (2K, guard 1/4, four branches, two-path
 fading at 80 Hz, 12 dB, +150 ppm) the loop runs into its clamp and the receiver
-loses lock within ten symbols of LOCK. The clock loop therefore measures the
-drift from the continual-pilot products that the cell router already forms for
-the common phase error. The continual pilots sit at irregular carriers, so the
-echo's ripple averages out of their sums.
+loses lock within ten symbols of LOCK. In 8K the scattered-pilot detector also
+compares symbols four apart, 4.5 ms at guard 1/4, over which a channel fading
+at 80 Hz has decorrelated (correlation 0.08). The clock loop therefore
+measures the drift from the continual-pilot products Y_l conj(Y_(l-1)) that the
+cell router already forms for the common phase error. They span one symbol
+(correlation 0.92 at 80 Hz in 8K, guard 1/4), and the continual pilots sit at
+irregular carriers, so the echo's ripple averages out of their sums.
 
-The router splits each branch's continual-pilot sum at the centre carrier into
-an upper sum U (k > Kc) and a lower sum L (k < Kc) of Y_l conj(Y_(l-1)), and
-reports both with m_cp together with the drift d_applied it used for the
-symbol. Tracking adds U and L over the selected branches and takes
+The router reports four band sums per branch with m_cp, together with the drift
+d_applied it used for the symbol: the upper half U (k > Kc), the lower half L
+(k < Kc), the top quarter T (k - Kc > floor(K/4)) and the bottom quarter B
+(Kc - k > floor(K/4)). Tracking adds each over the selected branches and runs
+one ool_atan on the bands in order of falling carrier, one vector per cycle.
 
-``d = d_applied - angle(U conj(L)) N / (2 pi S)``
+In 2K the bands are U and L, and
+
+``d = d_applied + (angle(L) - angle(U)) N / (2 pi S)``
 
 in samples per symbol, where S is the distance between the mean carriers of
-the two halves. The angle is the difference of two arctangents, angle(U) -
-angle(L), from one ool_atan instance fed with U and then L on successive
-cycles, so no complex product is needed. The result enters the same PI loop, at
-the same gains, gears and clamp, as the scattered-pilot drift did.
+the two halves.
+
+In 8K the bands are the quarters Q3 = T, Q2 = U - T, Q1 = L - B and Q0 = B.
+With delta_q = angle(Q_q) - angle(Q_(q+1)), each taken modulo one turn,
+
+``d = d_applied + (3 delta_0 + 4 delta_1 + 3 delta_2) N / (2 pi (3 s0 + 4 s1 + 3 s2))``
+
+where s0 to s2 are the distances between the mean carriers of neighbouring
+quarters. The weights 3, 4 and 3 give the least-squares slope through four
+equally spaced bands, and the exact distances in the denominator leave no gain
+error for the project's tables. Each difference must stay within half a turn,
+so the range is N / (2 max(s_q)). The weighted sum is rounded to 2^-12 turn
+before the gain.
 
 ============================ ===================================================
 Item                         Value
 ============================ ===================================================
-Detector gain                256 N / S = 570 for both modes: the angle in
-                             2^-16 turn times 570 / 65536 is the drift in
-                             1/256 sample
-S of the project's tables    923 carriers (2K), 3,662 carriers (8K)
-Unambiguous range            +/- N / (2 S), 1.11 samples per symbol
-200 ppm in 2K                0.51 samples per symbol at guard 1/4, inside
-200 ppm in 8K                2.05 samples per symbol at guard 1/4, outside
+Half-band gain (2K)          256 N / S = 570: the angle in 2^-16 turn times
+                             570 / 65536 is the drift in 1/256 sample
+Quarter gain (8K)            16 x 256 N / (3 s0 + 4 s1 + 3 s2) = 1,922, on the
+                             weighted sum in 2^-12 turn
+S of the project's tables    923 carriers (2K)
+s0, s1, s2 (8K table)        1,756, 1,708 and 1,786 carriers
+Range, 2K                    +/- N / (2 S), 1.11 samples per symbol
+Range, 8K                    +/- N / (2 x 1,786), 2.29 samples per symbol
+200 ppm in 2K                0.51 samples per symbol at guard 1/4
+200 ppm in 8K                2.05 (guard 1/4), 1.84 (1/8), 1.74 (1/16) and 1.69
+                             (1/32) samples per symbol
+Noise against the halves     The quarter slope's variance is 0.89 dB below the
+                             half-band detector's in 8K for equal pilot noise
+                             (0.55 dB in 2K), from the table alone
 Branches                     Every branch with sums until the loop settles,
                              then the branches admitted for the symbol
 First result                 The second symbol closed after trk_enable
                              rises
 ============================ ===================================================
 
-A continual-pilot table with another spread of carriers changes S and with it
-only the loop gain (the integrator still drives the drift to zero). The
-channel's own weighting inside each half moves the mean carriers in the same
-way.
+Each detector runs from the first tracked symbol of its mode to the end, so
+there is no hand-over. The quarter slope is no noisier than the half-band
+angle, and 2K keeps the half-band detector because its range covers 2K and its
+results are unchanged. The scattered-pilot sums are not used in either mode.
+This departs from the requirements' wording (a sample-clock loop from the
+scattered-pilot phase slope), because on a fading channel that slope follows
+the channel and not the clock.
 
-Because the range does not cover 200 ppm in 8K, the scattered-pilot detector
-keeps one job: in 8K it pulls the loop in until two drift values in a row are
-below a quarter sample per symbol, and it takes over again after any drift of
-half a sample or more. In 2K the half-band detector runs from the first
-tracked symbol, and the scattered-pilot sums are not used. This departs from
-the requirements' wording (a sample-clock loop from the scattered-pilot phase
-slope), because on a fading two-path channel that slope follows the channel
-and not the clock.
-
-The scattered-pilot detector compares symbols four apart, 4.5 ms in 8K guard
-1/4, over which a channel fading at 80 Hz has decorrelated. An 8K pull-in of
-more than about 108 ppm (guard 1/4) to 131 ppm (guard 1/32) on a fast-fading
-channel therefore has no reliable detector. A wider continual-pilot detector
-(four quarter sums, whose adjacent products reach 2.2 samples per symbol)
-would cover it but is not built. tracking_fading_8k shows it: the clock
-offset reaches the clamp in 80 of 300 symbols and averages 23 ppm against 150.
+A continual-pilot table with another spread of carriers changes S or s0 to s2
+and with it only the loop gain (the integrator still drives the drift to zero),
+as long as no quarter is left empty. The channel's own weighting inside each
+band moves the mean carriers in the same way.
 
 Window moves (DR-1). The router turns the older cell by the move between the
-two symbols' OFFSET values before the product is formed, so the half-band sums
-carry no move, and tracking subtracts nothing for this detector. The
-scattered-pilot detector still adds (OFFSET_l - OFFSET_(l-4)) / 4 as before.
+two symbols' OFFSET values before the product is formed, so the band sums
+carry no move, and tracking subtracts nothing for it.
 
 Drift rotation. A signal arriving later by d samples turns carrier f of the
 newer symbol by exp(-j 2 pi f d / N). The router must therefore turn the older
 cell by exp(+j 2 pi f (OFFSET_l - OFFSET_(l-1) - timing_drift / 256) / N), so
 timing_drift is subtracted, not added. The router takes timing_drift once per
 symbol, at its first forward transform, so every branch of a symbol uses the
-same value, and returns it as d_applied. The half-band sums then hold only the
+same value, and returns it as d_applied. The band sums then hold only the
 residual drift, which is small once the loop has pulled in, and the add-back
 of d_applied restores the total. Without the add-back the loop would see only
 the difference between the drift and its own last estimate.
@@ -441,7 +464,7 @@ supervisor_random_init As supervisor, from a random register state before reset
 tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        with every branch failing its quality check for the first
                        1,000, four branches with different residual carrier
-                       offsets, a restart in mid-track with a load and a stale
+                       offsets, each updated by the first closed symbol, a restart in mid-track with a load and a stale
                        detection beside it and work in flight, a second restart,
                        a fresh load, then the window loop in 2K with a fading
                        first path, a 110-sample move and an early echo, each
@@ -449,18 +472,19 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        taps and a fraction of 211/256, then 300 symbols in 2K,
                        guard 1/4, at +150 ppm on four branches of a two-path
                        Rayleigh channel fading at 80 Hz (echo 6 dB down at 128
-                       samples, 12 dB SNR), with the continual-pilot and
-                       scattered-pilot sums formed from noisy cells as the
-                       router forms them, then the seed of every lag and
+                       samples, 12 dB SNR), with the continual-pilot band
+                       sums formed from noisy cells as the router forms them,
+                       then the seed of every lag and
                        seeded pull-ins in 8K, guard 1/4, 10 dB from lag 0 at
                        -200 ppm, lag 1 at -180 ppm and lag 3 at +180 ppm
 tracking_random_init   As tracking, from a random register state before reset
 tracking_realistic_cp  As tracking, but the 8K case presents the whole
                        continual-pilot sum as the router forms it (the sum of
-                       both halves) instead of with its ideal angle. It fails,
-                       see below
+                       both halves) instead of with its ideal angle
 tracking_fading_8k     As tracking, then the fading case again in 8K, guard
-                       1/4 (echo at 512 samples). It fails, see below
+                       1/4 (echo at 512 samples) at +150 ppm and at -200 ppm,
+                       and in 2K at +200 ppm. The clamp count applies only to
+                       targets below 185 ppm, because the clamp is 202 ppm
 router_drift           The cell router alone in 2K with the project's
                        continual-pilot table: a signal 0.375 samples later each
                        symbol with timing_drift at 96, then a 3-sample window
@@ -497,11 +521,18 @@ Drift estimate error, 8K      within 0.01 sample per symbol
 Clock offset after 500 symb.  151.5 ppm of 150, held while no branch is valid
 Clock offset after 1,400      149.97 ppm
 Carrier loops after 1,400     within 0.00008 carrier spacing (limit 0.002)
-Clock offset, 2K fading       from symbol 30 on, mean 149.96 ppm, at most
-                              3.37 ppm from 150, never at the clamp (limits
-                              3 ppm mean, 15 ppm each symbol). With
-                              SIM=verilator, whose noise differs, 150.43 and
-                              2.89 ppm
+Clock offset, 2K fading       from symbol 30 on, mean 149.74 ppm, at most
+                              2.93 ppm from 150, never at the clamp (limits
+                              3 ppm mean, 15 ppm each symbol)
+Clock offset, 8K fading       +150 ppm: mean 150.09 ppm, at most 0.49 ppm off,
+                              never at the clamp. -200 ppm: mean -200.16 ppm,
+                              at most 0.96 ppm off (make test
+                              TEST=tracking_fading_8k)
+Clock offset, 2K fading at    mean 199.85 ppm, at most 3.29 ppm off
++200 ppm                      (tracking_fading_8k)
+Carrier loops, realistic sum  within 0.00048 carrier spacing after 1,400
+                              symbols (limit 0.002, make test
+                              TEST=tracking_realistic_cp)
 Router drift rotation         score 1.0000, half-band angles within 0.00001
                               turn (make test TEST=router_drift)
 Arctangent error              1 LSB of a turn (2^-16) at every width
@@ -517,15 +548,12 @@ now moves by at most 0.7 ppm on a channel without clock offset, where the
 scattered-pilot detector's noise moved it by about 9 ppm, and every symbol
 after LOCK reads 27.12 to 27.43 dB.
 
-tracking_realistic_cp fails: the carrier loops end 0.0028 to 0.0051 carrier
-from their offsets after 1,400 symbols (limit 0.002). The drift left after the
-applied rotation turns the whole continual-pilot sum by its phase at the
-table's mean carrier, which lies 168 carriers above the centre in 8K and 58 in
-2K. During the 8K pull-in this reads as a carrier error of up to 0.03 carrier,
-the carrier loops take it, and in this case every branch then fails its
-check for 1,000 symbols, so the loops hold the error and work it off only at
-the register's KI. The tracking test therefore gives the whole sum its ideal
-angle.
+Before the carrier angles were corrected for the residual drift,
+tracking_realistic_cp failed with the carrier loops 0.0028 to 0.0051 carrier
+from their offsets after 1,400 symbols, because every branch fails its check
+for 1,000 symbols after the pull-in and the loops held the pull-in's error.
+Before the quarter detector, tracking_fading_8k failed with the clock offset at
+the clamp in 80 of 300 symbols and a mean of 23 ppm against 150.
 
 The 2K fading case was also run with the scattered-pilot detector driving the
 loop in 2K, as before the half-band detector. The clock offset then reached

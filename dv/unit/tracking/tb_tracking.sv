@@ -226,11 +226,12 @@ module tb_tracking;
   real old_re[NB][256], old_im[NB][256];
   real sum_re, sum_im, upper_re, upper_im, lower_re, lower_im;
   real top_re, top_im, bottom_re, bottom_im;
+  real top_turn = 0.0;
 
   task automatic router_sums(input int b, input int l, input logic long_mode, input real tau,
                              input real phase, input int move, input real applied);
     int n, k_count, centre, quarter, f;
-    real amplitude, y_re, y_im, o_re, o_im, arg, p_re, p_im;
+    real amplitude, y_re, y_im, o_re, o_im, arg, p_re, p_im, t_re;
     n = long_mode ? 8192 : 2048;
     k_count = long_mode ? 6817 : 1705;
     centre = long_mode ? 3408 : 852;
@@ -255,6 +256,13 @@ module tb_tracking;
       o_im = old_re[b][c] * $sin(arg) + old_im[b][c] * $cos(arg);
       p_re = (y_re * o_re + y_im * o_im) / 256.0;
       p_im = (y_im * o_re - y_re * o_im) / 256.0;
+      // Turn the top quarter's products alone, as noise on one band would
+      if (f > quarter && top_turn != 0.0) begin
+        arg  = 2.0 * PI * top_turn;
+        t_re = p_re * $cos(arg) - p_im * $sin(arg);
+        p_im = p_re * $sin(arg) + p_im * $cos(arg);
+        p_re = t_re;
+      end
       sum_re += p_re;
       sum_im += p_im;
       if (f > 0) begin
@@ -300,7 +308,7 @@ module tb_tracking;
   endtask
 
   // Loops on synthetic pilot products
-  task automatic run_loops();
+  task automatic run_loops(input real eps_ppm);
     int n, g, index, window_move;
     real eps_true, tau, carrier_word, corr, resid, drift_model, theta;
     real freq[NB];
@@ -313,7 +321,7 @@ module tb_tracking;
 
     n = 8192;
     g = 1024;
-    eps_true = 150e-6;
+    eps_true = eps_ppm * 1.0e-6;
     freq[0] = 0.020;
     freq[1] = -0.030;
     freq[2] = 0.010;
@@ -336,7 +344,7 @@ module tb_tracking;
     end
     if (rate_step != RATE_NOMINAL) fail("rate does not start at nominal");
 
-    $display("tracking: 150 ppm in 8K, every branch failing its quality check");
+    $display("tracking: %.0f ppm in 8K, every branch failing its quality check", eps_ppm);
     doppler_hz = 0.0;
     noise_sigma = 0.0;
     for (int b = 0; b < NB; b++) phase[b] = 0.0;
@@ -366,11 +374,10 @@ module tb_tracking;
         theta = 2.0 * PI * resid * (n + g) / n;
         phase[b] = phase[b] + theta;
         router_sums(b, index, 1'b1, tau, phase[b], window_move, applied);
-        // The whole sum keeps its ideal angle here. The halves carry the
-        // drift left after the applied rotation, which would also turn the
-        // whole sum by its value at the table's mean carrier (168 carriers
-        // above the centre in 8K), and that would leave the carrier loops
-        // off by up to 0.03 carrier when the branches fail at settling.
+        // The whole sum keeps its ideal angle here. tracking_realistic_cp
+        // forms it from the cells, where the residual drift turns it by its
+        // value at the table's mean carrier (168 carriers above the centre in
+        // 8K) until tracking corrects it.
         if (!realistic_cp) begin
           sum_re = 1.0e7 * $cos(theta);
           sum_im = 1.0e7 * $sin(theta);
@@ -382,6 +389,15 @@ module tb_tracking;
         repeat (4) @(posedge clk);
       end
       repeat (60) @(posedge clk);
+
+      // The first closed symbol is too early for the clock detector, so it
+      // gives no carrier update
+      if (index == 1) begin
+        for (int b = 0; b < 3; b++) begin
+          if (cfo[32*b+:32] != cfo[32*3+:32])
+            fail($sformatf("branch %0d carrier loop updated by the first closed symbol", b));
+        end
+      end
 
       // Drift estimate against the model, once the detector has history
       if (index > 3 && index % 100 == 0) begin
@@ -397,11 +413,7 @@ module tb_tracking;
     expected_offset = eps_true * RATE_NOMINAL;
     $display("tracking: clock offset %f ppm after %0d symbols", 1.0e6 * real'($signed(clock_offset)
              ) / real'(RATE_NOMINAL), index);
-    if (real'($signed(
-            clock_offset
-        )) < 0.97 * expected_offset || real'($signed(
-            clock_offset
-        )) > 1.03 * expected_offset)
+    if ($abs(real'($signed(clock_offset)) - expected_offset) > 0.03 * $abs(expected_offset))
       fail($sformatf("clock offset %0d, expected %f", $signed(clock_offset), expected_offset));
     if (rate_step != RATE_NOMINAL + clock_offset) fail("rate word is not nominal plus offset");
     if (!dut.settled_reg) fail("clock loop not settled");
@@ -615,6 +627,53 @@ module tb_tracking;
     enable <= 1'b0;
     noise_sigma = 0.0;
     det_lag <= 3'd2;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // First 8K quarter measurements after a load, read from the first drift
+  // value (timing_drift is the mean of it and zero). At 2.15 samples per
+  // symbol the top quarter is also turned by -0.04 turn, so the difference
+  // across the widest spacing (1,786 carriers) alone passes half a turn and
+  // only the majority unwrap reads it.
+  task automatic run_quarter_first(input real ppm, input real turn);
+    int n, g;
+    real drift_model, got;
+    logic [15:0] drift_bits;
+
+    n = 8192;
+    g = n / 4;
+    drift_model = ppm * 1e-6 * (n + g);
+    doppler_hz = 0.0;
+    noise_sigma = 0.0;
+    top_turn = turn;
+    $display("tracking: first quarter measurement at %.3f samples per symbol, top quarter turned by %.2f",
+             drift_model, turn);
+    pulse_load(1'b1, 2'd3, 0.0);
+    for (int b = 0; b < NB; b++)
+    for (int c = 0; c < 256; c++) begin
+      old_re[b][c] = 0.0;
+      old_im[b][c] = 0.0;
+    end
+    enable <= 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      write_meta(index, 4'b1111, 0);
+      @(posedge clk);
+      drift_bits = timing_drift;
+      for (int b = 0; b < NB; b++) begin
+        router_sums(b, index, 1'b1, drift_model * index, 0.0, 0, real'($signed(drift_bits)) / 256.0);
+        send_cp(b, index, drift_bits);
+        @(posedge clk);
+        s_cp_valid <= 1'b0;
+        repeat (CP_TO_SP + 5) @(posedge clk);
+      end
+      repeat (60) @(posedge clk);
+    end
+    got = 2.0 * real'($signed(timing_drift)) / 256.0;
+    $display("tracking: first quarter drift %.3f samples per symbol, expected %.3f", got, drift_model);
+    if (got - drift_model > 0.1 || drift_model - got > 0.1)
+      fail($sformatf("first quarter drift %.3f, expected %.3f", got, drift_model));
+    top_turn = 0.0;
+    enable <= 1'b0;
     repeat (4) @(posedge clk);
   endtask
 
@@ -844,7 +903,7 @@ module tb_tracking;
     repeat (10) @(posedge clk);
     rst <= 1'b0;
     repeat (10) @(posedge clk);
-    run_loops();
+    run_loops(150.0);
     run_restart();
     run_window();
     run_fading_clock(1'b0, 150.0);
@@ -852,6 +911,10 @@ module tb_tracking;
     run_seeded_clock(0, -200.0);
     run_seeded_clock(1, -180.0);
     run_seeded_clock(3, 180.0);
+    run_quarter_first(200.0, 0.0);
+    run_quarter_first(-200.0, 0.0);
+    run_quarter_first(210.0, -0.04);
+    if (realistic_cp) run_loops(-200.0);
     if ($test$plusargs("fading_8k")) begin
       run_fading_clock(1'b1, 150.0);
       run_fading_clock(1'b1, -200.0);
