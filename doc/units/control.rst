@@ -262,9 +262,16 @@ therefore wait for its residual d_res (the detector's product before the
 add-back of d_applied). One more use of the shared multiplier turns d_res into
 the angle 65536 x 256 x offset / N x d_res in 2^-16 turn (scale 472,405 in 2K
 and 343,671 in 8K), which is added to every waiting operand before the carrier
-products are queued. The carrier loops of the two warm-up symbols, and of a
-symbol whose drift is out of range, take their angles unchanged. The
-correction delays each carrier update by about 30 cycles. Like the detector
+products are queued. The correction is linear only while the pilots of the
+whole band add coherently. Across the 8K band a residual of one sample turns
+the outer pilots 0.83 turn apart. For the project's 8K table with equal pilot
+gains the corrected angle is off by 0.002 turn at 0.5 sample, 0.015 at 0.8,
+0.066 at 1.0 and 0.36 to 0.46 from 1.2 to 2.05 samples (a NumPy check of the
+table, not a simulation). A symbol's carrier updates are therefore dropped
+when its residual exceeds half a sample, when its drift is out of range, and for the first
+symbol closed after TRACK starts, which the clock detector does not measure.
+In 8K the carrier loops so start once the clock has pulled within about 49 ppm
+(guard 1/4). The correction delays each carrier update by about 30 cycles. Like the detector
 gains, the mean carrier is that of the project's tables, and another table
 leaves a bias of the difference times the residual.
 
@@ -328,9 +335,16 @@ With delta_q = angle(Q_q) - angle(Q_(q+1)), each taken modulo one turn,
 where s0 to s2 are the distances between the mean carriers of neighbouring
 quarters. The weights 3, 4 and 3 give the least-squares slope through four
 equally spaced bands, and the exact distances in the denominator leave no gain
-error for the project's tables. Each difference must stay within half a turn,
-so the range is N / (2 max(s_q)). The weighted sum is rounded to 2^-12 turn
-before the gain.
+error for the project's tables. Each difference is read modulo one turn, so
+the range is N / (2 max(s_q)). The three differences are nearly equal at any
+drift, so before they are weighted, one that noise has carried past half a
+turn alone is unwrapped by majority: the pair with the smallest difference
+between them is kept, and the third is taken within half a turn of the pair's
+centre. The weighted sum is rounded to 2^-12 turn and saturated before the
+gain. Without noise the first measurement after a load reads 2.047 samples
+per symbol at 2.048 (200 ppm, guard 1/4), stays within 0.006 sample up to
+2.253 and aliases from 2.304 on, because the quarters' own spread moves their
+effective mean carriers near the edge.
 
 ============================ ===================================================
 Item                         Value
@@ -357,8 +371,7 @@ First result                 The second symbol closed after trk_enable
 
 Each detector runs from the first tracked symbol of its mode to the end, so
 there is no hand-over. The quarter slope is no noisier than the half-band
-angle, and 2K keeps the half-band detector because its range covers 2K and its
-results are unchanged. The scattered-pilot sums are not used in either mode.
+angle, and 2K keeps the half-band detector because its range covers 2K. The scattered-pilot sums are not used in either mode.
 This departs from the requirements' wording (a sample-clock loop from the
 scattered-pilot phase slope), because on a fading channel that slope follows
 the channel and not the clock.
@@ -540,13 +553,15 @@ Arctangent error              1 LSB of a turn (2^-16) at every width
 
 At the top level, make test TEST=dropout SEED=3 runs the requirements'
 command conditions with branch 1 dead for symbols 26 to 35. The receiver
-locks at symbol 19, the clock offset stays within 2.7 ppm of 150 ppm from
-symbol 19 on, no LOSS follows, and the combined MER is 11.91 dB over 28
-locked symbols. Before this change the same run lost lock at symbol 47, with
-the clock offset near the clamp. In make test TEST=mer_8k_4b the clock offset
-now moves by at most 0.7 ppm on a channel without clock offset, where the
-scattered-pilot detector's noise moved it by about 9 ppm, and every symbol
-after LOCK reads 27.12 to 27.43 dB.
+locks at symbol 19.3, no LOSS follows, and the combined MER is 11.46 dB over
+24 locked symbols (11.48 dB before the carrier angles were corrected for the
+residual drift). Before this change the same run lost lock at symbol 47, with
+the clock offset near the clamp. In make test TEST=mer_8k_4b, now on the
+quarter detector from the first tracked symbol, every symbol after LOCK reads
+27.18 to 27.48 dB and the mean is 27.34 dB, equal to the model's. make test
+TEST=acquire_8k and TEST=acquire_8k_neg give their first cells 25.1 and 25.2
+symbols after the signal starts, where the scattered-pilot pull-in and its
+hand-over gave 29.1 and 29.2.
 
 Before the carrier angles were corrected for the residual drift,
 tracking_realistic_cp failed with the carrier loops 0.0028 to 0.0051 carrier
