@@ -395,20 +395,22 @@ residual drift, which is small once the loop has pulled in, and the add-back
 of d_applied restores the total. Without the add-back the loop would see only
 the difference between the drift and its own last estimate.
 
-Cost. The router adds four 40-bit split accumulators (two 20-bit adds each,
-one per stage), a carrier compare and 144 report bits, and no multiplier.
-Tracking adds 16 registers of 32 bits for the per-branch sums, two stages of
-34-bit adds, one arctangent (16 CORDIC stages of 24-bit adds, 20 cycles), a
-16-bit subtract, and one more use per symbol of the shared loop multiplier
-(16 by 32 bits, four stages). Every stage holds at most one 32-bit add or one
-16 by 16 multiply. The drift is ready about 35 cycles after the first
-continual-pilot sum of the next symbol, which is before that symbol's second
-branch is routed. In unit synthesis (make synth-unit SYNTH_UNIT=ool_tracking)
-tracking grew from 26,229 to 35,414 cells and from 6,431 to 8,942 registers,
-and still meets the 2,778 ps clock. ool_chan_est with the new router
-(119,486 cells) meets it with 83 ps to spare by the layout estimate, on a path
-in the noise estimator (make synth-unit SYNTH_UNIT=ool_chan_est
-SYNTH_UNIT_LIST="rtl/lib.f rtl/chan_est.f").
+Cost. The router keeps eight 40-bit split accumulators for the four band
+sums (two 20-bit adds each, one per stage), two carrier compares and 288 report
+bits, and no multiplier. Tracking keeps 32 registers of 32 bits for the
+per-branch band sums, two stages of 34-bit adds, two 34-bit subtracts for the
+inner quarters, one arctangent (16 CORDIC stages of 24-bit adds, 20 cycles)
+fed one band a cycle, the unwrap and weighting stages (18- to 21-bit adds), and
+two uses per symbol of the shared loop multiplier (the drift and the carrier
+angle correction). Every stage holds at most one 32-bit add or one 16 by 16
+multiply. The drift is ready about 45 cycles after the first continual-pilot
+sum of the next symbol, which is before that symbol's second branch is routed.
+The scattered-pilot detector, its arctangent and its angle history are gone.
+
+The loop filter chooses the error and the two shifts, shifts, and rounds in
+three stages. Before this split the rounded gain products (pi1_kp and pi1_ki)
+were the worst endpoints of ool_tracking and missed the clock by up to 89 ps
+in full-size synthesis.
 
 Window loop
 -----------
@@ -584,13 +586,19 @@ Synthesis of each unit alone at the slow corner for a 2,778 ps clock, with
 Unit           Cells  Registers Area (um^2)   Slack (ps)  Slack for speed (ps)
 ============== ====== ========= ============= =========== ====================
 ool_supervisor 19,476 4,586     2,712         86          1,567
-ool_tracking   35,414 8,942     5,476         97          1,558
+ool_tracking   33,607 8,666     5,216         -54         1,531
 ============== ====== ========= ============= =========== ====================
 
 Synthesis spends spare time on area, so the small slack is by choice. The last
 column is its estimate for a build that favours speed. The ool_tracking row
 comes from ``make synth-unit SYNTH_UNIT=ool_tracking`` (constraints in
-syn/unit.sdc). Before the window loop's threshold product and the loop
+syn/unit.sdc) and quotes the path report. Its three failing endpoints (-54 to
+-33 ps) lie in the window loop, on paths from the s_bin_log2n input with its
+500 ps of input delay through two nets of fan-out 55 and 40. An earlier run of
+the same window logic gave that endpoint +201 ps, and the layout estimate
+meets the clock with 234 ps. Before the quarter detector and the filter split
+the same run gave 35,773 cells, 9,010 registers, 5,526 um^2 and +82 ps, on
+the loop filter's pi1_kp_reg. Before the window loop's threshold product and the loop
 multiplier were cut into slices, the same run gave 27,628 cells and missed
 the clock by 178 ps on the threshold product. Before the half-band detector
 it gave 26,229 cells, 6,431 registers and 4,015 um^2 with 48 ps of slack.
