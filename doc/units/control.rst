@@ -524,6 +524,10 @@ that passes come in increasing order, and that a normal pass is requested only
 after its symbol's validity is decided. A second checker, bound to
 ool_supervisor_history, asserts that no event is overwritten before it reaches
 the FIFO and that the host pops only a valid entry.
+dv/checkers/ool_tracking_checker.sv is bound to ool_tracking in the tracking
+tests and asserts that carrier angles waiting for their residual drift are
+resolved before the next measured symbol closes, that an angle never waits and
+is queued at once, and that a correction arrives only for waiting angles.
 
 Results of seed 1 (make test TEST=supervisor and so on, also with
 SIM=verilator):
