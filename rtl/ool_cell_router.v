@@ -51,7 +51,6 @@ module ool_cell_router #(
     m_tps_sum_i,
     m_tps_sum_q,
     routed_valid,
-    routed_branch,
     routed_symbol
 );
 
@@ -118,7 +117,6 @@ module ool_cell_router #(
   output wire [ACC_W-1:0] m_tps_sum_i;
   output wire [ACC_W-1:0] m_tps_sum_q;
   output wire routed_valid;
-  output wire [BRANCH_W-1:0] routed_branch;
   output wire [SYM_W-1:0] routed_symbol;
 
   // Transform context, latched on the first point
@@ -1158,7 +1156,6 @@ module ool_cell_router #(
   assign m_tps_sum_i   = tps_re_reg;
   assign m_tps_sum_q   = tps_im_reg;
   assign routed_valid  = routed_reg;
-  assign routed_branch = done_branch_reg;
   assign routed_symbol = done_symbol_reg;
 
 endmodule

@@ -6,7 +6,6 @@ module ool_chan_est #(
 ) (
     clk,
     rst,
-    mode,
     guard,
     force_interp_en,
     force_interp,
@@ -56,11 +55,6 @@ module ool_chan_est #(
     m_tps_symbol,
     m_tps_sum_i,
     m_tps_sum_q,
-    m_sp_valid,
-    m_sp_branch,
-    m_sp_symbol,
-    m_sp_sum_i,
-    m_sp_sum_q,
     routed_valid,
     routed_symbol,
     s_pass_valid,
@@ -121,7 +115,6 @@ module ool_chan_est #(
 
   input wire clk;
   input wire rst;
-  input wire mode;
   // The pass takes its guard from symbol m's metadata
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [1:0] guard;
@@ -174,11 +167,6 @@ module ool_chan_est #(
   output wire [SYM_W-1:0] m_tps_symbol;
   output wire [ACC_W-1:0] m_tps_sum_i;
   output wire [ACC_W-1:0] m_tps_sum_q;
-  output wire m_sp_valid;
-  output wire [BRANCH_W-1:0] m_sp_branch;
-  output wire [SYM_W-1:0] m_sp_symbol;
-  output wire [ACC_W-1:0] m_sp_sum_i;
-  output wire [ACC_W-1:0] m_sp_sum_q;
   output wire routed_valid;
   output wire [SYM_W-1:0] routed_symbol;
   input wire s_pass_valid;
@@ -222,7 +210,6 @@ module ool_chan_est #(
   wire [COLUMN_W-1:0] pilot_column;
   wire [CELL_W-1:0] pilot_i;
   wire [CELL_W-1:0] pilot_q;
-  wire [BRANCH_W-1:0] routed_branch;
 
   ool_cell_router #(
       .NUM_BRANCHES(NB)
@@ -275,7 +262,6 @@ module ool_chan_est #(
       .m_tps_sum_i     (m_tps_sum_i),
       .m_tps_sum_q     (m_tps_sum_q),
       .routed_valid    (routed_valid),
-      .routed_branch   (routed_branch),
       .routed_symbol   (routed_symbol)
   );
 
@@ -376,27 +362,17 @@ module ool_chan_est #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_history (
       .clk         (clk),
-      .rst         (rst),
-      .mode        (mode),
       .s_wr_valid  (pilot_valid),
       .s_wr_branch (pilot_branch),
       .s_wr_slot   (pilot_slot),
       .s_wr_column (pilot_column),
       .s_wr_i      (pilot_i),
       .s_wr_q      (pilot_q),
-      .scan_start  (routed_valid),
-      .scan_branch (routed_branch),
-      .scan_symbol (routed_symbol),
       .fetch_valid (fetch_request),
       .fetch_branch(issue_branch),
       .fetch_column(issue_column),
       .fetch_hold  (fetch_hold),
-      .fetch_data  (fetch_data),
-      .m_sp_valid  (m_sp_valid),
-      .m_sp_branch (m_sp_branch),
-      .m_sp_symbol (m_sp_symbol),
-      .m_sp_sum_i  (m_sp_sum_i),
-      .m_sp_sum_q  (m_sp_sum_q)
+      .fetch_data  (fetch_data)
   );
 
   // Issue stage: the node words and the carrier map answer one cycle later

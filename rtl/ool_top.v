@@ -275,14 +275,6 @@ module ool_top #(
   wire [         SYM_W-1:0] tps_symbol;
   wire [        ACC_W-1:0] tps_sum_i;
   wire [        ACC_W-1:0] tps_sum_q;
-  // The scattered-pilot sums no longer drive the clock loop
-  // verilator lint_off UNUSEDSIGNAL
-  wire                      sp_valid;
-  wire [      BRANCH_W-1:0] sp_branch;
-  wire [         SYM_W-1:0] sp_symbol;
-  wire [        ACC_W-1:0] sp_sum_i;
-  wire [        ACC_W-1:0] sp_sum_q;
-  // verilator lint_on UNUSEDSIGNAL
   wire [    NB*NOISE_W-1:0] branch_mer;
   wire                      interp_cubic;
   wire [              15:0] doppler_metric;
@@ -715,7 +707,6 @@ module ool_top #(
   ) u_chan_est (
       .clk              (clk),
       .rst              (rst),
-      .mode             (rx_mode),
       .guard            (rx_guard),
       .force_interp_en  (cfg_force_interp_en),
       .force_interp     (cfg_force_interp),
@@ -765,11 +756,6 @@ module ool_top #(
       .m_tps_symbol     (tps_symbol),
       .m_tps_sum_i      (tps_sum_i),
       .m_tps_sum_q      (tps_sum_q),
-      .m_sp_valid       (sp_valid),
-      .m_sp_branch      (sp_branch),
-      .m_sp_symbol      (sp_symbol),
-      .m_sp_sum_i       (sp_sum_i),
-      .m_sp_sum_q       (sp_sum_q),
       .routed_valid     (routed_valid),
       .routed_symbol    (routed_symbol),
       .s_pass_valid     (pass_req_valid),

@@ -447,6 +447,9 @@ Signal             Note
 s_bin_exp          Added to ool_tracking, needed to compare profiles with
                    different block exponents
 restart            Added to ool_tracking, driven by acq_start
+s_cp_top,          Added to ool_tracking, the outer continual-pilot quarters
+s_cp_bottom        from the cell router
+s_sp_*             Removed from ool_tracking with the scattered-pilot detector
 acq_phase          Added to every later index, as the acquisition defines it
 pass_done          Not used, passes are paced by their handshake
 casc_accepted      Pulse with the pass handshake when the cascade gate accepts

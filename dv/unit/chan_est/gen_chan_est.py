@@ -297,17 +297,6 @@ def main():
             three_q = np.floor((3 * c.imag + 2) / 4)
             pilot[l, b] = np.where(sign, -1, 1) * (three_i + 1j * three_q)
 
-    # Scattered-pilot neighbour sums
-    with open(out / "sp.txt", "w") as handle:
-        for l in range(symbols):
-            for b in range(branches):
-                positions = np.arange(3 * (l % 4), count, 12)
-                p = pilot[l, b, positions]
-                terms = p[1:] * np.conj(p[:-1])
-                re = np.floor(terms.real / 256).sum()
-                im = np.floor(terms.imag / 256).sum()
-                handle.write(f"{l} {b} {int(re)} {int(im)}\n")
-
     # Combine passes
     def phase_of(f, d):
         return (np.asarray(f, dtype=np.int64) * d * (65536 // size)) % 65536

@@ -76,11 +76,6 @@ module tb_chan_est;
   wire [SYM_W-1:0] tps_symbol;
   wire [ACC_W-1:0] tps_sum_i;
   wire [ACC_W-1:0] tps_sum_q;
-  wire sp_valid;
-  wire [BRANCH_W-1:0] sp_branch;
-  wire [SYM_W-1:0] sp_symbol;
-  wire [ACC_W-1:0] sp_sum_i;
-  wire [ACC_W-1:0] sp_sum_q;
   wire routed_valid;
   wire [SYM_W-1:0] routed_symbol;
   wire pass_ready;
@@ -116,7 +111,6 @@ module tb_chan_est;
   ) dut (
       .clk               (clk),
       .rst               (rst),
-      .mode              (rx_mode),
       .guard             (guard_code),
       .force_interp_en   (cubic),
       .force_interp      (cubic),
@@ -157,11 +151,6 @@ module tb_chan_est;
       .m_tps_symbol      (tps_symbol),
       .m_tps_sum_i       (tps_sum_i),
       .m_tps_sum_q       (tps_sum_q),
-      .m_sp_valid        (sp_valid),
-      .m_sp_branch       (sp_branch),
-      .m_sp_symbol       (sp_symbol),
-      .m_sp_sum_i        (sp_sum_i),
-      .m_sp_sum_q        (sp_sum_q),
       .routed_valid      (routed_valid),
       .routed_symbol     (routed_symbol),
       .s_pass_valid      (pass_valid),
@@ -217,14 +206,12 @@ module tb_chan_est;
   integer meta_exp[0:63][0:3];
   integer dlw_fd = 0;
   integer products_fd;
-  integer sp_fd;
   integer pass_fd;
   integer cir_fd;
   integer mer_fd;
   integer bins_fd = 0;
   integer dlw_count = 0;
   integer cp_count = 0;
-  integer sp_count = 0;
   integer beat_count = 0;
   integer cir_points = 0;
   integer cir_transforms = 0;
@@ -438,41 +425,6 @@ module tb_chan_est;
     end
   end
 
-  // Scattered-pilot neighbour sums
-  always @(posedge clk) begin
-    integer l;
-    integer b;
-    integer re;
-    integer im;
-    integer status;
-    if (!rst && sp_valid) begin
-      if ($isunknown({sp_sum_i, sp_sum_q})) fail("unknown bits in the pilot sums");
-      status = $fscanf(sp_fd, "%d %d %d %d\n", l, b, re, im);
-      if (status != 4 || l != sp_symbol || b != sp_branch || $signed(
-              sp_sum_i
-          ) != re || $signed(
-              sp_sum_q
-          ) != im) begin
-        fail($sformatf(
-             "pilot sums of symbol %0d branch %0d: %0d %0d, model %0d %0d (%0d %0d)",
-             sp_symbol,
-             sp_branch,
-             $signed(
-                 sp_sum_i
-             ),
-             $signed(
-                 sp_sum_q
-             ),
-             re,
-             im,
-             l,
-             b
-             ));
-      end
-      sp_count = sp_count + 1;
-    end
-  end
-
   // Pass stream against the model
   integer pass_lines_left = 0;
   integer next_m;
@@ -611,7 +563,7 @@ module tb_chan_est;
     end
     if (rst && $past(
             rst
-        ) && (beat_valid || dlw_valid || inv_valid || routed_valid || sp_valid)) begin
+        ) && (beat_valid || dlw_valid || inv_valid || routed_valid)) begin
       fail("output valid while in reset");
     end
   end
@@ -743,7 +695,6 @@ module tb_chan_est;
       $fclose(bins_fd);
       $fclose(dlw_fd);
       $fclose(products_fd);
-      $fclose(sp_fd);
       $fclose(pass_fd);
       $fclose(cir_fd);
       $fclose(mer_fd);
@@ -751,13 +702,11 @@ module tb_chan_est;
     bins_fd = $fopen({folder, "/bins.txt"}, "r");
     dlw_fd = $fopen({folder, "/dlw.txt"}, "r");
     products_fd = $fopen({folder, "/products.txt"}, "r");
-    sp_fd = $fopen({folder, "/sp.txt"}, "r");
     pass_fd = $fopen({folder, "/pass.txt"}, "r");
     cir_fd = $fopen({folder, "/cir.txt"}, "r");
     mer_fd = $fopen({folder, "/mer.txt"}, "r");
     dlw_count = 0;
     cp_count = 0;
-    sp_count = 0;
     beat_count = 0;
     cir_points = 0;
     cir_transforms = 0;
@@ -885,7 +834,6 @@ module tb_chan_est;
     if (dlw_count != symbols * branches * carriers)
       fail($sformatf("%0d delay-line writes", dlw_count));
     if (cp_count != (symbols - 1) * branches) fail($sformatf("%0d product reports", cp_count));
-    if (sp_count != symbols * branches) fail($sformatf("%0d pilot-sum reports", sp_count));
     if (next_status == 10) fail("pass stream ended early");
     if (cir_transforms != passes) fail($sformatf("%0d CIR transforms", cir_transforms));
     $display("H against the model: worst squared error %0d, mean %.3f LSB^2 over %0d beats",

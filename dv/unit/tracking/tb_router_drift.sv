@@ -82,7 +82,6 @@ module tb_router_drift;
       .m_tps_sum_i     (),
       .m_tps_sum_q     (),
       .routed_valid    (),
-      .routed_branch   (),
       .routed_symbol   ()
   );
 
