@@ -242,12 +242,12 @@ module ool_tracking_filter #(
     pi1_branch_reg  <= pre2_branch_reg;
     pi1_ki_reg      <= round_gain(pre2_ki_reg);
     pi1_kp_reg      <= round_gain(pre2_kp_reg);
-    pi2_clock_reg  <= pi1_clock_reg;
-    pi2_branch_reg <= pi1_branch_reg;
-    pi2_kp_reg     <= pi1_kp_reg;
-    pi3_kp_reg     <= pi2_kp_reg;
-    pi3_clock_reg  <= pi2_clock_reg;
-    pi4_clock_reg  <= pi3_clock_reg;
+    pi2_clock_reg   <= pi1_clock_reg;
+    pi2_branch_reg  <= pi1_branch_reg;
+    pi2_kp_reg      <= pi1_kp_reg;
+    pi3_kp_reg      <= pi2_kp_reg;
+    pi3_clock_reg   <= pi2_clock_reg;
+    pi4_clock_reg   <= pi3_clock_reg;
   end
 
   // The clock loop adds and clamps in separate stages

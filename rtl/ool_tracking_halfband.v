@@ -379,9 +379,11 @@ module ool_tracking_halfband #(
   reg [UNWRAP_W-1:0] anchor_second_reg;
   reg [UNWRAP_W-1:0] centre_reg;
   reg [15:0] odd_delta_reg;
-  wire agree_13 = magnitude(gap_13_reg) <= magnitude(gap_12_reg)
-      && magnitude(gap_13_reg) <= magnitude(gap_23_reg);
-  wire agree_12 = !agree_13 && magnitude(gap_12_reg) <= magnitude(gap_23_reg);
+  wire [15:0] gap_12_size = magnitude(gap_12_reg);
+  wire [15:0] gap_13_size = magnitude(gap_13_reg);
+  wire [15:0] gap_23_size = magnitude(gap_23_reg);
+  wire agree_13 = (gap_13_size <= gap_12_size) && (gap_13_size <= gap_23_size);
+  wire agree_12 = !agree_13 && (gap_12_size <= gap_23_size);
   wire [UNWRAP_W-1:0] gap_13_half = {{(UNWRAP_W - 15) {gap_13_reg[15]}}, gap_13_reg[15:1]};
   wire [UNWRAP_W-1:0] gap_12_half = {{(UNWRAP_W - 15) {gap_12_reg[15]}}, gap_12_reg[15:1]};
   wire [UNWRAP_W-1:0] gap_23_half = {{(UNWRAP_W - 15) {gap_23_reg[15]}}, gap_23_reg[15:1]};
@@ -499,10 +501,10 @@ module ool_tracking_halfband #(
   always @(posedge clk) begin
     outer_reg      <= {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[1][UNWRAP_W-1]}}, unwrapped_reg[1]}
         + {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[3][UNWRAP_W-1]}}, unwrapped_reg[3]};
-    inner_reg      <= {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[2][UNWRAP_W-1]}}, unwrapped_reg[2]} << 2;
-    triple_reg     <= (outer_reg << 1) + outer_reg;
+    inner_reg <= {{(SLOPE_W - UNWRAP_W) {unwrapped_reg[2][UNWRAP_W-1]}}, unwrapped_reg[2]} << 2;
+    triple_reg <= (outer_reg << 1) + outer_reg;
     inner_hold_reg <= inner_reg;
-    slope_reg      <= triple_reg + inner_hold_reg;
+    slope_reg <= triple_reg + inner_hold_reg;
   end
 
   // Round to 2^-12 turn and saturate. Three differences of half a turn fit
