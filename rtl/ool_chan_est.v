@@ -6,7 +6,6 @@ module ool_chan_est #(
 ) (
     clk,
     rst,
-    mode,
     guard,
     force_interp_en,
     force_interp,
@@ -49,17 +48,16 @@ module ool_chan_est #(
     m_cp_upper_q,
     m_cp_lower_i,
     m_cp_lower_q,
+    m_cp_top_i,
+    m_cp_top_q,
+    m_cp_bottom_i,
+    m_cp_bottom_q,
     m_cp_drift,
     m_tps_valid,
     m_tps_branch,
     m_tps_symbol,
     m_tps_sum_i,
     m_tps_sum_q,
-    m_sp_valid,
-    m_sp_branch,
-    m_sp_symbol,
-    m_sp_sum_i,
-    m_sp_sum_q,
     routed_valid,
     routed_symbol,
     s_pass_valid,
@@ -120,7 +118,6 @@ module ool_chan_est #(
 
   input wire clk;
   input wire rst;
-  input wire mode;
   // The pass takes its guard from symbol m's metadata
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [1:0] guard;
@@ -166,17 +163,16 @@ module ool_chan_est #(
   output wire [ACC_W-1:0] m_cp_upper_q;
   output wire [ACC_W-1:0] m_cp_lower_i;
   output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [ACC_W-1:0] m_cp_top_i;
+  output wire [ACC_W-1:0] m_cp_top_q;
+  output wire [ACC_W-1:0] m_cp_bottom_i;
+  output wire [ACC_W-1:0] m_cp_bottom_q;
   output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
   output wire [SYM_W-1:0] m_tps_symbol;
   output wire [ACC_W-1:0] m_tps_sum_i;
   output wire [ACC_W-1:0] m_tps_sum_q;
-  output wire m_sp_valid;
-  output wire [BRANCH_W-1:0] m_sp_branch;
-  output wire [SYM_W-1:0] m_sp_symbol;
-  output wire [ACC_W-1:0] m_sp_sum_i;
-  output wire [ACC_W-1:0] m_sp_sum_q;
   output wire routed_valid;
   output wire [SYM_W-1:0] routed_symbol;
   input wire s_pass_valid;
@@ -220,7 +216,6 @@ module ool_chan_est #(
   wire [COLUMN_W-1:0] pilot_column;
   wire [CELL_W-1:0] pilot_i;
   wire [CELL_W-1:0] pilot_q;
-  wire [BRANCH_W-1:0] routed_branch;
 
   ool_cell_router #(
       .NUM_BRANCHES(NB)
@@ -262,6 +257,10 @@ module ool_chan_est #(
       .m_cp_upper_q    (m_cp_upper_q),
       .m_cp_lower_i    (m_cp_lower_i),
       .m_cp_lower_q    (m_cp_lower_q),
+      .m_cp_top_i      (m_cp_top_i),
+      .m_cp_top_q      (m_cp_top_q),
+      .m_cp_bottom_i   (m_cp_bottom_i),
+      .m_cp_bottom_q   (m_cp_bottom_q),
       .m_cp_drift      (m_cp_drift),
       .m_tps_valid     (m_tps_valid),
       .m_tps_branch    (m_tps_branch),
@@ -269,7 +268,6 @@ module ool_chan_est #(
       .m_tps_sum_i     (m_tps_sum_i),
       .m_tps_sum_q     (m_tps_sum_q),
       .routed_valid    (routed_valid),
-      .routed_branch   (routed_branch),
       .routed_symbol   (routed_symbol)
   );
 
@@ -368,27 +366,17 @@ module ool_chan_est #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_history (
       .clk         (clk),
-      .rst         (rst),
-      .mode        (mode),
       .s_wr_valid  (pilot_valid),
       .s_wr_branch (pilot_branch),
       .s_wr_slot   (pilot_slot),
       .s_wr_column (pilot_column),
       .s_wr_i      (pilot_i),
       .s_wr_q      (pilot_q),
-      .scan_start  (routed_valid),
-      .scan_branch (routed_branch),
-      .scan_symbol (routed_symbol),
       .fetch_valid (fetch_request),
       .fetch_branch(issue_branch),
       .fetch_column(issue_column),
       .fetch_hold  (fetch_hold),
-      .fetch_data  (fetch_data),
-      .m_sp_valid  (m_sp_valid),
-      .m_sp_branch (m_sp_branch),
-      .m_sp_symbol (m_sp_symbol),
-      .m_sp_sum_i  (m_sp_sum_i),
-      .m_sp_sum_q  (m_sp_sum_q)
+      .fetch_data  (fetch_data)
   );
 
   // Issue stage: the node words and the carrier map answer one cycle later
