@@ -188,7 +188,9 @@ Memories
 --------
 
 Every memory sits behind the RAM wrappers in rtl/lib. Arrays over 4,096 bits
-map to ASAP7 fakeram macros, smaller ones are flops.
+map to ASAP7 fakeram macros, smaller ones are flops. The acquisition's copy of
+the continual-pilot list (256 x 13) takes a macro although it is smaller,
+because in flops it would take about three times the macro's area.
 
 ================== ============================ ======================================
 Memory             Size (full build)            Access

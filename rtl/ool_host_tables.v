@@ -441,9 +441,12 @@ module ool_host_tables #(
     end
   end
 
+  // Take a macro although the array is small, because in flops it would be
+  // about three times the macro's area.
   ool_ram_sp #(
-      .DEPTH(LIST_WORDS),
-      .WIDTH(CARRIER_W)
+      .DEPTH        (LIST_WORDS),
+      .WIDTH        (CARRIER_W),
+      .FLOP_MAX_BITS(0)
   ) u_search (
       .clk  (clk),
       .en   (1'b1),
@@ -453,7 +456,27 @@ module ool_host_tables #(
       .rdata(search_rdata)
   );
 
-  assign cp_rd_carrier = (loaded_reg & search_valid_reg) ? search_rdata : {CARRIER_W{1'b0}};
+  // Hold the last word read, because the macro's output is undefined after a
+  // write cycle
+  reg search_read_reg;
+  reg [CARRIER_W-1:0] search_hold_reg;
+  wire [CARRIER_W-1:0] search_word_out = search_read_reg ? search_rdata : search_hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      search_read_reg <= 1'b0;
+    end else begin
+      search_read_reg <= !active_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (search_read_reg) begin
+      search_hold_reg <= search_rdata;
+    end
+  end
+
+  assign cp_rd_carrier = (loaded_reg & search_valid_reg) ? search_word_out : {CARRIER_W{1'b0}};
 
   // Active lists and FIR sets. The fill and the copy write them, the filter's
   // tap load reads them and the map builder waits for both.

@@ -3,7 +3,8 @@
 module ool_ram_sp #(
     parameter DEPTH = 256,
     parameter WIDTH = 32,
-    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter FLOP_MAX_BITS = 4096
 ) (
     input  wire                  clk,
     input  wire                  en,
@@ -13,8 +14,7 @@ module ool_ram_sp #(
     output wire [     WIDTH-1:0] rdata
 );
 
-  // Arrays up to this size are built from flops
-  localparam FLOP_MAX_BITS = 4096;
+  // Arrays up to FLOP_MAX_BITS are built from flops
   localparam USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
 
   // Macro choice: 2048x39 for deep arrays, 256x32 otherwise
