@@ -4,9 +4,13 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later by a reader of the plan (rows PR-n).
 Rows PR-7 to PR-10 were found later against the reference model and the tests.
-Two changes to the architecture were reviewed the same way, each by a reviewer
+Later changes to the architecture were reviewed the same way, each by a reviewer
 who had only the requirements and the changed plan: the clock-offset lags of the
-guard correlator (rows AR-n) and the half-band clock detector (rows CR-n).
+guard correlator (rows AR-n), the half-band and quarter clock detectors (rows
+CR-n), the first-path lead that acquisition gives the window loop (rows WL-n),
+the folded resampler (rows FR-n) and the capture's impulse and overload rules
+(rows IS-3 and later). Rows IS-1 and IS-2 were found by the tests before that
+review.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -113,11 +117,11 @@ PR-10    medium   A readmitted branch started with the default The noise estimat
                   dB it outweighed the others about 30 times   admission build the branch's own estimate    r+1, VALID from r+4), dropout
                   and that symbol's combined MER fell from 13  and weight.
                   to -0.5 dB in the reference model.
-CR-1     high     8K at +150 ppm on a fading two-path channel  Not fixed. A continual-pilot detector of     tracking_fading_8k (fails, listed)
-                  (80 Hz). The drift of 1.54 samples per       four quarter sums (range 2.24 samples per
-                  symbol lies beyond the half-band detector's  symbol) would cover the 8K range. Listed in
-                  range of 1.11, and the scattered-pilot       the known issues.
-                  pull-in compares symbols 4.48 ms apart,
+CR-1     high     8K at +150 ppm on a fading two-path channel  An 8K detector of four quarter sums of the   tracking_fading_8k (8K at +150 and
+                  (80 Hz). The drift of 1.54 samples per       continual-pilot products (range 2.29 samples -200 ppm), acquire_8k,
+                  symbol lies beyond the half-band detector's  per symbol) pulls the clock in from the      acquire_8k_neg
+                  range of 1.11, and the scattered-pilot       first tracked symbol. The scattered-pilot
+                  pull-in compares symbols 4.48 ms apart,      detector is removed.
                   where the channel correlation is 0.08. The
                   loop never settles.
 CR-2     high     8K, static channel, 10 to 12 dB. The         The hand-over now takes two drift values in  mer_8k_4b (hands over after two
@@ -138,7 +142,8 @@ CR-4     medium   With no branch selected (a master held by    With no selected 
                   about 4,150 symbols.
 CR-5     low      The requirements name a sample-clock loop    Recorded as a deviation with its reason in   tracking (2K fading case)
                   from the scattered-pilot phase slope. In 2K  the control unit note: the slope fails on
-                  the slope is no longer used.                 the requirements' own fading case.
+                  the slope is no longer used.                 the requirements' own fading case. See CR-8
+                                                               for 8K.
 CR-6     low      Cold acquisition in 2K at +150 ppm settles   No change. Measured margin: first cells at   acquire_cold (seeds 1 to 10)
                   the loop about 12 symbols after tracking     26.1 symbols at seed 11, and every seed from
                   starts, which leaves little margin on the    1 to 10 is listed in the test plan.
@@ -175,4 +180,53 @@ AR-6     low      Lags N +/- 1 and the boundary between N +/-  Two tests at +/-6
                   1 and N +/- 2 were never tested, so a fault  that require the integer search to pass at   acq_8k_g16_b2_lag_edge
                   confined to them would pass.                 its first attempt. The far-carrier move also
                                                                applies at N +/- 1.
+CR-7     high     8K at +150 to +200 ppm, residual drift 1.5   A symbol gives no carrier update while its   tracking_realistic_cp (+150 and -200
+                  to 2.05 samples per symbol. The              residual drift is above half a sample, while ppm, carrier loops within 0.00004
+                  continual-pilot sum loses coherence across   its drift is out of range, and for the first carrier)
+                  the band, so the carrier angle is wrong by   closed symbol. Below that the angle is
+                  0.39 to 0.44 turn, where a linear correction corrected at the table's mean carrier.
+                  at the table's mean carrier removes only
+                  0.03 to 0.045 turn.
+CR-8     medium   With the quarter detector in 8K and the      Recorded as a deviation with its reason in   tracking (2K fading case),
+                  half-band detector in 2K no clock path uses  the control unit note. The unused            tracking_fading_8k, chan_est
+                  the scattered-pilot phase slope that the     scattered-pilot sums are removed from the
+                  requirements name.                           channel estimator.
+CR-9     low      The plan called 2K unchanged, but the        Claim dropped and the 2K tests run again.    acquire_cold (seeds 1, 2 and 11),
+                  carrier-angle correction also applies in 2K                                               dropout with SEED=3
+                  (3.9 degrees on every carrier during a +150
+                  ppm pull-in).
+CR-10    low      8K at +200 ppm, 10 dB, one branch, Rayleigh  The two closest quarter differences are kept tracking (first quarter measurement
+                  fading. About 1.8 % of quarter differences   and the third is brought within half a turn  at 210 ppm with the top quarter
+                  wrap on a symbol, and one wrap moves the     of their centre.                             turned -0.04 turn)
+                  drift estimate by 1.4 to 1.9 samples.
+WL-1     high     2K, guard 1/4, static echo at 0 dB and 0.9   The lead comes only from the declared run's  echo_guard_edge_0db, tracking (first
+                  G. The correlation peak hops between the     last two peaks, which lie on det_start's     path ahead of a stronger echo, and
+                  paths, so leads taken from later peaks mix   path, and is never updated. A check of the   the pair reversed)
+                  and pull the window onto the echo's alias at early range against taps seen late is not
+                  -238.                                        built.
+WL-2     high     Echo 6 dB above the first path at 0.9 G. The Not fixed. A two-threshold extrapolation was echo_guard_edge_6db (fails, listed)
+                  leading edge reads (G/8)(V/p1 - 1), about    evaluated in the model and was noisier than
+                  200 samples late, beyond the margin of       one edge. The limit (about 5 dB at 0.9 G and
+                  9G/32, and the window stays on the echo.     4.4 dB at 0.5 G) is stated in the
+                                                               acquisition and control unit notes.
+WL-3     medium   The first released peak of a run has no      No fault in the design: such a peak has a    acq (lead check in every case)
+                  earlier peak to set its threshold, which     rise of 0 and a lead of 0, and the
+                  could give a lead of L.                      declaration uses the run's later peaks.
+                                                               Stated in the acquisition unit note.
+FR-1     low      Four branches with back-to-back beats from   Each Horner token carries its own terms of   resampler_8m, resampler_9m14,
+                  the queue and a Farrow output on every beat. both rails through its three steps.          resampler_10m, resampler_burst
+                  With one set of term sums per rail, the next
+                  slot reloads them while the Horner steps of
+                  the previous branch still read them.
+IS-1     high     A 20 us clipping burst across a symbol       Bursts up to 512 samples are blanked whole   impulse_straddle, capture
+                  boundary fired the fast attack, cut the gain with 8 samples on each side of every         (407-sample burst), impulse
+                  by 16 codes in mid-burst, and left the rest  detection and never move the gain. Only an
+                  of the burst undetected and in the power     overload takes attack steps.
+                  mean, so the second symbol was unflagged at
+                  2.7 dB.
+IS-2     medium   At a fade's return every clipped sample was  Lasting clipping is classed as an overload   capture (four 30 dB fades at 80 Hz),
+                  blanked as an impulse, so the overload step  and attacked whether or not it was blanked.  doppler_fading (AGC part)
+                  never fired and the gain stayed high.        The gain rises at most one code in four
+                                                               windows outside TRACK, and sparse clipping
+                                                               asks for a step down.
 ======== ======== ============================================ ============================================ ====================================
