@@ -112,102 +112,139 @@ until its VALID bit is clear.
 Tests
 -----
 
-================ ================================== ===================== ======================================
-Test             What it shows                      Covers                Pass criterion
-================ ================================== ===================== ======================================
-apb_regs         Reset values, read and write of    Register access,      Every read as specified, PSLVERR
-                 every plain RW register, counters  DR-3                  exactly where specified, one wait
-                 cleared by a write, PSLVERR on                           state per access, LOSS raised and
-                 unmapped and read-only addresses,                        cleared by W1C, PREADY low across a
-                 PSTRB on a register and on tables,                       core reset
-                 table read-back, COMMIT in IDLE,
-                 GO refused with a bad SP_CFG, a
-                 sample break in ACQUIRE, ABORT,
-                 an access across a core reset
-acquire_cold     One branch, 2K guard 1/4, mode     Target 4              First cell without ERASURE within 30
-                 unknown, +250 kHz, +150 ppm,                             symbols of the signal start, LOCK in
-                 10 dB AWGN                                               HISTORY, no LOSS, MER above 4 dB
-                                                                          (the model reaches 8 dB)
-mer_2k           One branch, 2K guard 1/4, static   Target 1, TPS         MER no more than 0.3 dB below the
-                 two-path at 25 dB, 10 symbols                            model, every TPS decision of the
-                 after two skipped                                        measured symbols equal to the bit
-                                                                          sent
-mer_8k           As mer_2k in 8K guard 1/8, 20      Target 1, TPS         As mer_2k
-                 symbols
-mer_8k_4b        Four branches, 8K guard 1/8,       Target 1, TPS         Combined MER no more than 0.3 dB
-                 static two-path at 25 dB, 20                             below the model's combined MER, TPS
-                 symbols after two skipped                                as in mer_2k
-mrc_gain         Four branches, 2K guard 1/4, AWGN  Target 2, ABORT       Four-branch MER within 0.5 dB of the
-                 at 15 dB on each with independent                        one-branch MER plus 10·log10(4), LOCK
-                 noise. Branch 0 alone, ABORT, then                       and no LOSS in each run
-                 the case replayed with all four,
-                 10 symbols after two skipped each
-reset_core       Core reset while locked and        Clocks and resets,    Registers at reset values, no beat
-                 streaming                                                while IDLE, relock after a new
-                                                                          bring-up
-reset_adc        ADC reset while locked and         Clocks and resets,    LOSS interrupt, history LOCK, LOSS,
-                 streaming, samples continue        DR-5, DR-7, PR-6      DRAIN_DONE, LOCK, two output
-                 through and after it                                     segments with the index going up,
-                                                                          tuner_gain at 96 in reset
-reset_casc       Cascade receive reset while        Clocks and resets,    Output unbroken, no LOSS, cascade
-                 locked, then a COMMIT while        table banks           counters at zero, COMMIT_PENDING set
-                 LOCKED                                                   and a table write refused until the
-                                                                          symbol boundary
-random_init      Bring-up from a random start       Control state reset   Lock and three clean symbols
-                 state of every flop
-out_overflow     Sink starved until OUT_OVERFLOW    Flow control, DR-10   Cells lost only on OVERFLOW symbols,
-                 (at most two symbols), then ready                        counters 8 and 14 equal to what the
-                 on 1 cycle in 16                                         sink saw, OUT_OVERFLOW raised, no loss
-                                                                          from two symbols after recovery
-dropout          Four branches, 2K guard 1/4,       Target 3, DR-11, PR-8 Branch excluded from the first or
-                 two-path fading at 80 Hz, 12 dB,                         second dead symbol, readmitted within
-                 +250 kHz, +150 ppm, branch 1 zero                        eight symbols of its return, no
-                 for symbols 26 to 35 (the                                missing or repeated cell, no LOSS,
-                 requirements' command case, make                         combined MER over 24 symbols after two
-                 test TEST=dropout SEED=3)                                skipped no more than 1.0 dB below the
-                                                                          fixed-point model's own run
-acquire_8k       One branch, 8K guard 1/32, mode    Target 4 in 8K,       STATUS mode and guard right and DETECT
-                 unknown, +280 kHz, +200 ppm, 10 dB integer offset at its = +251 when the first cells leave,
-                 AWGN                               search limit, DR-2    LOCK, no LOSS, MER above 4 dB
-acquire_8k_neg   Four branches, 8K guard 1/4, -280  As acquire_8k         As acquire_8k, with DETECT = -251
-                 kHz, -200 ppm, 10 dB AWGN
-branch_dies      Four branches, 2K, static two-path Branch dying          Excluded from symbol 28 or 29, symbol
-                 at 15 dB, branch 2 zero from       mid-symbol            28 complete, no LOSS
-                 symbol 28.5 on
-mode_switch      One branch, 8K guard 1/8 switching Switch from 8K to 2K  MODE_CHANGE and one LOSS, no 8K cell
-                 to 2K at symbol 34                                       after DRAIN_DONE, first 2K cells
-                                                                          within 30 2K symbols of the restart,
-                                                                          2K MER above 10 dB
-echo_guard_edge  One branch, 2K guard 1/4, static   Echo at the guard     No symbol missing or repeated, no
-                 echo 3 dB above the first path at  edge moving the       LOSS, MER within 1.5 dB of the settled
-                 0.9 G                              window                MER from the ceil(8 d / G) + 8-th
-                                                                          symbol sent
-impulse          One branch, 8K guard 1/8, 20 dB, 1 Impulse blanking,     IMPULSE interrupt, IMPULSE exactly on
-                 us clipping bursts every 10 ms     DR-8, PR-3            symbols whose window holds a burst, no
-                 while locked                                             erasure, MER loss within the stated
-                                                                          bound, no gain step within 1,000 ADC
-                                                                          samples of a burst
-impulse_straddle One branch, 2K guard 1/32, one 20  Impulse across a      Both symbols complete and flagged
-                 us burst across a symbol boundary  symbol boundary       IMPULSE
-doppler_static   One branch, 2K guard 1/8, static   Interpolation choice  Linear on every symbol, DOPPLER_EST
-                 two-path, 25 dB                                          within its stated tolerance of the
-                                                                          truth
-doppler_fading   Two branches, 8K guard 1/8,        Interpolation choice  Four-pilot on every symbol,
-                 two-path at 80 Hz, 25 dB, then the                       DOPPLER_EST within tolerance,
-                 same case with linear forced                             four-pilot MER gain no more than 1 dB
-                                                                          below the model's, no LOSS
-firmware         Four branches, 2K guard 1/8, 20    Status registers,     Per-branch MER within its stated
-                 dB, +150 kHz, +100 ppm, the        lock history, TPS     tolerance, carrier offset within 0.02
-                 requirements' bring-up order       FIFO                  carrier spacings, clock offset within
-                                                                          5 ppm, LOCK carries the first symbol
-                                                                          sent, every TPS bit of a frame right
-secded           One branch, 2K, three single and   SECDED                COUNT9 = 3, COUNT10 = 2, SECDED
-                 two double bit flips in delay-line                       interrupt, exactly the double-error
-                 words                                                    cells erased with CSI 0
-mrc_unequal      Four branches at 20, 14, 8 and 2   Unequal-SNR           Combined MER within 0.5 dB of the
-                 dB, 2K guard 1/8, AWGN             combining, noise      model's ideal MRC, every BRANCHn_MER
-                                                    estimate              within its stated tolerance
-================ ================================== ===================== ======================================
+==================== ================================== ===================== ======================================
+Test                 What it shows                      Covers                Pass criterion
+==================== ================================== ===================== ======================================
+apb_regs             Reset values, read and write of    Register access,      Every read as specified, PSLVERR
+                     every plain RW register, counters  DR-3                  exactly where specified, one wait
+                     cleared by a write, PSLVERR on                           state per access, LOSS raised and
+                     unmapped and read-only addresses,                        cleared by W1C, PREADY low across a
+                     PSTRB on a register and on                               core reset
+                     tables, table read-back, COMMIT
+                     in IDLE, GO refused with a bad
+                     SP_CFG, a sample break in
+                     ACQUIRE, ABORT, an access across
+                     a core reset
+acquire_cold         One branch, 2K guard 1/4, mode     Target 4              First cell without ERASURE within 30
+                     unknown, +250 kHz, +150 ppm, 10                          symbols of the signal start, LOCK in
+                     dB AWGN                                                  HISTORY, no LOSS, MER above 4 dB (the
+                                                                              model reaches 8 dB)
+mer_2k               One branch, 2K guard 1/4, static   Target 1, TPS         MER no more than 0.3 dB below the
+                     two-path at 25 dB, 10 symbols                            model, every TPS decision of the
+                     after two skipped                                        measured symbols equal to the bit
+                                                                              sent
+mer_8k               As mer_2k in 8K guard 1/8, 20      Target 1, TPS         As mer_2k
+                     symbols
+mer_8k_4b            Four branches, 8K guard 1/8,       Target 1, TPS         Combined MER no more than 0.3 dB
+                     static two-path at 25 dB, 20                             below the model's combined MER, TPS
+                     symbols after two skipped                                as in mer_2k
+mrc_gain             Four branches, 2K guard 1/4, AWGN  Target 2, ABORT       Four-branch MER within 0.5 dB of the
+                     at 15 dB on each with independent                        one-branch MER plus 10·log10(4), LOCK
+                     noise. Branch 0 alone, ABORT,                            and no LOSS in each run
+                     then the case replayed with all
+                     four, 10 symbols after two
+                     skipped each
+reset_core           Core reset while locked and        Clocks and resets,    Registers at reset values, no beat
+                     streaming                                                while IDLE, relock after a new
+                                                                              bring-up
+reset_adc            ADC reset while locked and         Clocks and resets,    LOSS interrupt, history LOCK, LOSS,
+                     streaming, samples continue        DR-5, DR-7, PR-6      DRAIN_DONE, LOCK, two output segments
+                     through and after it                                     with the index going up, tuner_gain
+                                                                              at 96 in reset
+reset_casc           Cascade receive reset while        Clocks and resets,    Output unbroken, no LOSS, cascade
+                     locked, then a COMMIT while        table banks           counters at zero, COMMIT_PENDING set
+                     LOCKED                                                   and a table write refused until the
+                                                                              symbol boundary
+random_init          Bring-up from a random start       Control state reset   Lock and three clean symbols
+                     state of every flop
+out_overflow         Sink starved until OUT_OVERFLOW    Flow control, DR-10   Cells lost only on OVERFLOW symbols,
+                     (at most two symbols), then ready                        counters 8 and 14 equal to what the
+                     on 1 cycle in 16                                         sink saw, OUT_OVERFLOW raised, no
+                                                                              loss from two symbols after recovery
+dropout              Four branches, 2K guard 1/4,       Target 3, DR-11,      Branch excluded from the first or
+                     two-path fading at 80 Hz, 12 dB,   PR-8                  second dead symbol, readmitted within
+                     +250 kHz, +150 ppm, branch 1 zero                        eight symbols of its return, no
+                     for symbols 26 to 35 (the                                missing or repeated cell, no LOSS,
+                     requirements' command case, make                         combined MER over 24 symbols after
+                     test TEST=dropout SEED=3)                                two skipped no more than 1.0 dB below
+                                                                              the fixed-point model's own run
+acquire_8k           One branch, 8K guard 1/32, mode    Target 4 in 8K,       STATUS mode and guard right and
+                     unknown, +280 kHz, +200 ppm, 10    integer offset at     DETECT = +251 when the first cells
+                     dB AWGN                            its search limit,     leave, LOCK, no LOSS, MER above 4 dB
+                                                        DR-2
+acquire_8k_neg       Four branches, 8K guard 1/4, -280  As acquire_8k         As acquire_8k, with DETECT = -251
+                     kHz, -200 ppm, 10 dB AWGN
+branch_dies          Four branches, 2K, static          Branch dying          Excluded from symbol 28 or 29, symbol
+                     two-path at 15 dB, branch 2 zero   mid-symbol            28 complete, no LOSS
+                     from symbol 28.5 on
+mode_switch          One branch, 8K guard 1/8           Switch from 8K to 2K  MODE_CHANGE and one LOSS, no 8K cell
+                     switching to 2K at symbol 34                             after DRAIN_DONE, first 2K cells
+                                                                              within 30 2K symbols of the restart,
+                                                                              2K MER above 10 dB
+echo_guard_edge      One branch, 2K guard 1/4, static   Echo at the guard     No symbol missing or repeated, no
+                     echo 3 dB above the first path at  edge moving the       LOSS, MER within 1.5 dB of the
+                     0.9 G                              window                settled MER from the ceil(8 d / G) +
+                                                                              8-th symbol sent
+impulse              One branch, 8K guard 1/8, 20 dB,   Impulse blanking,     IMPULSE interrupt, IMPULSE exactly on
+                     1 us clipping bursts every 10 ms   DR-8, PR-3            symbols whose window holds a burst,
+                     while locked                                             no erasure, MER loss within the
+                                                                              stated bound, no gain step within
+                                                                              1,000 ADC samples of a burst
+impulse_straddle     One branch, 2K guard 1/32, one 20  Impulse across a      Both symbols complete and flagged
+                     us burst across a symbol boundary  symbol boundary       IMPULSE
+doppler_static       One branch, 2K guard 1/8, static   Interpolation choice  Linear on every symbol, DOPPLER_EST
+                     two-path, 25 dB                                          within its stated tolerance of the
+                                                                              truth
+doppler_fading       Two branches, 8K guard 1/8,        Interpolation choice  Four-pilot on every symbol,
+                     two-path at 80 Hz, 25 dB, then                           DOPPLER_EST within tolerance,
+                     the same case with linear forced                         four-pilot MER gain no more than 1 dB
+                                                                              below the model's, no LOSS
+firmware             Four branches, 2K guard 1/8, 20    Status registers,     Per-branch MER within its stated
+                     dB, +150 kHz, +100 ppm, the        lock history, TPS     tolerance, carrier offset within 0.02
+                     requirements' bring-up order       FIFO                  carrier spacings, clock offset within
+                                                                              5 ppm, LOCK carries the first symbol
+                                                                              sent, every TPS bit of a frame right
+secded               One branch, 2K, three single and   SECDED                COUNT9 = 3, COUNT10 = 2, SECDED
+                     two double bit flips in                                  interrupt, exactly the double-error
+                     delay-line words                                         cells erased with CSI 0
+mrc_unequal          Four branches at 20, 14, 8 and 2   Unequal-SNR           Combined MER within 0.5 dB of the
+                     dB, 2K guard 1/8, AWGN             combining, noise      model's ideal MRC, every BRANCHn_MER
+                                                        estimate              within its stated tolerance
+echo_guard_edge_0db  One branch, 2K guard 1/4, static   Echo at the guard     As echo_guard_edge
+                     echo at 0 dB and 0.9 G             edge with a flat
+                                                        correlation top,
+                                                        WL-1
+echo_guard_edge_6db  One branch, 2K guard 1/4, static   Stronger echo beyond  As echo_guard_edge, and a settled MER
+                     echo 6 dB above the first path at  the lead's margin,    of at least 15 dB
+                     0.9 G                              WL-2
+secded_multi         Four branches, 2K guard 1/4, AWGN  SECDED, erasure       COUNT9 = 1, COUNT10 = 7, SECDED
+                     20 dB: a single error and three    beside valid          interrupt, a one-branch double error
+                     double errors in one branch's      branches              leaves its cell unerased and near the
+                     word, then double errors in every                        cell sent with CSI 0.60 to 0.90 of
+                     branch's word of one carrier                             the mean in exactly one symbol, only
+                                                                              the cell that every branch lost is
+                                                                              erased
+table_commit         One branch, 2K guard 1/4: every    Table banks           Every symbol on one set (gain 1 or
+                     FIR set at 3/4 of its taps                               4/3), one switch each way on a symbol
+                     committed while LOCKED, then the                         that starts to leave after the COMMIT
+                     built-in sets again                                      and within one period of the
+                                                                              boundary, no cell lost
+tps_overflow         One branch, 2K guard 1/32, TPS     TPS FIFO              TPS_OVERFLOW, TPS_LEVEL 64, the held
+                     FIFO left unread while LOCKED                            entries consecutive and right,
+                                                                              COUNT13 equal to the symbols missing
+                                                                              before the next entry kept
+soak_random          Three 2K runs drawn from the seed  Invariants, target    First valid cells within 30 symbols,
+                     (guard, channel, SNR per branch,   4, flow control,      mode and guard right, no OVERFLOW or
+                     BRANCH_EN, offsets, sink rate),    branches valid per    erasure, no LOSS, CSI steps by the
+                     one enabled branch zeroed for      symbol                dead branch's share exactly at its
+                     symbols 28 to 30, ABORT between                          EXCLUDED and READMITTED symbols, mean
+                     runs                                                     CSI within 0.5 dB of the enabled
+                                                                              BRANCHn_MER sum, MER at most 1 dB
+                                                                              below the model's ideal MRC
+soak_pinned          Two fixed soak runs, the second    Noise estimate after  As soak_random
+                     (guard 1/4, BRANCH_EN = 1001)      ABORT and GO
+                     after ABORT and GO
+==================== ================================== ===================== ======================================
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
@@ -352,11 +389,7 @@ Not yet tested
 
 * A write to IRQ_STATUS or a counter in the same cycle as its event, at the top
   level (host_regs covers it at the unit).
-* TPS FIFO overflow and forced modes at the top level (tps and acq_2k_forced
-  cover them at the unit).
-* An erased contribution of one branch among several: secded flips words of a
-  one-branch run, and an erased contribution beside valid ones sets no ERASURE
-  flag.
+* Forced modes at the top level (acq_2k_forced covers them at the unit).
 * The cascade port timing windows, which the link model samples exactly half
   way between forwarded edges, and two chips on separate ADC clocks.
 * Seeds other than 1 for the 8K tests and the two-chip tests, except
@@ -368,11 +401,21 @@ Unit tests also cover the following: the guard correlator's five 8K lags at
 -200, 0 and +200 ppm and at the lag boundaries (acq), the MER estimate against
 truth for every guard's set, static and at 20 Hz (chan_est_g32, chan_est_g16,
 chan_est_g4, the faded variants and chan_est_g4_snr2), readmission from passing
-nodes (chan_est, supervisor), the AGC overload step (capture), the drain pass
+nodes (chan_est, supervisor), the AGC overload attacks, a 20 us noise burst
+blanked whole with the reference unmoved, a loss over a noise floor, sparse
+clipping while tracking and four 30 dB fades at 80 Hz (capture), the drain pass
 timeout and a lock held by the cascade alone (supervisor), the 2K clock loop on
-a fading two-path channel and the restart input (tracking), the drift sign of
+a fading two-path channel, the restart input, the first 8K quarter
+measurements at +/-200 ppm and at 210 ppm with one quarter turned, and no
+carrier update from the first closed symbol (tracking), the 8K quarter
+detector on 80 Hz fading at +150 and -200 ppm (tracking_fading_8k), the
+carrier loops during an 8K pull-in (tracking_realistic_cp), a first path ahead
+of a stronger echo and the pair reversed (tracking), the beat queue when a full
+bridge FIFO drains at one beat every eight cycles (resampler_burst), the drift sign of
 the cell router (router_drift), the FFT's SQNR over the AGC range (fft_sweep),
 the cascade offset learned from a symbol completed before its pass, resends
 after use, expired candidates and slave pacing under a burst (cascade,
-cascade_loop), COUNT16 and DOPPLER_EST (host_regs) and list writes during the
-list copy (host_tables).
+cascade_loop), COUNT16 and DOPPLER_EST (host_regs) list writes during the
+list copy, and FIR and list accesses and a GO during the fill of the built-in
+FIR sets after reset (host_tables), and filter tap loads abandoned and repeated
+when the active sets change (chan_est_fir_busy).
