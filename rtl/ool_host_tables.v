@@ -207,12 +207,11 @@ module ool_host_tables #(
     shadow_rdata[FIR_LSB-1:0]
   };
 
+  // Keep the setup read through reset. A write whose setup cycle is the last
+  // cycle of reset completes after it and merges into that word, so clearing
+  // this strobe in reset would merge into a stale word.
   always @(posedge clk) begin
-    if (rst) begin
-      apb_read_q_reg <= 1'b0;
-    end else begin
-      apb_read_q_reg <= apb_list_read;
-    end
+    apb_read_q_reg <= apb_list_read;
   end
 
   // A write completes at the address of its own setup cycle, so its place is

@@ -1760,6 +1760,63 @@ module tb_host;
     follow_control = 0;
   endtask
 
+  // host_reset_write
+  task automatic test_reset_write();
+    logic [15:0] address;
+    logic [12:0] entry;
+    int word;
+    for (int set = 0; set < FIR_SETS; set++) begin
+      word = set * FIR_TAPS;
+      address = (word < Cp2kSize) ? RegCp2k + 16'(4 * word) : RegCp8k + 16'(4 * (word - Cp2kSize));
+      entry = 13'h0A51 + 13'(set);
+      note($sformatf("list write to word %0d (FIR set %0d tap 0) set up in the last reset cycle",
+                     word, set));
+
+      // Leave another set's centre tap in the merge register
+      check_fir_read(RegFir + 16'(256 * ((set + 1) % FIR_SETS) + 4 * 24),
+                     FIR_DEFAULT[(((set + 1) % FIR_SETS)*FIR_TAPS+24)*FIR_COEF_W+:FIR_COEF_W],
+                     "centre tap before the reset");
+
+      // Drive the setup phase while reset is still asserted
+      @(negedge clk);
+      rst = 1'b1;
+      repeat (3) @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = address;
+      pwdata = {19'd0, entry};
+      pstrb = 4'hF;
+      @(negedge clk);
+      rst = 1'b0;
+      penable = 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      if (pready !== 1'b1 || pslverr !== 1'b0)
+        fail("list write set up in the last reset cycle did not complete after one wait state");
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      hist_queue.delete();
+      tps_queue.delete();
+
+      // Check the shadow word, then the active sets after COMMIT
+      idle(ListCopyCycles);
+      check_read(address, {19'd0, entry}, $sformatf("list entry of word %0d", word));
+      check_fir_read(RegFir + 16'(256 * set), FIR_DEFAULT[(set*FIR_TAPS)*FIR_COEF_W+:FIR_COEF_W],
+                     $sformatf("FIR[%0d][0] sharing the written word", set));
+      apb_write(RegCtrl, CtrlCommit);
+      idle(ListCopyCycles);
+      read_active_fir();
+      for (int tap = 0; tap < FIR_SETS * FIR_TAPS; tap++)
+        if (fir_table[tap*FIR_COEF_W+:FIR_COEF_W] !== FIR_DEFAULT[tap*FIR_COEF_W+:FIR_COEF_W])
+          fail($sformatf("active FIR[%0d][%0d] after COMMIT: 0x%04h, expected 0x%04h",
+                         tap / FIR_TAPS, tap % FIR_TAPS, fir_table[tap*FIR_COEF_W+:FIR_COEF_W],
+                         FIR_DEFAULT[tap*FIR_COEF_W+:FIR_COEF_W]));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "host_regs";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1786,6 +1843,7 @@ module tb_host;
       "host_tables": test_tables();
       "host_steps": test_steps();
       "host_cmap": test_cmap();
+      "host_reset_write": test_reset_write();
       default: fail({"unknown test ", test_name});
     endcase
 
