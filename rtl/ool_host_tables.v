@@ -197,9 +197,10 @@ module ool_host_tables #(
   reg [LIST_WORDS-1:0] copied_reg;
 
   // A shadow word the fill has not reached holds no tap yet, so its built-in tap
-  // stands in for the RAM's
+  // stands in for the RAM's. A read in reset counts as unfilled too, because
+  // after a one-cycle reset the fill state is still the one from before it.
   wire [7:0] read_word = read_place[7:0];
-  wire read_unfilled = fill_reg & ~copied_reg[read_word] & (read_word >= fill_index_reg) &
+  wire read_unfilled = (rst | (fill_reg & ~copied_reg[read_word] & (read_word >= fill_index_reg))) &
       (read_word <= LAST_FIR_WORD);
 
   wire [LIST_W-1:0] apb_read_word = {

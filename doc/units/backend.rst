@@ -248,10 +248,12 @@ u_search    256 x 13     Active CP list for acquisition (cp_rd_index)
 
 An APB access reads the shadow word in its setup cycle, so a read returns it
 at decode and a write merges its byte strobes into its own field and writes
-the whole word back in the completing cycle. GO and COMMIT start the copy, one
-word per cycle, which yields the shadow RAM to the APB. The counts switch when
-the copy ends, and the copy's end starts the map build (deferred or not, as the
-activation was). A table write that arrives before the copy has read its word
+the whole word back in the completing cycle. The setup read is kept even when
+the setup cycle is the last cycle of reset, because such a write completes
+after reset and must merge into its own word (host_reset_write). GO and
+COMMIT start the copy, one word per cycle, which yields the shadow RAM to the
+APB. The counts switch when the copy ends, and the copy's end starts the map
+build (deferred or not, as the activation was). A table write that arrives before the copy has read its word
 first copies the old word into the active RAMs and marks it, so that the copy
 skips it. Acquisition reads that meet a copy write return the previous word.
 

@@ -1765,12 +1765,19 @@ module tb_host;
     logic [15:0] address;
     logic [12:0] entry;
     int word;
-    for (int set = 0; set < FIR_SETS; set++) begin
+    int set;
+    int reset_cycles;
+    for (int round = 0; round < 2 * FIR_SETS; round++) begin
+      set = round % FIR_SETS;
+      reset_cycles = (round < FIR_SETS) ? 4 : 1;
       word = set * FIR_TAPS;
       address = (word < Cp2kSize) ? RegCp2k + 16'(4 * word) : RegCp8k + 16'(4 * (word - Cp2kSize));
       entry = 13'h0A51 + 13'(set);
-      note($sformatf("list write to word %0d (FIR set %0d tap 0) set up in the last reset cycle",
-                     word, set));
+      note($sformatf("list write to word %0d (FIR set %0d tap 0) set up in the last cycle of a %0d-cycle reset",
+                     word, set, reset_cycles));
+
+      // A host tap, which the reset must replace by the built-in one
+      if (reset_cycles == 1) apb_write(RegFir + 16'(256 * set), 32'h0000_1234);
 
       // Leave another set's centre tap in the merge register
       check_fir_read(RegFir + 16'(256 * ((set + 1) % FIR_SETS) + 4 * 24),
@@ -1780,7 +1787,7 @@ module tb_host;
       // Drive the setup phase while reset is still asserted
       @(negedge clk);
       rst = 1'b1;
-      repeat (3) @(negedge clk);
+      repeat (reset_cycles - 1) @(negedge clk);
       psel = 1'b1;
       penable = 1'b0;
       pwrite = 1'b1;
