@@ -293,6 +293,18 @@ module tb_chan_est;
     end
   end
 
+  // Check that every accepted pass starts with its guard's whole set in the filter
+  int passes_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst && pass_valid && pass_ready) begin
+      passes_checked <= passes_checked + 1;
+      if (dut.u_fir.taps !== fir_table[guard_code*FIR_TAPS*FIR_COEF_W+:FIR_TAPS*FIR_COEF_W])
+        fail($sformatf("pass %0d started without the taps of FIR set %0d", passes_checked,
+                       guard_code));
+    end
+  end
+
   // Metadata entry of symbol l
   task automatic write_meta(input integer l);
     reg [META_W-1:0] entry;
@@ -895,8 +907,10 @@ module tb_chan_est;
     $display("H against the same algorithm without rounding: %.2f dB", 10.0 * $log10
              (float_error_power / float_power));
     $display("model estimate against the true channel %.2f dB", model_error_db);
-    $display("FIR tap loads: %0d whole, %0d abandoned", tap_loads, tap_loads_abandoned);
+    $display("FIR tap loads: %0d whole, %0d abandoned, %0d passes checked against set %0d",
+             tap_loads, tap_loads_abandoned, passes_checked, guard_code);
     if (tap_loads == 0) fail("no FIR tap load");
+    if (passes_checked == 0) fail("no pass checked against its FIR set");
     if (fir_busy && tap_loads_abandoned == 0) fail("no tap load met a change of the active sets");
     if (truth_db > 0.0) begin
       $display("MER estimates within %.2f dB of the truth (limit %.2f dB)", max_truth_db, truth_db);
