@@ -173,12 +173,44 @@ module ool_interp #(
   integer index;
   integer branch;
 
+  // Register the four nodes' metadata, so the table selects and the offset
+  // differences fall in separate cycles
+  reg plan_read_reg;
+  reg [1:0] plan_read_phase_reg;
+  reg [1:0] plan_read_back_reg;
+  reg [OFFSET_W-1:0] plan_read_now_reg;
+  reg [1:0] plan_read_slot_reg[0:NODES-1];
+  reg [OFFSET_W-1:0] plan_read_offset_reg[0:NODES-1];
+  reg [NODES-1:0] plan_read_live_reg;
+  reg [MAX_BRANCHES-1:0] plan_read_nodes_reg[0:NODES-1];
+
   always @(posedge clk) begin
-    if (plan_busy_reg) begin
+    if (rst) begin
+      plan_read_reg <= 1'b0;
+    end else begin
+      plan_read_reg <= plan_busy_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    plan_read_phase_reg <= plan_phase_reg;
+    plan_read_back_reg  <= plan_back;
+    plan_read_now_reg   <= offset_now;
+    plan_read_live_reg  <= plan_live;
+    for (index = 0; index < NODES; index = index + 1) begin
+      plan_read_slot_reg[index]   <= plan_symbol[index][3:2];
+      plan_read_offset_reg[index] <= plan_entry[index][META_OFFSET_LSB+:OFFSET_W];
+      plan_read_nodes_reg[index]  <= plan_nodes[index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (plan_read_reg) begin
       for (index = 0; index < NODES; index = index + 1) begin
-        plan_slot_reg[plan_phase_reg*NODES+index] <= plan_symbol[index][3:2];
-        plan_diff_reg[plan_phase_reg*NODES+index] <= {offset_now[OFFSET_W-1], offset_now}
-            - {plan_entry[index][META_OFFSET_LSB+OFFSET_W-1], plan_entry[index][META_OFFSET_LSB+:OFFSET_W]};
+        plan_slot_reg[plan_read_phase_reg*NODES+index] <= plan_read_slot_reg[index];
+        plan_diff_reg[plan_read_phase_reg*NODES+index] <=
+            {plan_read_now_reg[OFFSET_W-1], plan_read_now_reg}
+            - {plan_read_offset_reg[index][OFFSET_W-1], plan_read_offset_reg[index]};
       end
     end
   end
@@ -189,22 +221,23 @@ module ool_interp #(
     input [1:0] position;
     input integer branch_index;
     begin
-      node_usable = plan_live[position]
-          && |(plan_nodes[position] & ({{(MAX_BRANCHES - 1) {1'b0}}, 1'b1} << branch_index));
+      node_usable = plan_read_live_reg[position] && |(plan_read_nodes_reg[position]
+          & ({{(MAX_BRANCHES - 1) {1'b0}}, 1'b1} << branch_index));
     end
   endfunction
 
   // Cubic when asked and all four nodes are usable, else linear, else the nearest usable node
   always @(posedge clk) begin
-    if (plan_busy_reg) begin
-      plan_exact_reg[plan_phase_reg] <= (plan_back == 2'd0);
+    if (plan_read_reg) begin
+      plan_exact_reg[plan_read_phase_reg] <= (plan_read_back_reg == 2'd0);
       for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin
         for (index = 0; index < NODES; index = index + 1) begin
-          plan_usable_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])][index] <=
+          plan_usable_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])][index] <=
               node_usable(index[1:0], branch);
         end
-        if (plan_back == 2'd0 && node_usable(2'd1, branch)) begin
-          plan_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])] <= {1'b1, cubic_weights(2'd0)};
+        if (plan_read_back_reg == 2'd0 && node_usable(2'd1, branch)) begin
+          plan_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])] <=
+              {1'b1, cubic_weights(2'd0)};
         end else if (pass_cubic && node_usable(
                 0, branch
             ) && node_usable(
@@ -214,18 +247,20 @@ module ool_interp #(
             ) && node_usable(
                 3, branch
             )) begin
-          plan_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])] <=
-              {1'b1, cubic_weights(plan_back)};
+          plan_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])] <=
+              {1'b1, cubic_weights(plan_read_back_reg)};
         end else if (node_usable(2'd1, branch) && node_usable(2'd2, branch)) begin
-          plan_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])] <=
-              {1'b1, 9'sd0, {2'b00, plan_back, 5'd0}, 9'sd128 - {2'b00, plan_back, 5'd0}, 9'sd0};
+          plan_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])] <=
+              {1'b1, 9'sd0, {2'b00, plan_read_back_reg, 5'd0},
+               9'sd128 - {2'b00, plan_read_back_reg, 5'd0}, 9'sd0};
         end else if (node_usable(2'd1, branch)) begin
-          plan_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])] <= {1'b1, cubic_weights(2'd0)};
+          plan_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])] <=
+              {1'b1, cubic_weights(2'd0)};
         end else if (node_usable(2'd2, branch)) begin
-          plan_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])] <=
+          plan_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])] <=
               {1'b1, 9'sd0, 9'sd128, 9'sd0, 9'sd0};
         end else begin
-          plan_reg[plan_index(plan_phase_reg, branch[BRANCH_W-1:0])] <= {PLAN_W{1'b0}};
+          plan_reg[plan_index(plan_read_phase_reg, branch[BRANCH_W-1:0])] <= {PLAN_W{1'b0}};
         end
       end
     end
@@ -387,12 +422,25 @@ module ool_interp #(
   wire [NODES*WEIGHT_W9-1:0] rot_weights = rot_tag[TAG_W+:NODES*WEIGHT_W9];
   wire [TAG_W-1:0] rot_user_tag = rot_tag[0+:TAG_W];
 
-  // Doppler products: the pilot of symbol m times conj(the pilot four symbols earlier)
+  // Doppler products: the pilot of symbol m times conj(the pilot four symbols earlier).
+  // Each product reads its own copy of its operands, so that no register drives
+  // more than one multiplier, and synthesis must keep the equal copies apart.
+  localparam integer BYTE_W = 8;
+  localparam integer PRODUCTS = 8;
+
   reg d0_valid_reg;
-  reg signed [CELL_W-1:0] now_i_reg;
-  reg signed [CELL_W-1:0] now_q_reg;
-  reg signed [CELL_W-1:0] back_i_reg;
-  reg signed [CELL_W-1:0] back_q_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_ac_now_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_ac_back_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_bd_now_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_bd_back_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_bc_now_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_bc_back_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_ad_now_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_ad_back_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_now_i_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_now_q_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_back_i_reg;
+  (* keep *) reg signed [CELL_W-1:0] d0_back_q_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -403,21 +451,24 @@ module ool_interp #(
   end
 
   always @(posedge clk) begin
-    now_i_reg  <= rot_i[1];
-    now_q_reg  <= rot_q[1];
-    back_i_reg <= rot_i[0];
-    back_q_reg <= rot_q[0];
+    d0_ac_now_reg  <= rot_i[1];
+    d0_ac_back_reg <= rot_i[0];
+    d0_bd_now_reg  <= rot_q[1];
+    d0_bd_back_reg <= rot_q[0];
+    d0_bc_now_reg  <= rot_q[1];
+    d0_bc_back_reg <= rot_i[0];
+    d0_ad_now_reg  <= rot_i[1];
+    d0_ad_back_reg <= rot_q[0];
+    d0_now_i_reg   <= rot_i[1];
+    d0_now_q_reg   <= rot_q[1];
+    d0_back_i_reg  <= rot_i[0];
+    d0_back_q_reg  <= rot_q[0];
   end
 
+  // Multiply by the high and the low byte of the second operand
   reg d1_valid_reg;
-  reg signed [2*CELL_W-1:0] d1_ac_reg;
-  reg signed [2*CELL_W-1:0] d1_bd_reg;
-  reg signed [2*CELL_W-1:0] d1_bc_reg;
-  reg signed [2*CELL_W-1:0] d1_ad_reg;
-  reg signed [2*CELL_W-1:0] d1_now_ii_reg;
-  reg signed [2*CELL_W-1:0] d1_now_qq_reg;
-  reg signed [2*CELL_W-1:0] d1_back_ii_reg;
-  reg signed [2*CELL_W-1:0] d1_back_qq_reg;
+  reg signed [CELL_W+BYTE_W-1:0] d1_high_reg[0:PRODUCTS-1];
+  reg signed [CELL_W+BYTE_W:0] d1_low_reg[0:PRODUCTS-1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -428,21 +479,42 @@ module ool_interp #(
   end
 
   always @(posedge clk) begin
-    d1_ac_reg      <= now_i_reg * back_i_reg;
-    d1_bd_reg      <= now_q_reg * back_q_reg;
-    d1_bc_reg      <= now_q_reg * back_i_reg;
-    d1_ad_reg      <= now_i_reg * back_q_reg;
-    d1_now_ii_reg  <= now_i_reg * now_i_reg;
-    d1_now_qq_reg  <= now_q_reg * now_q_reg;
-    d1_back_ii_reg <= back_i_reg * back_i_reg;
-    d1_back_qq_reg <= back_q_reg * back_q_reg;
+    d1_high_reg[0] <= d0_ac_now_reg * $signed(d0_ac_back_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[0]  <= d0_ac_now_reg * $signed({1'b0, d0_ac_back_reg[BYTE_W-1:0]});
+    d1_high_reg[1] <= d0_bd_now_reg * $signed(d0_bd_back_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[1]  <= d0_bd_now_reg * $signed({1'b0, d0_bd_back_reg[BYTE_W-1:0]});
+    d1_high_reg[2] <= d0_bc_now_reg * $signed(d0_bc_back_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[2]  <= d0_bc_now_reg * $signed({1'b0, d0_bc_back_reg[BYTE_W-1:0]});
+    d1_high_reg[3] <= d0_ad_now_reg * $signed(d0_ad_back_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[3]  <= d0_ad_now_reg * $signed({1'b0, d0_ad_back_reg[BYTE_W-1:0]});
+    d1_high_reg[4] <= d0_now_i_reg * $signed(d0_now_i_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[4]  <= d0_now_i_reg * $signed({1'b0, d0_now_i_reg[BYTE_W-1:0]});
+    d1_high_reg[5] <= d0_now_q_reg * $signed(d0_now_q_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[5]  <= d0_now_q_reg * $signed({1'b0, d0_now_q_reg[BYTE_W-1:0]});
+    d1_high_reg[6] <= d0_back_i_reg * $signed(d0_back_i_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[6]  <= d0_back_i_reg * $signed({1'b0, d0_back_i_reg[BYTE_W-1:0]});
+    d1_high_reg[7] <= d0_back_q_reg * $signed(d0_back_q_reg[CELL_W-1-:BYTE_W]);
+    d1_low_reg[7]  <= d0_back_q_reg * $signed({1'b0, d0_back_q_reg[BYTE_W-1:0]});
   end
 
+  // Join a product from its byte parts
+  function [2*CELL_W-1:0] join_bytes;
+    input [CELL_W+BYTE_W-1:0] high;
+    input [CELL_W+BYTE_W:0] low;
+    begin
+      join_bytes = {high, {BYTE_W{1'b0}}} + {{(CELL_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
+    end
+  endfunction
+
   reg d2_valid_reg;
-  reg [DOPPLER_W-1:0] d2_re_reg;
-  reg [DOPPLER_W-1:0] d2_im_reg;
-  reg [DOPPLER_W-1:0] d2_now_reg;
-  reg [DOPPLER_W-1:0] d2_back_reg;
+  reg signed [2*CELL_W-1:0] d2_ac_reg;
+  reg signed [2*CELL_W-1:0] d2_bd_reg;
+  reg signed [2*CELL_W-1:0] d2_bc_reg;
+  reg signed [2*CELL_W-1:0] d2_ad_reg;
+  reg signed [2*CELL_W-1:0] d2_now_ii_reg;
+  reg signed [2*CELL_W-1:0] d2_now_qq_reg;
+  reg signed [2*CELL_W-1:0] d2_back_ii_reg;
+  reg signed [2*CELL_W-1:0] d2_back_qq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -453,22 +525,48 @@ module ool_interp #(
   end
 
   always @(posedge clk) begin
-    d2_re_reg   <= {d1_ac_reg[2*CELL_W-1], d1_ac_reg} + {d1_bd_reg[2*CELL_W-1], d1_bd_reg};
-    d2_im_reg   <= {d1_bc_reg[2*CELL_W-1], d1_bc_reg} - {d1_ad_reg[2*CELL_W-1], d1_ad_reg};
-    d2_now_reg  <= {1'b0, d1_now_ii_reg} + {1'b0, d1_now_qq_reg};
-    d2_back_reg <= {1'b0, d1_back_ii_reg} + {1'b0, d1_back_qq_reg};
+    d2_ac_reg      <= join_bytes(d1_high_reg[0], d1_low_reg[0]);
+    d2_bd_reg      <= join_bytes(d1_high_reg[1], d1_low_reg[1]);
+    d2_bc_reg      <= join_bytes(d1_high_reg[2], d1_low_reg[2]);
+    d2_ad_reg      <= join_bytes(d1_high_reg[3], d1_low_reg[3]);
+    d2_now_ii_reg  <= join_bytes(d1_high_reg[4], d1_low_reg[4]);
+    d2_now_qq_reg  <= join_bytes(d1_high_reg[5], d1_low_reg[5]);
+    d2_back_ii_reg <= join_bytes(d1_high_reg[6], d1_low_reg[6]);
+    d2_back_qq_reg <= join_bytes(d1_high_reg[7], d1_low_reg[7]);
+  end
+
+  // Sum the products
+  reg d3_valid_reg;
+  reg [DOPPLER_W-1:0] d3_re_reg;
+  reg [DOPPLER_W-1:0] d3_im_reg;
+  reg [DOPPLER_W-1:0] d3_now_reg;
+  reg [DOPPLER_W-1:0] d3_back_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d3_valid_reg <= 1'b0;
+    end else begin
+      d3_valid_reg <= d2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d3_re_reg   <= {d2_ac_reg[2*CELL_W-1], d2_ac_reg} + {d2_bd_reg[2*CELL_W-1], d2_bd_reg};
+    d3_im_reg   <= {d2_bc_reg[2*CELL_W-1], d2_bc_reg} - {d2_ad_reg[2*CELL_W-1], d2_ad_reg};
+    d3_now_reg  <= {1'b0, d2_now_ii_reg} + {1'b0, d2_now_qq_reg};
+    d3_back_reg <= {1'b0, d2_back_ii_reg} + {1'b0, d2_back_qq_reg};
   end
 
   // Energy is the mean of the two pilots' powers
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DOPPLER_W:0] d2_energy = {1'b0, d2_now_reg} + {1'b0, d2_back_reg};
+  wire [DOPPLER_W:0] d3_energy = {1'b0, d3_now_reg} + {1'b0, d3_back_reg};
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign m_doppler_valid  = d2_valid_reg;
-  assign m_doppler_re     = d2_re_reg;
-  assign m_doppler_im     = d2_im_reg;
-  assign m_doppler_energy = d2_energy[DOPPLER_W:1];
+  assign m_doppler_valid  = d3_valid_reg;
+  assign m_doppler_re     = d3_re_reg;
+  assign m_doppler_im     = d3_im_reg;
+  assign m_doppler_energy = d3_energy[DOPPLER_W:1];
 
   // Second difference in time at a pilot of symbol m: 2 P_m - P_(m-4) - P_(m+4),
   // all in m's window basis. It holds no channel term on a static channel. With
