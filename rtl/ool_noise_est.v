@@ -290,11 +290,11 @@ module ool_noise_est #(
   localparam [3:0] UP_MER = 4'd9;
   localparam [3:0] UP_STORE = 4'd10;
   localparam [3:0] UP_NEXT = 4'd11;
-  localparam [3:0] UP_SIGMA_TIME = 4'd12;
-  localparam [3:0] UP_MEASURE_TIME = 4'd13;
-  localparam [3:0] UP_CHOOSE = 4'd14;
+  localparam [3:0] UP_MEASURE_TIME = 4'd12;
+  localparam [3:0] UP_CHOOSE = 4'd13;
 
   reg [3:0] up_state_reg;
+  reg up_time_select_reg;
   reg ended_pending_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BRANCH_W-1:0] up_branch_reg;
@@ -436,6 +436,14 @@ module ool_noise_est #(
   wire [INDEX_W-1:0] up_index = up_branch_reg[INDEX_W-1:0];
   wire [SIGMA_W-1:0] sigma_now = sigma_reg[up_index];
   wire [SIGMA_W-1:0] sigma_time_now = sigma_time_reg[up_index];
+
+  // Operands of the serial multiply: the residual sum and its factor, then the
+  // time sum and the factor of its kind of difference
+  wire [ACC_WIDE_W-1:0] sigma_sum = up_time_select_reg ? time_hold_reg[up_index] :
+      resid_hold_reg[up_index];
+  wire [FACTOR_W-1:0] sigma_factor = !up_time_select_reg ? up_factor_reg :
+      up_pair_mask_reg[up_index] ? up_time_factor_reg : up_step_factor_reg;
+
   wire [SIGMA_W-1:0] sigma_next = sigma_known_reg[up_index] ? sigma_now + up_step_reg[SIGMA_W-1:0] :
       up_measured_reg;
   // A first difference only stands in until the first second difference, which
@@ -460,6 +468,7 @@ module ool_noise_est #(
   always @(posedge clk) begin
     if (rst) begin
       up_state_reg       <= UP_IDLE;
+      up_time_select_reg <= 1'b0;
       up_branch_reg      <= {BRANCH_W{1'b0}};
       up_mask_reg        <= {MAX_BRANCHES{1'b0}};
       up_factor_reg      <= {FACTOR_W{1'b0}};
@@ -494,17 +503,18 @@ module ool_noise_est #(
             up_mean_factor_reg <= pending_mean_factor_reg;
             up_mask_reg        <= pending_mask_reg;
             up_branch_reg      <= {BRANCH_W{1'b0}};
+            up_time_select_reg <= 1'b0;
             up_state_reg       <= UP_SIGMA;
             up_count_reg       <= 6'd0;
           end
         end
 
-        // Residual sum times the correction factor
+        // Variance products, first of the frequency residual, then of the time residual
         UP_SIGMA: begin
           if (up_count_reg == 6'd0) begin
-            up_multiplicand_reg <= resid_hold_reg[up_index];
+            up_multiplicand_reg <= sigma_sum;
             up_high_reg         <= {(ACC_WIDE_W + 1) {1'b0}};
-            up_low_reg          <= up_factor_reg;
+            up_low_reg          <= sigma_factor;
             up_count_reg        <= 6'd1;
             up_half_reg         <= 1'b0;
           end else begin
@@ -517,7 +527,7 @@ module ool_noise_est #(
               up_count_reg <= up_count_reg + 6'd1;
             end
             if (up_multiply_done) begin
-              up_state_reg <= UP_MEASURE;
+              up_state_reg <= up_time_select_reg ? UP_MEASURE_TIME : UP_MEASURE;
             end
           end
         end
@@ -526,36 +536,14 @@ module ool_noise_est #(
           up_measured_reg <= (|sigma_scaled[PRODUCT_W:SIGMA_W]) ? {SIGMA_W{1'b1}} :
               sigma_scaled[SIGMA_W-1:0];
           up_count_reg <= 6'd0;
-          up_state_reg <= UP_SIGMA_TIME;
-        end
-
-        // Second-difference sum times its factor
-        UP_SIGMA_TIME: begin
-          if (up_count_reg == 6'd0) begin
-            up_multiplicand_reg <= time_hold_reg[up_index];
-            up_high_reg         <= {(ACC_WIDE_W + 1) {1'b0}};
-            up_low_reg          <= up_pair_mask_reg[up_index] ? up_time_factor_reg :
-                up_step_factor_reg;
-            up_count_reg        <= 6'd1;
-            up_half_reg         <= 1'b0;
-          end else begin
-            up_half_reg <= !up_half_reg;
-            if (!up_half_reg) begin
-              up_sum_low_reg <= up_low_sum[HALF_W-1:0];
-              up_carry_reg   <= up_low_sum[HALF_W];
-            end else begin
-              {up_high_reg, up_low_reg} <= {up_sum, up_low_reg} >> 1;
-              up_count_reg <= up_count_reg + 6'd1;
-            end
-            if (up_multiply_done) begin
-              up_state_reg <= UP_MEASURE_TIME;
-            end
-          end
+          up_time_select_reg <= 1'b1;
+          up_state_reg <= UP_SIGMA;
         end
 
         UP_MEASURE_TIME: begin
           up_measured_time_reg <= (|sigma_scaled[PRODUCT_W:SIGMA_W]) ? {SIGMA_W{1'b1}} :
               sigma_scaled[SIGMA_W-1:0];
+          up_time_select_reg <= 1'b0;
           up_state_reg <= UP_STEP;
         end
 
