@@ -83,9 +83,26 @@ module ool_noise_factor (
   reg mode_reg;
   reg cubic_reg;
 
+  // Phase-0 tap of a column. The count runs past the last column in the later
+  // states, where the taps are not used, so those counts read zero instead of
+  // a part select beyond the set.
+  function [FIR_COEF_W-1:0] column_tap;
+    input [FIR_SET_W-1:0] set;
+    input [COUNT_W-1:0] column;
+    integer tap_index;
+    begin
+      column_tap = {FIR_COEF_W{1'b0}};
+      for (tap_index = 0; tap_index < COLUMN_TAPS; tap_index = tap_index + 1) begin
+        if (column == tap_index[COUNT_W-1:0]) begin
+          column_tap = set[3*tap_index*FIR_COEF_W+:FIR_COEF_W];
+        end
+      end
+    end
+  endfunction
+
   // Deviation of column tap i from the ideal residual filter, which passes
   // the pilot's own column alone
-  wire [FIR_COEF_W-1:0] tap = coefs[(3*count_reg)*FIR_COEF_W+:FIR_COEF_W];
+  wire [FIR_COEF_W-1:0] tap = column_tap(coefs, count_reg);
   wire signed [FIR_COEF_W:0] deviation = $signed({tap[FIR_COEF_W-1], tap})
       - ((count_reg == CENTRE_TAP[COUNT_W-1:0]) ? $signed(ONE) : $signed(17'd0));
   // The deviation's magnitude stays below 2^16
