@@ -109,9 +109,11 @@ synth:
 # Synthesis of one unit alone (make synth-unit SYNTH_UNIT=ool_tracking SYNTH_UNIT_LIST="rtl/lib.f rtl/control.f")
 SYNTH_UNIT ?= ool_tracking
 SYNTH_UNIT_LIST ?= rtl/lib.f rtl/control.f
+# A unit without FFT_LOG2_MAX takes SYNTH_UNIT_PARAMS=NUM_BRANCHES=4
+SYNTH_UNIT_PARAMS ?= $(BUILD_FULL)
 synth-unit:
 	mkdir -p $(BUILD)/synth-$(SYNTH_UNIT)
-	FLOW_HOME=$(FLOW_HOME) $(call synth_unit_cmd,$(SYNTH_UNIT),$(SYNTH_UNIT_LIST),syn/unit.sdc,$(BUILD)/synth-$(SYNTH_UNIT) $(BUILD_FULL)) 2>&1 \
+	FLOW_HOME=$(FLOW_HOME) $(call synth_unit_cmd,$(SYNTH_UNIT),$(SYNTH_UNIT_LIST),syn/unit.sdc,$(BUILD)/synth-$(SYNTH_UNIT) $(SYNTH_UNIT_PARAMS)) 2>&1 \
 	  | tee $(BUILD)/synth-$(SYNTH_UNIT)/synth.log
 
 # Layout of the small build through the stock flow
