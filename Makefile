@@ -34,8 +34,12 @@ SLANG_FLAGS = --quiet -Werror --error-limit=50 -I rtl $(SLANG_WAIVERS)
 
 # Simulation in Verilator (make test SIM=verilator, make coverage)
 VERILATOR_SIM_FLAGS = --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -O1
-VERILATOR_COVERAGE_FLAGS = --coverage-line
+VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user
 COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
+COVERAGE_GOAL = 90
+# Coverage runs every unit test and the top-level tests below (make coverage TEST=... for
+# others). The other top-level tests run far too slowly in Verilator for the coverage run.
+COVERAGE_TOP_TESTS = apb_regs
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
@@ -78,11 +82,23 @@ test:
 	$(PYTHON) scripts/run_tests.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS) --work $(BUILD)/test \
 	  $(if $(TEST),--test $(TEST))
 
+comma := ,
+# Known failures are left out, because only passing tests count towards coverage
+coverage_unit_tests = $(shell $(PYTHON) scripts/run_tests.py --list | \
+  awk 'NR == FNR {known[$$1]; next} $$3 ~ /^dv\/unit\// && !($$1 in known) {print $$1}' dv/known_failures.txt -)
+coverage_tests = $(if $(TEST),$(TEST),$(subst $(eval) ,$(comma),$(strip $(coverage_unit_tests) $(COVERAGE_TOP_TESTS))))
+
+# A failed test fails the target, known failures as in make test; the report still runs
 coverage:
-	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --seed $(SEED) --jobs $(JOBS) \
-	  --work $(BUILD)/coverage/test $(if $(TEST),--test $(TEST)) || true
-	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --out $(BUILD)/coverage
+	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	@start=$$(date +%s); status=0; \
+	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --build-cache --seed $(SEED) --jobs $(JOBS) \
+	  --work $(BUILD)/coverage/test --test $(coverage_tests) | tee $(BUILD)/coverage/tests.log || status=1; \
+	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test --results $(BUILD)/coverage/tests.log \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage || status=1; \
+	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
+	exit $$status
 
 MUTANT_UNITS ?=
 mutants:

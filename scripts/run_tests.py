@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -10,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -145,7 +147,28 @@ def fill(template, **values):
     return text
 
 
-def verilator_commands(test, args, flat_list, work):
+BUILD_LOCKS = {}
+BUILD_LOCKS_GUARD = threading.Lock()
+
+
+def build_key(command, flat):
+    """Hash of a build command and of every source and include file it reads."""
+    digest = hashlib.sha256(shlex.join(command).encode())
+    for word in flat:
+        if word.startswith("+incdir+"):
+            paths = sorted(Path(word[len("+incdir+"):]).glob("*.*h"))
+        elif word.startswith(("+", "-")):
+            digest.update(word.encode())
+            continue
+        else:
+            paths = [Path(word)]
+        for path in paths:
+            digest.update(str(path).encode())
+            digest.update(path.read_bytes())
+    return digest.hexdigest()[:16]
+
+
+def verilator_commands(test, args, flat_list, work, flat=None):
     flags = shlex.split(os.environ.get("VERILATOR_SIM_FLAGS", ""))
     build = [os.environ.get("VERILATOR", "verilator"), "--binary", "--timing", "--assert",
              "-Mdir", "obj_dir", "--top-module", test.top, "-f", str(flat_list), *flags]
@@ -156,8 +179,14 @@ def verilator_commands(test, args, flat_list, work):
     if args.coverage:
         build += shlex.split(os.environ.get("VERILATOR_COVERAGE_FLAGS", "--coverage-line"))
         run_args.append("+verilator+coverage+file+coverage.dat")
+    if args.build_cache and flat is not None:
+        # Tests with the same sources and options share one build
+        key = build_key([word if word != str(flat_list) else "files.f" for word in build], flat)
+        folder = args.work / "_builds" / key
+        build[build.index("-Mdir") + 1] = str(folder / "obj_dir")
+        return [build, [str(folder / "obj_dir" / f"V{test.top}"), *run_args]], folder
     run = [str(work / "obj_dir" / f"V{test.top}"), *run_args]
-    return [build, run]
+    return [build, run], None
 
 
 def command_commands(test, args, flat_list):
@@ -189,8 +218,9 @@ def run_test(test, args):
         flat_list = work / "files.f"
         flat_list.write_text("\n".join(flat) + "\n")
         plusargs = [f"+seed={args.seed}", f"+test={test.name}", f"+root={ROOT}", *test.plusargs]
+        shared_build = None
         if args.sim == "verilator":
-            steps = verilator_commands(test, args, flat_list, work)
+            steps, shared_build = verilator_commands(test, args, flat_list, work, flat)
         else:
             steps = command_commands(test, args, flat_list)
         steps[-1] += plusargs
@@ -202,6 +232,13 @@ def run_test(test, args):
             steps.insert(0, [sys.executable, str(resolve(test.prepare[0], ROOT)), test.name,
                              "--seed", str(args.seed), *test.prepare[1:]])
         for step in steps:
+            if shared_build is not None and step is steps[-2]:
+                reason = shared_build_step(step, shared_build, work, log, args)
+                if reason:
+                    return reason, time.monotonic() - start
+                # The test's own time limit starts after a shared build
+                start = time.monotonic()
+                continue
             log.write("# " + shlex.join(step) + "\n")
             log.flush()
             remaining = test.timeout - (time.monotonic() - start)
@@ -238,6 +275,33 @@ def run_test(test, args):
     return None, elapsed
 
 
+def shared_build_step(step, folder, work, log, args):
+    """Build once per key; later tests with the same key wait and reuse it."""
+    with BUILD_LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(str(folder), threading.Lock())
+    with lock:
+        done = folder / "built"
+        if done.exists():
+            log.write(f"# reusing the build in {folder}\n")
+            log.flush()
+            return None
+        folder.mkdir(parents=True, exist_ok=True)
+        log.write("# " + shlex.join(step) + "\n")
+        log.flush()
+        process = subprocess.Popen(step, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=args.build_timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return f"build timeout after {args.build_timeout:.0f} s"
+        if returncode != 0:
+            return f"build exit {returncode}"
+        done.write_text(shlex.join(step) + "\n")
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--test", default="", help="run only these tests (comma separated)")
@@ -251,6 +315,10 @@ def main():
                         help="folder for the tests' own folders")
     parser.add_argument("--build-check", action="store_true",
                         help="compile alone first, so that a build error is told apart")
+    parser.add_argument("--build-cache", action="store_true",
+                        help="Verilator: share one build among tests with the same sources")
+    parser.add_argument("--build-timeout", type=float, default=3600,
+                        help="time limit of a shared build, apart from each test's own")
     args = parser.parse_args()
     global RTL_OVERRIDE
     RTL_OVERRIDE = args.rtl.resolve() if args.rtl else None
