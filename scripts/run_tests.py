@@ -338,6 +338,9 @@ def main():
             print(test.name, test.top, test.file_list.relative_to(ROOT))
         return 0
     known = read_known_failures()
+    if args.build_cache:
+        # Start the top-level tests first, because their build of the whole design is the longest
+        tests.sort(key=lambda test: not test.folder.is_relative_to(ROOT / "dv" / "top"))
 
     # Run tests in parallel and report each as it ends
     print(f"running {len(tests)} tests with {args.sim}, seed {args.seed}, {args.jobs} at a time",
