@@ -3,8 +3,8 @@
 
 Only tests that passed are merged. A line counts as covered when a block or
 branch point that holds it was reached, as in Verilator's own line figures. A
-branch point is one arm of an if, case or conditional operator, counted once per
-source position over all instances. Cover properties of the checkers are
+branch point is one arm of an if, else if, case or conditional operator, counted
+once per source position over all instances. Cover properties of the checkers are
 listed with their counts.
 """
 
@@ -17,6 +17,8 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+# Verilator files case items and else-if arms as line points; they are branches too
+ARMS = ("case", "elsif", "if", "else")
 RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS) (\S+)")
 
 
@@ -178,10 +180,11 @@ def main():
         if not name.startswith("rtl/") or page not in ("v_line", "v_branch"):
             continue
         rule = excluded_by(name, key[1])
+        arm = page == "v_branch" or key[4] in ARMS
         if rule:
-            rule["branches" if page == "v_branch" else "lines"] += 1
+            rule["branches" if arm else "lines"] += 1
             continue
-        if page == "v_branch":
+        if arm:
             branch_hits[name][key[1:3] + (key[4],)] = count
         for number in spans[key]:
             if excluded_by(name, number):
