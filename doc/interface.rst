@@ -394,7 +394,11 @@ Offset  Name             Access Fields (reset value)
                                 from 2 to 8 dB, for every guard's set, on static
                                 channels and on channels that change by less than
                                 0.15 rad over four symbols (20 Hz Doppler in 2K at
-                                guard 1/4). Faster fading reads low
+                                guard 1/4). Faster fading reads low. Every acquisition
+                                start clears it to 0, and the limits hold from the
+                                combine pass of symbol p + 4, p being the branch's first
+                                passing symbol after that start. A disabled branch reads
+                                0, and a branch that stops passing keeps its last value
 0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
 0x088   BRANCH0_AGC      RO     [7:0] gain code. [31:16] input power
 0x08C   BRANCH0_CLIPS    RO     [15:0] clip count. [31:16] impulse count (ADC domain,

@@ -6,6 +6,7 @@ module ool_chan_est #(
 ) (
     clk,
     rst,
+    restart,
     mode,
     guard,
     force_interp_en,
@@ -117,6 +118,8 @@ module ool_chan_est #(
 
   input wire clk;
   input wire rst;
+  // Start of an acquisition
+  input wire restart;
   input wire mode;
   // The pass takes its guard from symbol m's metadata
   /* verilator lint_off UNUSEDSIGNAL */
@@ -535,6 +538,7 @@ module ool_chan_est #(
   ) u_noise (
       .clk            (clk),
       .rst            (rst),
+      .restart        (restart),
       .pass_start     (plan_start),
       .pass_mode      (pass_mode_reg),
       .pass_cubic     (pass_cubic_reg),

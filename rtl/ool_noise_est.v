@@ -5,6 +5,7 @@ module ool_noise_est #(
 ) (
     clk,
     rst,
+    restart,
     pass_start,
     pass_mode,
     pass_cubic,
@@ -56,6 +57,7 @@ module ool_noise_est #(
 
   input wire clk;
   input wire rst;
+  input wire restart;
   input wire pass_start;
   input wire pass_mode;
   input wire pass_cubic;
@@ -706,12 +708,24 @@ module ool_noise_est #(
           up_state_reg <= UP_IDLE;
         end
       endcase
+
+      // Forget every estimate at the start of an acquisition. An update still
+      // running belongs to the previous lock and is dropped.
+      if (restart) begin
+        up_state_reg         <= UP_IDLE;
+        sigma_known_reg      <= {NUM_BRANCHES{1'b0}};
+        sigma_time_known_reg <= {NUM_BRANCHES{1'b0}};
+        sigma_time_pair_reg  <= {NUM_BRANCHES{1'b0}};
+        for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
+          mer_reg[index] <= {NOISE_W{1'b0}};
+        end
+      end
     end
   end
 
   // The factor is ready long before a pass can end, the flag only covers the order
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || restart) begin
       ended_pending_reg <= 1'b0;
     end else if (up_state_reg == UP_IDLE && factor_done) begin
       ended_pending_reg <= 1'b0;

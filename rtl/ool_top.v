@@ -709,6 +709,7 @@ module ool_top #(
   ) u_chan_est (
       .clk              (clk),
       .rst              (rst),
+      .restart          (acq_start),
       .mode             (rx_mode),
       .guard            (rx_guard),
       .force_interp_en  (cfg_force_interp_en),

@@ -116,6 +116,7 @@ module tb_chan_est;
   ) dut (
       .clk               (clk),
       .rst               (rst),
+      .restart           (1'b0),
       .mode              (rx_mode),
       .guard             (guard_code),
       .force_interp_en   (cubic),
