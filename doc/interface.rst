@@ -98,16 +98,25 @@ assumes 0.25 dB per code step. The code resets to 96. The AGC holds its code
 while the branch's input power is below the loss threshold, so a returning
 antenna comes back at its old gain. While the receiver is in TRACK or LOCKED the
 AGC keeps the code inside a dead band and moves at most one step per symbol
-period, except on clipping. Clipping steps the code down by eight at once in two
-cases: more than 32 clipped samples with no pause of 8 unclipped samples between
-them, or three power windows in a row that each hold at least 4 clipped samples
-(an overloaded input). An input 12 dB over the target therefore loses most of
-its excess within a few windows, and the rest follows at one step per symbol
-period.
-Samples flagged by the impulse detector are excluded from the AGC's power
-measurement, and clipped samples inside a predicted burst window from its clip
-counts. Every clipped sample is flagged as an impulse, because at the target level
-a clip is the only sign of an impulse.
+period, except on clipping. Outside TRACK and LOCKED the code rises by at most
+four codes in 1,024 samples.
+
+Clipping is an impulse or an overload. A clipped burst that ends within 512
+samples (25 us) of its start is an impulse: it is blanked whole, from 8 samples
+before its first detected sample to 8 samples after its last, and it never
+moves the code. A burst that goes on clipping past 512 samples, or the eighth
+clipped burst in one 4,096-sample span, is an overload, such as the return of a
+fade at too high a gain. An overload is not blanked, is never learned as an
+impulse train, and ends after 4,095 samples without a detected sample. While it
+lasts the AGC steps its code down by eight at once at the end of every
+256-sample power window that clipped, and at every 33rd clipped sample, in any
+receiver state, whether or not the clipped samples were flagged. Clipped
+samples inside a predicted burst window of a learned train never count. Eight
+clipped bursts in one 16,384-sample span, too sparse for an overload, ask for
+one step down at the next step that the symbol period allows. An input 30 dB
+over the target takes its first attack step within 712 samples, and one 12 dB
+over loses at least 16 codes within 4,096 samples. Samples flagged by the
+impulse detector are excluded from the AGC's power measurement.
 
 Output stream
 -------------
@@ -454,14 +463,22 @@ symbol boundary, STATUS.COMMIT_PENDING is set and table writes (TABLE_COUNT
 included) fail. A pending COMMIT takes effect at once if the receiver leaves
 TRACK and LOCKED first.
 
-The CP and TPS lists are held in RAM. An entry reads back undefined until it
-is written, and only entries below their TABLE_COUNT are ever used. When a GO
-or COMMIT takes effect, the FIR sets switch at once, and the lists and
-TABLE_COUNT are copied into the active bank, after which acquisition and the
-carrier map use them. The copy takes 260 clk cycles, and up to 800 while APB
-accesses to the lists go on, because each takes the shadow RAM for a cycle or
-two. Table writes during the copy are accepted and reach only the shadow bank,
-as at any other time.
+The CP and TPS lists and the FIR sets are held in RAM. A list entry reads back
+undefined until it is written, and only entries below their TABLE_COUNT are
+ever used. When a GO or COMMIT takes effect, the lists, the FIR sets and
+TABLE_COUNT are copied into the active bank, after which acquisition, the
+carrier map and the frequency filter use them. The copy takes 260 clk cycles,
+and up to 800 while APB accesses to the tables go on, because each takes the
+shadow RAM for a cycle or two. Table writes during the copy are accepted and
+reach only the shadow bank, as at any other time. A combine pass that would
+start during the copy waits for its end, so every pass accepted after a GO or
+COMMIT takes effect uses the new FIR sets, as does every later pass.
+
+After a core reset the block writes the built-in FIR sets into both banks, one
+tap per cycle. This takes 196 clk cycles, and up to 600 while APB accesses to
+the tables go on. Table accesses meanwhile keep their single wait state: a FIR
+read returns the built-in tap, and a write reaches the shadow bank and is kept.
+A GO or COMMIT in that time takes effect when the sets are written.
 
 From the active lists and the LFSR polynomial and seed the block builds its
 carrier map (continual pilot, TPS and reference sign per carrier) for the

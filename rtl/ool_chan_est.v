@@ -7,14 +7,16 @@ module ool_chan_est #(
     clk,
     rst,
     restart,
-    mode,
     guard,
     force_interp_en,
     force_interp,
     force_fir_en,
     force_fir,
     doppler_thr,
-    fir_table,
+    fir_rd_en,
+    fir_rd_addr,
+    fir_rd_data,
+    fir_rd_ready,
     meta_table,
     node_table,
     timing_drift,
@@ -47,17 +49,16 @@ module ool_chan_est #(
     m_cp_upper_q,
     m_cp_lower_i,
     m_cp_lower_q,
+    m_cp_top_i,
+    m_cp_top_q,
+    m_cp_bottom_i,
+    m_cp_bottom_q,
     m_cp_drift,
     m_tps_valid,
     m_tps_branch,
     m_tps_symbol,
     m_tps_sum_i,
     m_tps_sum_q,
-    m_sp_valid,
-    m_sp_branch,
-    m_sp_symbol,
-    m_sp_sum_i,
-    m_sp_sum_q,
     routed_valid,
     routed_symbol,
     s_pass_valid,
@@ -120,7 +121,6 @@ module ool_chan_est #(
   input wire rst;
   // Start of an acquisition
   input wire restart;
-  input wire mode;
   // The pass takes its guard from symbol m's metadata
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [1:0] guard;
@@ -130,7 +130,10 @@ module ool_chan_est #(
   input wire force_interp;
   input wire force_fir_en;
   input wire [1:0] force_fir;
-  input wire [FIR_SETS*FIR_SET_W-1:0] fir_table;
+  output wire fir_rd_en;
+  output wire [7:0] fir_rd_addr;
+  input wire [FIR_COEF_W-1:0] fir_rd_data;
+  input wire fir_rd_ready;
   input wire [META_DEPTH*META_W-1:0] meta_table;
   input wire [META_DEPTH*MAX_BRANCHES-1:0] node_table;
   input wire [15:0] timing_drift;
@@ -163,17 +166,16 @@ module ool_chan_est #(
   output wire [ACC_W-1:0] m_cp_upper_q;
   output wire [ACC_W-1:0] m_cp_lower_i;
   output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [ACC_W-1:0] m_cp_top_i;
+  output wire [ACC_W-1:0] m_cp_top_q;
+  output wire [ACC_W-1:0] m_cp_bottom_i;
+  output wire [ACC_W-1:0] m_cp_bottom_q;
   output wire [15:0] m_cp_drift;
   output wire m_tps_valid;
   output wire [BRANCH_W-1:0] m_tps_branch;
   output wire [SYM_W-1:0] m_tps_symbol;
   output wire [ACC_W-1:0] m_tps_sum_i;
   output wire [ACC_W-1:0] m_tps_sum_q;
-  output wire m_sp_valid;
-  output wire [BRANCH_W-1:0] m_sp_branch;
-  output wire [SYM_W-1:0] m_sp_symbol;
-  output wire [ACC_W-1:0] m_sp_sum_i;
-  output wire [ACC_W-1:0] m_sp_sum_q;
   output wire routed_valid;
   output wire [SYM_W-1:0] routed_symbol;
   input wire s_pass_valid;
@@ -217,7 +219,6 @@ module ool_chan_est #(
   wire [COLUMN_W-1:0] pilot_column;
   wire [CELL_W-1:0] pilot_i;
   wire [CELL_W-1:0] pilot_q;
-  wire [BRANCH_W-1:0] routed_branch;
 
   ool_cell_router #(
       .NUM_BRANCHES(NB)
@@ -259,6 +260,10 @@ module ool_chan_est #(
       .m_cp_upper_q    (m_cp_upper_q),
       .m_cp_lower_i    (m_cp_lower_i),
       .m_cp_lower_q    (m_cp_lower_q),
+      .m_cp_top_i      (m_cp_top_i),
+      .m_cp_top_q      (m_cp_top_q),
+      .m_cp_bottom_i   (m_cp_bottom_i),
+      .m_cp_bottom_q   (m_cp_bottom_q),
       .m_cp_drift      (m_cp_drift),
       .m_tps_valid     (m_tps_valid),
       .m_tps_branch    (m_tps_branch),
@@ -266,7 +271,6 @@ module ool_chan_est #(
       .m_tps_sum_i     (m_tps_sum_i),
       .m_tps_sum_q     (m_tps_sum_q),
       .routed_valid    (routed_valid),
-      .routed_branch   (routed_branch),
       .routed_symbol   (routed_symbol)
   );
 
@@ -282,8 +286,12 @@ module ool_chan_est #(
   reg [1:0] pass_guard_reg;
   reg [MAX_BRANCHES-1:0] pass_mask_reg;
   reg [MAX_BRANCHES-1:0] pass_node_reg;
-  reg [FIR_SET_W-1:0] coefs_reg;
+  wire [FIR_SET_W-1:0] fir_taps;
+  wire taps_ready;
+  wire seq_ready;
 
+  // A pass starts once the filter holds its set's taps
+  assign s_pass_ready = seq_ready && taps_ready;
   wire pass_accept = s_pass_valid && s_pass_ready;
 
   always @(posedge clk) begin
@@ -299,12 +307,6 @@ module ool_chan_est #(
       pass_guard_reg <= request_guard;
       pass_mask_reg  <= request_entry[META_VALID_LSB+:MAX_BRANCHES];
       pass_node_reg  <= node_table[s_pass_symbol[3:0]*MAX_BRANCHES+:MAX_BRANCHES];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pass_accept) begin
-      coefs_reg <= fir_table[request_set*FIR_SET_W+:FIR_SET_W];
     end
   end
 
@@ -331,8 +333,8 @@ module ool_chan_est #(
   ) u_seq (
       .clk          (clk),
       .rst          (rst),
-      .s_pass_valid (s_pass_valid),
-      .s_pass_ready (s_pass_ready),
+      .s_pass_valid (s_pass_valid && taps_ready),
+      .s_pass_ready (seq_ready),
       .s_pass_symbol(s_pass_symbol),
       .s_pass_drain (s_pass_drain),
       .pass_pause   (pass_pause),
@@ -367,27 +369,17 @@ module ool_chan_est #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_history (
       .clk         (clk),
-      .rst         (rst),
-      .mode        (mode),
       .s_wr_valid  (pilot_valid),
       .s_wr_branch (pilot_branch),
       .s_wr_slot   (pilot_slot),
       .s_wr_column (pilot_column),
       .s_wr_i      (pilot_i),
       .s_wr_q      (pilot_q),
-      .scan_start  (routed_valid),
-      .scan_branch (routed_branch),
-      .scan_symbol (routed_symbol),
       .fetch_valid (fetch_request),
       .fetch_branch(issue_branch),
       .fetch_column(issue_column),
       .fetch_hold  (fetch_hold),
-      .fetch_data  (fetch_data),
-      .m_sp_valid  (m_sp_valid),
-      .m_sp_branch (m_sp_branch),
-      .m_sp_symbol (m_sp_symbol),
-      .m_sp_sum_i  (m_sp_sum_i),
-      .m_sp_sum_q  (m_sp_sum_q)
+      .fetch_data  (fetch_data)
   );
 
   // Issue stage: the node words and the carrier map answer one cycle later
@@ -504,7 +496,14 @@ module ool_chan_est #(
   ) u_fir (
       .clk          (clk),
       .rst          (rst),
-      .coefs        (coefs_reg),
+      .load_request (s_pass_valid && seq_ready),
+      .load_set     (request_set),
+      .taps_ready   (taps_ready),
+      .taps         (fir_taps),
+      .tap_rd_en    (fir_rd_en),
+      .tap_rd_addr  (fir_rd_addr),
+      .tap_rd_data  (fir_rd_data),
+      .tap_rd_ready (fir_rd_ready),
       .s_col_valid  (col_valid && col_fetch),
       .s_col_branch (col_branch),
       .s_col_ok     (col_ok),
@@ -542,7 +541,7 @@ module ool_chan_est #(
       .pass_start     (plan_start),
       .pass_mode      (pass_mode_reg),
       .pass_cubic     (pass_cubic_reg),
-      .pass_coefs     (coefs_reg),
+      .pass_coefs     (fir_taps),
       .pass_node_mask (pass_node_reg),
       .pass_ended     (pass_ended),
       .s_valid        (fir_valid && fir_beat),

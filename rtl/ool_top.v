@@ -104,7 +104,10 @@ module ool_top #(
   wire [               9:0] cfg_out_hwm;
   wire [              23:0] cfg_break_timeout;
   wire [      CAPCFG_W-1:0] cfg_capture;
-  wire [FIR_SETS*FIR_TAPS*FIR_COEF_W-1:0] cfg_fir_table;
+  wire                      fir_rd_en;
+  wire [               7:0] fir_rd_addr;
+  wire [    FIR_COEF_W-1:0] fir_rd_data;
+  wire                      fir_rd_ready;
 
   // Tables and carrier map
   wire                      cp_rd_mode;
@@ -207,6 +210,7 @@ module ool_top #(
   wire [  SAMPLE_CNT_W-1:0] acq_det_start;
   wire [              15:0] acq_det_cfo;
   wire [               2:0] acq_det_lag;
+  wire [              11:0] acq_det_lead;
   wire                      acq_search_start;
   wire                      acq_int_valid;
   wire                      acq_int_fail;
@@ -265,17 +269,16 @@ module ool_top #(
   wire [        ACC_W-1:0] cp_upper_q;
   wire [        ACC_W-1:0] cp_lower_i;
   wire [        ACC_W-1:0] cp_lower_q;
+  wire [        ACC_W-1:0] cp_top_i;
+  wire [        ACC_W-1:0] cp_top_q;
+  wire [        ACC_W-1:0] cp_bottom_i;
+  wire [        ACC_W-1:0] cp_bottom_q;
   wire [              15:0] cp_drift;
   wire                      tps_valid;
   wire [      BRANCH_W-1:0] tps_branch;
   wire [         SYM_W-1:0] tps_symbol;
   wire [        ACC_W-1:0] tps_sum_i;
   wire [        ACC_W-1:0] tps_sum_q;
-  wire                      sp_valid;
-  wire [      BRANCH_W-1:0] sp_branch;
-  wire [         SYM_W-1:0] sp_symbol;
-  wire [        ACC_W-1:0] sp_sum_i;
-  wire [        ACC_W-1:0] sp_sum_q;
   wire [    NB*NOISE_W-1:0] branch_mer;
   wire                      interp_cubic;
   wire [              15:0] doppler_metric;
@@ -547,6 +550,7 @@ module ool_top #(
       .det_start        (acq_det_start),
       .det_cfo          (acq_det_cfo),
       .det_lag          (acq_det_lag),
+      .det_lead         (acq_det_lead),
       .search_start     (acq_search_start),
       .int_valid        (acq_int_valid),
       .int_fail         (acq_int_fail),
@@ -579,6 +583,7 @@ module ool_top #(
       .enable          (trk_enable),
       .det_cfo         (acq_det_cfo),
       .det_lag         (acq_det_lag),
+      .det_lead        (acq_det_lead),
       .int_valid       (acq_int_valid),
       .int_offset      (acq_int_offset),
       .meta_table      (meta_table),
@@ -591,12 +596,11 @@ module ool_top #(
       .s_cp_upper_q    (cp_upper_q),
       .s_cp_lower_i    (cp_lower_i),
       .s_cp_lower_q    (cp_lower_q),
+      .s_cp_top_i      (cp_top_i),
+      .s_cp_top_q      (cp_top_q),
+      .s_cp_bottom_i   (cp_bottom_i),
+      .s_cp_bottom_q   (cp_bottom_q),
       .s_cp_drift      (cp_drift),
-      .s_sp_valid      (sp_valid),
-      .s_sp_branch     (sp_branch),
-      .s_sp_symbol     (sp_symbol),
-      .s_sp_sum_i      (sp_sum_i),
-      .s_sp_sum_q      (sp_sum_q),
       .s_bin_valid     (bin_valid),
       .s_bin_first     (bin_first),
       .s_bin_last      (bin_last),
@@ -710,14 +714,16 @@ module ool_top #(
       .clk              (clk),
       .rst              (rst),
       .restart          (acq_start),
-      .mode             (rx_mode),
       .guard            (rx_guard),
       .force_interp_en  (cfg_force_interp_en),
       .force_interp     (cfg_force_interp),
       .force_fir_en     (cfg_force_fir_en),
       .force_fir        (cfg_force_fir),
       .doppler_thr      (cfg_doppler_thr),
-      .fir_table        (cfg_fir_table),
+      .fir_rd_en        (fir_rd_en),
+      .fir_rd_addr      (fir_rd_addr),
+      .fir_rd_data      (fir_rd_data),
+      .fir_rd_ready     (fir_rd_ready),
       .meta_table       (meta_table),
       .node_table       (node_table),
       .timing_drift     (timing_drift),
@@ -750,17 +756,16 @@ module ool_top #(
       .m_cp_upper_q     (cp_upper_q),
       .m_cp_lower_i     (cp_lower_i),
       .m_cp_lower_q     (cp_lower_q),
+      .m_cp_top_i       (cp_top_i),
+      .m_cp_top_q       (cp_top_q),
+      .m_cp_bottom_i    (cp_bottom_i),
+      .m_cp_bottom_q    (cp_bottom_q),
       .m_cp_drift       (cp_drift),
       .m_tps_valid      (tps_valid),
       .m_tps_branch     (tps_branch),
       .m_tps_symbol     (tps_symbol),
       .m_tps_sum_i      (tps_sum_i),
       .m_tps_sum_q      (tps_sum_q),
-      .m_sp_valid       (sp_valid),
-      .m_sp_branch      (sp_branch),
-      .m_sp_symbol      (sp_symbol),
-      .m_sp_sum_i       (sp_sum_i),
-      .m_sp_sum_q       (sp_sum_q),
       .routed_valid     (routed_valid),
       .routed_symbol    (routed_symbol),
       .s_pass_valid     (pass_req_valid),
@@ -1075,7 +1080,10 @@ module ool_top #(
       .break_timeout      (cfg_break_timeout),
       .capture_cfg        (cfg_capture),
       .capture_status     (capture_status),
-      .fir_table          (cfg_fir_table),
+      .fir_rd_en          (fir_rd_en),
+      .fir_rd_addr        (fir_rd_addr),
+      .fir_rd_data        (fir_rd_data),
+      .fir_rd_ready       (fir_rd_ready),
       .cp_rd_mode         (cp_rd_mode),
       .cp_rd_index        (cp_rd_index),
       .cp_rd_carrier      (cp_rd_carrier),

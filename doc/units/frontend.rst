@@ -14,38 +14,69 @@ flags impulses, and runs the AGC. The DC estimate is frozen on clipped samples,
 so an impulse does not pull it.
 
 A sample is detected as an impulse when it clips or when its power exceeds
-MULT^2 times the mean power of the previous 256-sample window. Detected samples,
-and every sample inside a predicted burst window once a train is learned, are
-flagged. Flagged samples are zeroed and marked by m_blank when BLANK_EN is set,
-and they are left out of the AGC power window whether or not BLANK_EN is set.
+MULT^2 times the mean power of the previous 256-sample window. A burst starts at
+a detected sample that follows at least 32 undetected ones, and it stays open
+until 32 undetected samples have passed. Every detected sample and the 8 samples
+on either side of it are flagged, so the rising edge of a burst and the quieter
+samples between the clipped ones of a long burst are flagged with them. The
+output is delayed by 8 samples for this. Every sample inside a predicted burst window is
+flagged as well once a train is learned. Flagged samples are zeroed and marked
+by m_blank when BLANK_EN is set, and they are left out of the AGC power window
+whether or not BLANK_EN is set. The window mean is also the detector's
+reference, so a burst cannot raise its own threshold.
+
+Overload
+~~~~~~~~
+
+Clipping that lasts is an overload of the input, not an impulse. The channel
+declares an overload in two cases:
+
+- a burst still has detected samples more than 512 samples (25 us) after its
+  start;
+- the eighth burst outside predicted windows starts within one 4,096-sample
+  span of a free-running counter.
+
+The overload ends after 4,095 samples in a row without a detected sample. While
+it lasts, detected samples are not flagged and no burst starts, because a
+clipped sample of an overloaded input still carries most of the signal. Only
+predicted windows of a learned train are still flagged. An overload also clears
+the learner's count of agreeing intervals, so clipping is never learned as a
+train. A burst of up to 512 samples (a 20 us impulse is 407) is blanked whole
+and leaves the gain code alone.
+
+AGC
+~~~
 
 The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16.
 It steps only when two windows in a row ask for the same direction, so a window
 that straddles a loss or a return of the input never moves the code. Outside
 TRACKING the step is four codes while the mean is more than a factor of two
-from the target, and one code otherwise. While TRACKING the step is one code and
-the code then holds for PERIOD ADC cycles. The code holds while the window mean
-is below LOSS^2, which sets CAPSTAT_LOSS.
+from the target, and one code otherwise. The code rises at most once in four
+windows, so outside TRACKING it climbs by at most four codes (1 dB) in 1,024
+samples, and a short fade does not drive it up by the whole depth of the fade.
+While
+TRACKING the step is one code and the code then holds for PERIOD ADC cycles. The
+code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
 
-The fast attack steps the code down by eight at once, in any state, when more
-than 32 clipped samples arrive with no pause of 8 unclipped samples. A tone at
-the IF crosses zero every few samples even when it is driven far into the rails,
-so strictly consecutive clips would never be seen. Clipped samples inside a
-predicted burst window do not count, and an unlearned burst shorter than 32
-samples never reaches the limit.
+In a Rayleigh fade the window mean is more often below the dead band than above
+it, so the code creeps up while TRACKING until the peaks clip. Sparse clipping
+therefore asks for a step down: when eight bursts outside predicted windows
+start within one 16,384-sample span of the free-running counter, the next step
+that the hold allows goes down by one step whatever the window means, unless
+the input is lost. An attack or a step down clears the request.
 
-An overloaded input clips often but in short runs, so it also takes the attack
-step when three power windows in a row each hold at least 4 clipped samples
-outside predicted bursts. A burst shorter than 32 samples spans at most two
-windows and cannot trigger it. An input 12 dB over the target therefore drops
-about 4 dB within 4,096 samples, and the rest, which no longer clips, follows
-at one step per PERIOD. These are the only steps of more than one code while
-TRACKING.
+The attack steps the code down by eight at once, in any state, during an
+overload: at the end of every window that held a clipped sample since the last
+attack, and at every 33rd clipped sample. Clipped samples inside a predicted
+burst window do not count. These are the only steps of more than one code while
+TRACKING. A strong overload therefore takes its first attack a little over 512
+samples after the clipping starts and then about one every 35 samples, while
+sparse clipping at the peaks of a returning fade takes one attack per window
+once eight clipped bursts have come within a 4,096-sample span.
 
 Impulse trains
 ~~~~~~~~~~~~~~
 
-A burst starts at a detected sample that follows at least 32 undetected ones.
 The learner measures the interval between burst starts. Two intervals agree
 when they differ by at most 8 samples (0.4 us). When LEARN consecutive intervals
 agree, the train is learned and CAPSTAT_LEARNED is set (LEARN = 0 disables
@@ -63,7 +94,7 @@ Status field     Meaning
 GAIN             Tuner gain code, reset 96
 POWER            Upper 16 bits of the last window mean power
 CLIPS            Clipped ADC samples, wrapping
-IMPULSES         Burst starts, wrapping
+IMPULSES         Burst starts outside overloads, wrapping
 LEARNED          An impulse train is learned
 LOSS             The last window mean was below LOSS^2
 ================ ===========================================================
@@ -99,8 +130,11 @@ are taken and sent continuously.
 Mixer and resampler
 -------------------
 
-The datapath is one pipeline that serves the branches in turn, one branch per
-cycle, so each ADC instant occupies it for NUM_BRANCHES cycles.
+The resampler is one folded datapath shared by the branches. Every branch of an
+ADC instant takes one slot of four core cycles, so an instant of four branches
+takes 16 cycles against the 17.67 that a 20.3685 MS/s ADC leaves at 360 MHz.
+Slots start only on a free-running four-cycle grid, so each shared unit sees a
+slot at the same slot cycle however the instants are spaced.
 
 ============ ================================================================
 Stage        Design
@@ -124,49 +158,123 @@ band, from the wanted signal and from the mirror that the real ADC input leaves
 at -2 IF after the mixer. At low elementary rates a full-strength mirror image
 near 0.65 of the ADC rate folds into the band. A six-tap kernel left it at about
 -49 dB, which with its other images put 8 MS/s at -44.7 dB. The eight-tap cubic
-kernel rejects it without a separate mirror filter at the ADC rate, for the
-same 38 Farrow multipliers. The script predicts -54.5 dB at the worst rate with
-the quantized coefficients.
+kernel rejects it without a separate mirror filter at the ADC rate. The script
+predicts -54.5 dB at the worst rate with the quantized coefficients.
 
-The pipeline uses 60 multipliers (2 in the mixer, 38 in the Farrow, 20 in the
-half-band) and serves one branch per cycle. The 4.4 cycles per branch-sample
-that are available would allow a folded version with about 15, which is not
-built yet.
+Work and schedule
+~~~~~~~~~~~~~~~~~
 
-Every stage holds at most one half-width multiply or one wide add. Each branch
-has its own NCO phase adder, so the branch select does not sit ahead of the
-carry chain. The Farrow products take two stages, the products of the pair sums
-with the high and low halves of each coefficient, then their sum. Each Horner
-step takes three stages: two 22 x 9 partial products of the accumulator and the
-fractional position, their sum, then the addition of the next coefficient. Each
-of the four multipliers of a Horner step has its own copy of the fractional
-position, kept through synthesis, to hold the fan-out down.
+A branch needs at most 60 products for one ADC instant: 2 in the mixer, 32
+coefficient products and 6 Horner steps when the Farrow emits (at most once an
+instant, because twice the elementary rate stays below the ADC rate), and 20
+when the half-band emits (every second Farrow output, on every branch at the
+same instant). The fold spreads them over the slot as follows.
+
+================= ============ ================================================
+Unit              Multipliers  Use within the slot
+================= ============ ================================================
+Sine table        (one table)  Cosine address on cycle 1, sine on cycle 2
+Mixer             1            x cos on cycle 3, x (-sin) on cycle 0
+Farrow products   8            One symmetric pair a cycle (piece k pairs tap k
+                               with tap 7 - k) times the four powers'
+                               coefficients, on both rails, accumulated over
+                               the four pieces
+Horner            2            One three-stage step per rail. A slot enters on
+                               cycle 1 and comes round on cycles 0 and 3, so
+                               the steps of three slots in flight never meet
+Half-band         5            Pairs 0 to 4 and 5 to 9 of the I rail on cycles
+                               0 and 1, then of the Q rail on cycles 2 and 3
+Total             16           Against 60 in a pipeline that takes one branch
+                               a cycle
+================= ============ ================================================
+
+Each Farrow product is built from two partial products, of the pair with the
+high and the low half of the coefficient, and each Horner step from two, of the
+accumulator with the halves of mu, as in the unfolded pipeline. Synthesis
+therefore sees 26 multiplier instances for the 16 multipliers of the table. All
+sums are exact at the widths of the unfolded pipeline, and rounding happens at
+the same points (mixer output, each power's sum, each Horner step, the
+half-band output), so every output equals the unfolded pipeline's bit for bit.
+The outputs of resampler_8m, resampler_9m14 and resampler_10m at seeds 1 and 2
+were compared with those of the unfolded pipeline and are identical. A
+branch-sample leaves 32 cycles after its slot starts. The Farrow and the
+half-band each keep a local copy of the slot grid, to hold the fan-out of the
+grid counter down.
+
+The fold holds the ADC rate while clk is at least 16 times the ADC clock, that
+is 325.9 MHz for 20.3685 MHz (326.0 MHz with the ADC clock 200 ppm fast).
+
+Beat queue
+~~~~~~~~~~
+
+The instant-wide decisions are taken when the beat arrives, as in an unfolded
+pipeline: the common fractional-phase accumulator steps by rate_step, the fill
+counts restart on s_first, and each branch's NCO phase steps by its word. The
+beat, its blank flags, its four 12-bit table phases, mu and the Farrow and
+half-band emit flags (120 bits) then wait in a 16-entry queue, and the head
+beat leaves the queue once its last branch has taken its slot.
+
+The ADC bridge delivers beats at most once every eight cycles, and its FIFO
+holds 16 words. The deepest burst therefore starts with that FIFO full. It
+empties after 16 / (1/8 - 1/17.67) = 234 cycles, having delivered 29 beats,
+while the resampler finished 14.6 of them. A cycle model of the bridge pacing,
+the FIFO and the slot grid gives a peak of 15 queued beats (the one in its
+slots included) at 360 MHz and 16 at any clk from 326 to 340 MHz, so 16
+entries hold the worst burst at every clock at which the fold keeps up. The
+queue then drains by one beat every 10 or so instants. The bound checker
+asserts that a full queue never takes a beat.
+
+A rate_step or nco_freq change takes effect on the first beat that arrives
+after it, whatever the queue holds. A break (s_first) restarts the fill counts
+as its beat arrives, so beats on either side of it stay in order in the queue
+and no output joins samples across it. A core reset clears the queue, the
+grid and every slot in flight. The filters' delay lines hold data only and
+are not reset, because the fill counts keep outputs back until every tap is new.
 
 Synthesized alone on the slow corner at the core period (make synth-unit
 SYNTH_UNIT=ool_resampler SYNTH_UNIT_LIST="rtl/lib.f rtl/frontend.f"
-BUILD_FULL=NUM_BRANCHES=4), the
-resampler meets timing with 22 ps to spare on its worst path, a Horner partial
-product, and 179 ps by the layout estimate.
+BUILD_FULL=NUM_BRANCHES=4), the resampler and the unfolded pipeline it replaced
+compare as follows.
+
+=========================== ============== ==============
+Figure                      Unfolded       Folded
+=========================== ============== ==============
+Multipliers                 60             16
+Cells                       48,096         41,962
+Registers                   14,046         11,883
+Area (um^2)                 8,258          6,818
+Worst slack, path report    22 ps          -148 ps
+Worst slack, layout         179 ps         13 ps
+estimate
+=========================== ============== ==============
+
+The delay lines of the two filters (8 and 39 taps per branch and rail) are
+most of the registers and are the same in both, and the unfolded pipeline's
+products had constant coefficients, which synthesis builds from a few adders.
+The path report misses the period on 22 endpoints (total -1,236 ps), the
+half-band products and accumulator and the Farrow partial products, each
+starting at a coefficient or flag register whose many loads synthesis leaves
+to layout to buffer. The layout estimate, which counts those buffers, meets
+the period.
 
 ================================ =============================================
 File                             Contents
 ================================ =============================================
-rtl/ool_resampler.v              Beat capture, common fractional-phase
-                                 accumulator, NCO and mixer
-rtl/ool_resampler_farrow.v       Farrow window per branch, products, Horner
-                                 evaluation
-rtl/ool_resampler_halfband.v     Half-band window per branch, products, output
-                                 rounding and sample count
+rtl/ool_resampler.v              Beat arrival, common fractional-phase
+                                 accumulator, NCO phases, beat queue, slot
+                                 grid and mixer
+rtl/ool_resampler_farrow.v       Farrow delay line per branch, folded
+                                 products, Horner step
+rtl/ool_resampler_halfband.v     Half-band delay line per branch, folded
+                                 products, output rounding and sample count
 rtl/ool_resampler_sine.v         Quarter-wave lookup over two table banks
 rtl/ool_resampler_sine_low.v,    Table banks for the low and high half of the
 rtl/ool_resampler_sine_high.v    quarter wave, generated
 rtl/ool_resampler_coefs.vh       Farrow and half-band coefficients, generated
 ================================ =============================================
 
-s_first restarts the fill counts of both filters, so outputs resume only when
-every tap holds a sample from after the break. m_count counts elementary samples
-and is not reset by a break. Blank flags are the OR over the eight Farrow taps
-and then over the 39 half-band taps.
+m_count counts elementary samples and is not reset by a break. Blank flags are
+the OR over the eight Farrow taps and then over the 39 half-band taps.
 
 Measured error against the double-precision model, over the occupied band
 (0.4163 times the elementary rate), with a break in mid-stream (make test, seed
@@ -177,7 +285,7 @@ Rate (MS/s)     Worst branch  Result
 =============== ============= =====================================
 8.0             -53.2 dB      passes the 45 dB limit
 9.142857        -53.1 dB      passes
-10.0 (+200 ppm) -54.5 dB      passes
+10.0 (+200 ppm) -54.5 dB      passes, also with bridge bursts
 =============== ============= =====================================
 
 Symbol buffer
@@ -213,14 +321,21 @@ Test                What it checks
 =================== ==========================================================
 capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     against a tuner model (0.25 dB a code, 2 us settling),
-                    hold during loss and return at the old code, one step
+                    hold during loss and return at the old code (also
+                    with a 3 LSB noise floor during the loss), one step
                     per PERIOD and a steady code in the dead band while
-                    TRACKING, a clipping impulse train while TRACKING that
-                    must not move the code, learning, a weak burst in the
-                    predicted window, forgetting, clip and impulse counts,
-                    an input 12 dB over the target while TRACKING (at least
-                    16 codes down within 4,096 samples, settled within
-                    100,000, fine steps one per PERIOD), fast attack
+                    TRACKING, a 407-sample noise burst at 30 times the RMS
+                    (every sample blanked, one impulse, window mean within
+                    1 dB, code unmoved), a clipping impulse train while
+                    TRACKING that must not move the code, learning, a weak
+                    burst in the predicted window, forgetting, clip and
+                    impulse counts, 32 lone clipped samples 1,000 to 2,000
+                    samples apart while TRACKING (two to four codes down, no
+                    train, no overload), an input 12 dB over the target while
+                    TRACKING (at least 16 codes down within 4,096 samples,
+                    settled within 100,000, fine steps one per PERIOD), fast
+                    attack, and four 30 dB fades at 80 Hz with TRACKING set
+                    at the first null (see below)
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build
@@ -229,13 +344,24 @@ adc_bridge          Sample order, tags, status, ADC reset and core reset in
                     starvation and overflow
 resampler_8m, _9m14 In-band error against the double-precision model, with a
 resampler_10m       break in mid-stream (10 MS/s at +200 ppm)
+resampler_burst     As resampler_10m, with the bridge stalling until its FIFO
+                    is full every 2,000 samples and then draining it at one
+                    beat every eight cycles. The log gives the queue's peak
 =================== ==========================================================
 
 The capture test shortens the impulse train to a 20-sample burst every 3,000
-samples, so it runs in a few seconds. Its bound checker asserts that blanked
+samples, so it runs in a few seconds. Its fading envelope is a two-ray sum with
+nulls 30 dB below the peak every 12.5 ms. The AGC follows the first fade down
+outside TRACKING, and TRACKING is set at the null, so the return clips. After
+each null the test requires the clipping to span at most 65,536 samples from its
+first to its last clipped sample, to hold at most 64 clipped samples, and never
+to be learned as a train. Measured with make test TEST=capture: the first return
+clips on 37 samples over 49,001 samples (254 samples blanked before the overload
+is declared), the code falls from 142 to 45, and the three later fades, which
+TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
-a tracking step is one code and respects the hold, and that the counters move by
-at most one a sample.
+a tracking step is one code and respects the hold, that the counters move by
+at most one a sample, that an overload is not blanked outside predicted
+windows, and that an attack follows overload clipping.
 
-Not built yet: the folded resampler, and the blank-flag check in the resampler
-test.
+Not built yet: the blank-flag check in the resampler test.

@@ -46,6 +46,56 @@ module tb_chan_est;
   reg doppler = 1'b0;
   reg [FIR_SETS*FIR_TAPS*FIR_COEF_W-1:0] fir_table;
 
+  // Active FIR sets as the host serves them, one cycle of read latency
+  wire fir_rd_en;
+  wire [7:0] fir_rd_addr;
+  reg [FIR_COEF_W-1:0] fir_rd_data;
+  reg fir_rd_ready = 1'b1;
+  bit fir_busy;
+  int fir_busy_count = 0;
+
+  // Count whole and abandoned tap loads as seen at the read port
+  int tap_loads = 0;
+  int tap_loads_abandoned = 0;
+  int tap_run = 0;
+
+  // With +fir_busy a copy of 260 cycles starts every 3,000 cycles, and every
+  // other load meets one after its twentieth read
+  bit fir_busy_next = 1'b1;
+  int fir_copy_timer = 0;
+
+  always @(posedge clk) begin
+    // A read while the sets are changing returns a wrong tap
+    if (fir_rd_en || !fir_rd_ready)
+      fir_rd_data <= fir_table[fir_rd_addr*FIR_COEF_W+:FIR_COEF_W] ^ {FIR_COEF_W{!fir_rd_ready}};
+    fir_copy_timer <= (fir_copy_timer == 2999) ? 0 : fir_copy_timer + 1;
+    if (fir_busy_count != 0) begin
+      fir_busy_count <= fir_busy_count - 1;
+      fir_rd_ready   <= fir_busy_count == 1;
+    end else if (fir_busy && fir_copy_timer == 0) begin
+      fir_busy_count <= 260;
+      fir_rd_ready   <= 1'b0;
+    end else if (fir_busy && fir_rd_en && tap_run == 19) begin
+      fir_busy_next <= !fir_busy_next;
+      if (fir_busy_next) begin
+        fir_busy_count <= 260;
+        fir_rd_ready   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fir_rd_en) begin
+      tap_run <= tap_run + 1;
+    end else if (tap_run == FIR_TAPS) begin
+      tap_loads <= tap_loads + 1;
+      tap_run   <= 0;
+    end else if (tap_run != 0 && !fir_rd_ready) begin
+      tap_loads_abandoned <= tap_loads_abandoned + 1;
+      tap_run <= 0;
+    end
+  end
+
   // Carrier map with its read latency
   reg [CMAP_W-1:0] cmap_mem[0:(1<<LOG2N_8K)-1];
   wire [CARRIER_W-1:0] cmap_router_addr;
@@ -76,11 +126,6 @@ module tb_chan_est;
   wire [SYM_W-1:0] tps_symbol;
   wire [ACC_W-1:0] tps_sum_i;
   wire [ACC_W-1:0] tps_sum_q;
-  wire sp_valid;
-  wire [BRANCH_W-1:0] sp_branch;
-  wire [SYM_W-1:0] sp_symbol;
-  wire [ACC_W-1:0] sp_sum_i;
-  wire [ACC_W-1:0] sp_sum_q;
   wire routed_valid;
   wire [SYM_W-1:0] routed_symbol;
   wire pass_ready;
@@ -117,14 +162,16 @@ module tb_chan_est;
       .clk               (clk),
       .rst               (rst),
       .restart           (1'b0),
-      .mode              (rx_mode),
       .guard             (guard_code),
       .force_interp_en   (cubic),
       .force_interp      (cubic),
       .force_fir_en      (1'b0),
       .force_fir         (2'd0),
       .doppler_thr       ({8'd48, 8'd64}),
-      .fir_table         (fir_table),
+      .fir_rd_en         (fir_rd_en),
+      .fir_rd_addr       (fir_rd_addr),
+      .fir_rd_data       (fir_rd_data),
+      .fir_rd_ready      (fir_rd_ready),
       .meta_table        (meta_table),
       .node_table        (node_table),
       .timing_drift      (timing_drift),
@@ -158,11 +205,6 @@ module tb_chan_est;
       .m_tps_symbol      (tps_symbol),
       .m_tps_sum_i       (tps_sum_i),
       .m_tps_sum_q       (tps_sum_q),
-      .m_sp_valid        (sp_valid),
-      .m_sp_branch       (sp_branch),
-      .m_sp_symbol       (sp_symbol),
-      .m_sp_sum_i        (sp_sum_i),
-      .m_sp_sum_q        (sp_sum_q),
       .routed_valid      (routed_valid),
       .routed_symbol     (routed_symbol),
       .s_pass_valid      (pass_valid),
@@ -218,14 +260,12 @@ module tb_chan_est;
   integer meta_exp[0:63][0:3];
   integer dlw_fd = 0;
   integer products_fd;
-  integer sp_fd;
   integer pass_fd;
   integer cir_fd;
   integer mer_fd;
   integer bins_fd = 0;
   integer dlw_count = 0;
   integer cp_count = 0;
-  integer sp_count = 0;
   integer beat_count = 0;
   integer cir_points = 0;
   integer cir_transforms = 0;
@@ -439,41 +479,6 @@ module tb_chan_est;
     end
   end
 
-  // Scattered-pilot neighbour sums
-  always @(posedge clk) begin
-    integer l;
-    integer b;
-    integer re;
-    integer im;
-    integer status;
-    if (!rst && sp_valid) begin
-      if ($isunknown({sp_sum_i, sp_sum_q})) fail("unknown bits in the pilot sums");
-      status = $fscanf(sp_fd, "%d %d %d %d\n", l, b, re, im);
-      if (status != 4 || l != sp_symbol || b != sp_branch || $signed(
-              sp_sum_i
-          ) != re || $signed(
-              sp_sum_q
-          ) != im) begin
-        fail($sformatf(
-             "pilot sums of symbol %0d branch %0d: %0d %0d, model %0d %0d (%0d %0d)",
-             sp_symbol,
-             sp_branch,
-             $signed(
-                 sp_sum_i
-             ),
-             $signed(
-                 sp_sum_q
-             ),
-             re,
-             im,
-             l,
-             b
-             ));
-      end
-      sp_count = sp_count + 1;
-    end
-  end
-
   // Pass stream against the model
   integer pass_lines_left = 0;
   integer next_m;
@@ -612,7 +617,7 @@ module tb_chan_est;
     end
     if (rst && $past(
             rst
-        ) && (beat_valid || dlw_valid || inv_valid || routed_valid || sp_valid)) begin
+        ) && (beat_valid || dlw_valid || inv_valid || routed_valid)) begin
       fail("output valid while in reset");
     end
   end
@@ -744,7 +749,6 @@ module tb_chan_est;
       $fclose(bins_fd);
       $fclose(dlw_fd);
       $fclose(products_fd);
-      $fclose(sp_fd);
       $fclose(pass_fd);
       $fclose(cir_fd);
       $fclose(mer_fd);
@@ -752,13 +756,11 @@ module tb_chan_est;
     bins_fd = $fopen({folder, "/bins.txt"}, "r");
     dlw_fd = $fopen({folder, "/dlw.txt"}, "r");
     products_fd = $fopen({folder, "/products.txt"}, "r");
-    sp_fd = $fopen({folder, "/sp.txt"}, "r");
     pass_fd = $fopen({folder, "/pass.txt"}, "r");
     cir_fd = $fopen({folder, "/cir.txt"}, "r");
     mer_fd = $fopen({folder, "/mer.txt"}, "r");
     dlw_count = 0;
     cp_count = 0;
-    sp_count = 0;
     beat_count = 0;
     cir_points = 0;
     cir_transforms = 0;
@@ -822,6 +824,7 @@ module tb_chan_est;
     if (!$value$plusargs("root=%s", root)) root = ".";
     cubic = $test$plusargs("cubic");
     doppler = $test$plusargs("doppler");
+    fir_busy = $test$plusargs("fir_busy");
     if (!$value$plusargs("guard=%d", guard_den)) guard_den = GUARD;
     if (!$value$plusargs("doppler_hz=%d", doppler_hz)) doppler_hz = doppler ? 200 : 0;
     if (!$value$plusargs("snr=%f", snr_db)) snr_db = 25.0;
@@ -886,7 +889,6 @@ module tb_chan_est;
     if (dlw_count != symbols * branches * carriers)
       fail($sformatf("%0d delay-line writes", dlw_count));
     if (cp_count != (symbols - 1) * branches) fail($sformatf("%0d product reports", cp_count));
-    if (sp_count != symbols * branches) fail($sformatf("%0d pilot-sum reports", sp_count));
     if (next_status == 10) fail("pass stream ended early");
     if (cir_transforms != passes) fail($sformatf("%0d CIR transforms", cir_transforms));
     $display("H against the model: worst squared error %0d, mean %.3f LSB^2 over %0d beats",
@@ -894,6 +896,9 @@ module tb_chan_est;
     $display("H against the same algorithm without rounding: %.2f dB", 10.0 * $log10
              (float_error_power / float_power));
     $display("model estimate against the true channel %.2f dB", model_error_db);
+    $display("FIR tap loads: %0d whole, %0d abandoned", tap_loads, tap_loads_abandoned);
+    if (tap_loads == 0) fail("no FIR tap load");
+    if (fir_busy && tap_loads_abandoned == 0) fail("no tap load met a change of the active sets");
     if (truth_db > 0.0) begin
       $display("MER estimates within %.2f dB of the truth (limit %.2f dB)", max_truth_db, truth_db);
     end
