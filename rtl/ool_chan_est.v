@@ -6,6 +6,7 @@ module ool_chan_est #(
 ) (
     clk,
     rst,
+    restart,
     guard,
     force_interp_en,
     force_interp,
@@ -118,6 +119,8 @@ module ool_chan_est #(
 
   input wire clk;
   input wire rst;
+  // Start of an acquisition
+  input wire restart;
   // The pass takes its guard from symbol m's metadata
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [1:0] guard;
@@ -534,6 +537,7 @@ module ool_chan_est #(
   ) u_noise (
       .clk            (clk),
       .rst            (rst),
+      .restart        (restart),
       .pass_start     (plan_start),
       .pass_mode      (pass_mode_reg),
       .pass_cubic     (pass_cubic_reg),

@@ -713,6 +713,7 @@ module ool_top #(
   ) u_chan_est (
       .clk              (clk),
       .rst              (rst),
+      .restart          (acq_start),
       .guard            (rx_guard),
       .force_interp_en  (cfg_force_interp_en),
       .force_interp     (cfg_force_interp),

@@ -161,6 +161,7 @@ module tb_chan_est;
   ) dut (
       .clk               (clk),
       .rst               (rst),
+      .restart           (1'b0),
       .guard             (guard_code),
       .force_interp_en   (cubic),
       .force_interp      (cubic),
