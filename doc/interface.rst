@@ -101,22 +101,38 @@ AGC keeps the code inside a dead band and moves at most one step per symbol
 period, except on clipping. Outside TRACK and LOCKED the code rises by at most
 four codes in 1,024 samples.
 
-Clipping is an impulse or an overload. A clipped burst that ends within 512
-samples (25 us) of its start is an impulse: it is blanked whole, from 8 samples
-before its first detected sample to 8 samples after its last, and it never
-moves the code. A burst that goes on clipping past 512 samples, or the eighth
-clipped burst in one 4,096-sample span, is an overload, such as the return of a
-fade at too high a gain. An overload is not blanked, is never learned as an
-impulse train, and ends after 4,095 samples without a detected sample. While it
-lasts the AGC steps its code down by eight at once at the end of every
+A sample is detected when it clips or when its power exceeds MULT^2 times the
+detector reference. The reference is the larger of the last two 256-sample
+power windows (means over unflagged samples), and it is updated only when both
+windows are at or above LOSS^2, so a loss of the input and its return never
+lower it. After adc_rst_n the reference is TARGET^2 until two live windows have
+passed. A window ends only after 256 unflagged samples, so a stretch in which
+every sample is flagged leaves the reference unchanged. A burst starts at a
+detected sample that follows at least 64 undetected samples (also the first
+detected sample after adc_rst_n) and ends after 64 undetected samples.
+
+Clipping is an impulse or an overload. A burst whose detected samples all lie
+within 1,024 samples (50 us) of its start is an impulse: it is blanked whole,
+from 8 samples before its first detected sample to 8 samples after its last,
+and it never moves the code. A burst with a detected sample 1,024 or more
+samples after its start is an overload. The channel also keeps the positions of
+the last eight clipped bursts, each taken at the burst's first clipped sample
+outside a predicted burst window of a learned train. Bursts detected by power
+alone never count. When a clipped burst is less than 4,096 samples after the
+seventh clipped burst before it, the input is an overload, such as the return
+of a fade at too high a gain. An overload is not blanked, is never learned as
+an impulse train, and ends after 4,095 samples without a detected sample. While
+it lasts the AGC steps its code down by eight at once at the end of every
 256-sample power window that clipped, and at every 33rd clipped sample, in any
 receiver state, whether or not the clipped samples were flagged. Clipped
-samples inside a predicted burst window of a learned train never count. Eight
-clipped bursts in one 16,384-sample span, too sparse for an overload, ask for
-one step down at the next step that the symbol period allows. An input 30 dB
-over the target takes its first attack step within 712 samples, and one 12 dB
-over loses at least 16 codes within 4,096 samples. Samples flagged by the
-impulse detector are excluded from the AGC's power measurement.
+samples inside a predicted burst window never count. When the clipped burst is
+less than 16,384 samples after the seventh before it, but not an overload, it
+asks for one step down at the next step that the symbol period allows. An
+overload or a step-down request empties the list, so the next one needs eight
+new clipped bursts, and so does adc_rst_n. An input 30 dB over the target takes
+its first attack step within 1,224 samples, and one 12 dB over loses at least
+16 codes within 4,096 samples. Samples flagged by the impulse detector are
+excluded from the AGC's power measurement.
 
 Output stream
 -------------

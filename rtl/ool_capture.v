@@ -57,24 +57,33 @@ module ool_capture (
   // Impulse-train learner
   localparam integer INTERVAL_W = 20;
   localparam integer BURST_W = 8;
-  localparam integer GAP = 32;
-  localparam integer GAP_W = 6;
-  localparam integer TOLERANCE = 8;
+  localparam integer GAP = 64;
+  localparam integer GAP_W = 7;
+  localparam integer TOLERANCE = 32;
+  localparam integer OLDER = 3;
+  localparam integer PERIOD_MIN = 2048;
   localparam integer MISS_LIMIT = 3;
   localparam integer MISS_W = 2;
   localparam [INTERVAL_W-1:0] INTERVAL_MAX = {INTERVAL_W{1'b1}};
   localparam [INTERVAL_W-1:0] MARGIN = TOLERANCE[INTERVAL_W-1:0];
   localparam signed [INTERVAL_W:0] ERROR_HIGH = TOLERANCE[INTERVAL_W:0];
   localparam signed [INTERVAL_W:0] ERROR_LOW = -ERROR_HIGH;
+  localparam signed [INTERVAL_W:0] ERROR_PASSED = ERROR_HIGH + 1;
+  localparam signed [INTERVAL_W+1:0] SPACING_HIGH = TOLERANCE[INTERVAL_W+1:0];
+  localparam signed [INTERVAL_W+1:0] SPACING_LOW = -SPACING_HIGH;
+  localparam [LEARN_W-1:0] TRIPLE_AGREE = 2;
 
   // Impulse and overload classification
   localparam integer HOLD = 8;
-  localparam integer IMPULSE_MAX = 512;
-  localparam integer AGE_W = 10;
+  localparam integer IMPULSE_MAX = 1024;
+  localparam integer AGE_W = 11;
   localparam integer DENSE_BURSTS = 8;
-  localparam integer DENSE_W = 4;
-  localparam integer SPAN_W = 12;
-  localparam integer VOTE_SPAN_W = 14;
+  localparam integer STARTS_W = 3;
+  localparam integer HISTORY = DENSE_BURSTS - 2;
+  localparam integer SPACING_W = 14;
+  localparam integer SPAN_W = SPACING_W + 3;
+  localparam integer DENSE_SPAN = 4096;
+  localparam integer VOTE_SPAN = 16384;
   localparam integer RELEASE_W = 12;
 
   // Configuration fields
@@ -140,8 +149,12 @@ module ool_capture (
     end
   end
 
-  // Detect impulses: clipping or power above MULT^2 times the last window mean
+  // Detect impulses: clipping or power above MULT^2 times the reference
   reg [POWER_W-1:0] power_mean_reg;
+  reg [POWER_W-1:0] reference_reg;
+  reg reference_valid_reg;
+  reg [POWER_W-1:0] target_power_reg;
+  reg [POWER_W-1:0] loss_power_reg;
   reg [LEVEL_W-1:0] impulse_level_reg;
   reg learned_reg;
   reg in_window_reg;
@@ -162,7 +175,7 @@ module ool_capture (
   // one, so that the quieter samples inside a burst are blanked as well. An
   // overloaded input is not blanked, because its clipped samples still carry
   // the signal.
-  wire level_hit = ({8'd0, square_reg} > impulse_level_reg) && (power_mean_reg != {POWER_W{1'b0}});
+  wire level_hit = ({8'd0, square_reg} > impulse_level_reg) && (impulse_level_reg != {LEVEL_W{1'b0}});
   wire detected = level_hit || clip_reg;
   wire predicted = learned_reg && in_window_reg;
   wire burst_open = (quiet_reg != GAP[GAP_W-1:0]);
@@ -173,25 +186,32 @@ module ool_capture (
   wire burst_accepted = burst_start && (!learned_reg || in_window_reg);
   wire in_burst = detected && burst_open && !overload_reg;
 
-  // Tell an overload from an impulse: a burst longer than IMPULSE_MAX samples,
-  // or DENSE_BURSTS unpredicted bursts within one span of 2^SPAN_W samples.
-  // The overload ends after 2^RELEASE_W - 1 samples without a detection.
-  // DENSE_BURSTS bursts within a longer span of 2^VOTE_SPAN_W samples are the
-  // sparse clipping of a signal just over the rails, and ask the AGC for one
-  // step down.
+  // Tell an overload from an impulse: a burst whose detections go on past
+  // IMPULSE_MAX samples, or DENSE_BURSTS clipped bursts outside predicted
+  // windows whose starts span less than DENSE_SPAN samples. The overload ends
+  // after 2^RELEASE_W - 1 samples without a detection. DENSE_BURSTS clipped
+  // bursts within VOTE_SPAN samples are the sparse clipping of a signal just
+  // over the rails, and ask the AGC for one step down.
   reg [AGE_W-1:0] burst_age_reg;
-  reg [VOTE_SPAN_W-1:0] span_reg;
-  reg [DENSE_W-1:0] dense_reg;
-  reg [DENSE_W-1:0] vote_bursts_reg;
   reg [RELEASE_W-1:0] release_reg;
+  reg burst_counted_reg;
+  reg [SPACING_W-1:0] spacing_reg;
+  reg [HISTORY*SPACING_W-1:0] history_reg;
+  reg [STARTS_W-1:0] starts_reg;
+  reg [SPAN_W-1:0] history_sum_reg;
 
-  wire unpredicted_burst = burst_start && !predicted;
+  // Count a burst once, at its first clipped sample outside a predicted window
+  wire clipped_burst = clip_reg && !overload_reg && !predicted &&
+      (burst_start || (burst_open && !burst_counted_reg));
+  wire history_full = (starts_reg == DENSE_BURSTS[STARTS_W-1:0] - 1'b1);
+  wire [SPAN_W-1:0] span = history_sum_reg + {{(SPAN_W - SPACING_W) {1'b0}}, spacing_reg};
+  wire [SPACING_W-1:0] oldest_spacing = history_reg[HISTORY*SPACING_W-1-:SPACING_W];
+  wire dense_burst = clipped_burst && history_full && (span < DENSE_SPAN[SPAN_W-1:0]);
+  wire vote_full = clipped_burst && history_full && !dense_burst &&
+      (span < VOTE_SPAN[SPAN_W-1:0]);
+
   wire long_burst = detected && burst_open && (burst_age_reg == IMPULSE_MAX[AGE_W-1:0]);
-  wire dense_burst = unpredicted_burst && (dense_reg == DENSE_BURSTS[DENSE_W-1:0] - 1'b1);
-  wire vote_full = unpredicted_burst && (vote_bursts_reg == DENSE_BURSTS[DENSE_W-1:0] - 1'b1);
   wire overload_enter = !overload_reg && (long_burst || dense_burst);
-  wire span_end = (span_reg[SPAN_W-1:0] == {SPAN_W{1'b1}});
-  wire vote_span_end = (span_reg == {VOTE_SPAN_W{1'b1}});
 
   wire since_valid = since_reg != INTERVAL_MAX;
   wire signed [INTERVAL_W:0] interval_error = $signed(
@@ -201,7 +221,50 @@ module ool_capture (
   );
   wire interval_agrees = since_valid &&
       (interval_error <= ERROR_HIGH) && (interval_error >= ERROR_LOW);
-  wire [LEARN_W-1:0] agree_next = interval_agrees ? agree_reg + 1'b1 : {{(LEARN_W - 1) {1'b0}}, 1'b1};
+
+  // Find three evenly spaced starts among the newest and the three before it,
+  // so that a train is found between the bursts of a second source. Periods
+  // under PERIOD_MIN are left alone, because the peaks of a periodic signal
+  // just over the rails clip that often.
+  function automatic evenly_spaced;
+    input [INTERVAL_W-1:0] near;
+    input [INTERVAL_W-1:0] far;
+    reg signed [INTERVAL_W+1:0] error;
+    begin
+      error = $signed({1'b0, near, 1'b0}) - $signed({2'b00, far});
+      evenly_spaced = (near >= PERIOD_MIN[INTERVAL_W-1:0]) && (far != INTERVAL_MAX) &&
+          (error <= SPACING_HIGH) && (error >= SPACING_LOW);
+    end
+  endfunction
+
+  reg [OLDER*INTERVAL_W-1:0] older_reg;
+  integer i;
+  reg [INTERVAL_W-1:0] train_age_reg;
+
+  wire [INTERVAL_W-1:0] age_1 = older_reg[0+:INTERVAL_W];
+  wire [INTERVAL_W-1:0] age_2 = older_reg[INTERVAL_W+:INTERVAL_W];
+  wire [INTERVAL_W-1:0] age_3 = older_reg[2*INTERVAL_W+:INTERVAL_W];
+  wire spaced_01 = evenly_spaced(since_reg, age_1);
+  wire spaced_02 = evenly_spaced(since_reg, age_2);
+  wire spaced_03 = evenly_spaced(since_reg, age_3);
+  wire spaced_12 = evenly_spaced(age_1, age_2);
+  wire spaced_13 = evenly_spaced(age_1, age_3);
+  wire spaced_23 = evenly_spaced(age_2, age_3);
+  wire triple_found = spaced_01 || spaced_02 || spaced_03 || spaced_12 || spaced_13 || spaced_23;
+  wire [INTERVAL_W-1:0] triple_period = (spaced_01 || spaced_02 || spaced_03) ? since_reg :
+      (spaced_12 || spaced_13) ? age_1 : age_2;
+
+  // Follow a candidate period from its own last start, and drop it once that
+  // start plus the period has passed without a burst
+  wire candidate = (agree_reg != {LEARN_W{1'b0}});
+  wire signed [INTERVAL_W:0] train_error = $signed(
+      {1'b0, train_age_reg}
+  ) - $signed(
+      {1'b0, interval_reg}
+  );
+  wire train_hit = candidate && (train_error <= ERROR_HIGH) && (train_error >= ERROR_LOW);
+  wire train_passed = candidate && (train_error == ERROR_PASSED);
+  wire [LEARN_W-1:0] agree_next = train_hit ? agree_reg + 1'b1 : TRIPLE_AGREE;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -212,6 +275,8 @@ module ool_capture (
       agree_reg        <= {LEARN_W{1'b0}};
       miss_reg         <= {MISS_W{1'b0}};
       learned_reg      <= 1'b0;
+      older_reg        <= {OLDER{INTERVAL_MAX}};
+      train_age_reg    <= INTERVAL_MAX;
     end else begin
       if (detected) begin
         quiet_reg <= {GAP_W{1'b0}};
@@ -221,6 +286,14 @@ module ool_capture (
 
       if (since_valid) begin
         since_reg <= since_reg + 1'b1;
+      end
+      if (train_age_reg != INTERVAL_MAX) begin
+        train_age_reg <= train_age_reg + 1'b1;
+      end
+      for (i = 0; i < OLDER; i = i + 1) begin
+        if (older_reg[i*INTERVAL_W+:INTERVAL_W] != INTERVAL_MAX) begin
+          older_reg[i*INTERVAL_W+:INTERVAL_W] <= older_reg[i*INTERVAL_W+:INTERVAL_W] + 1'b1;
+        end
       end
 
       // Track the length of the current burst
@@ -244,6 +317,7 @@ module ool_capture (
             learned_reg <= 1'b0;
             agree_reg   <= {LEARN_W{1'b0}};
             miss_reg    <= {MISS_W{1'b0}};
+            older_reg   <= {OLDER{INTERVAL_MAX}};
           end else begin
             miss_reg <= miss_reg + 1'b1;
           end
@@ -252,17 +326,22 @@ module ool_capture (
         // Restart the count, because an overload is no burst of a train
         since_reg <= INTERVAL_MAX;
         agree_reg <= {LEARN_W{1'b0}};
+        older_reg <= {OLDER{INTERVAL_MAX}};
       end else if (burst_start) begin
         // Count agreeing intervals until the train is learned
         since_reg <= {INTERVAL_W{1'b0}};
-        if (since_valid) begin
-          interval_reg <= since_reg;
-          agree_reg    <= agree_next;
+        older_reg <= {older_reg[(OLDER-1)*INTERVAL_W-1:0], since_reg};
+        if (train_hit || (!candidate && triple_found)) begin
+          interval_reg  <= train_hit ? train_age_reg : triple_period;
+          train_age_reg <= {INTERVAL_W{1'b0}};
+          agree_reg     <= agree_next;
           if ((learn != {LEARN_W{1'b0}}) && (agree_next >= learn)) begin
             learned_reg <= 1'b1;
             miss_reg    <= {MISS_W{1'b0}};
           end
         end
+      end else if (train_passed) begin
+        agree_reg <= {LEARN_W{1'b0}};
       end
     end
   end
@@ -270,12 +349,14 @@ module ool_capture (
   // Classify the burst as impulse or overload
   always @(posedge clk) begin
     if (rst) begin
-      burst_age_reg   <= {AGE_W{1'b0}};
-      span_reg        <= {VOTE_SPAN_W{1'b0}};
-      dense_reg       <= {DENSE_W{1'b0}};
-      vote_bursts_reg <= {DENSE_W{1'b0}};
-      release_reg     <= {RELEASE_W{1'b0}};
-      overload_reg    <= 1'b0;
+      burst_age_reg     <= {AGE_W{1'b0}};
+      release_reg       <= {RELEASE_W{1'b0}};
+      overload_reg      <= 1'b0;
+      burst_counted_reg <= 1'b0;
+      spacing_reg       <= {SPACING_W{1'b0}};
+      history_reg       <= {(HISTORY * SPACING_W) {1'b0}};
+      starts_reg        <= {STARTS_W{1'b0}};
+      history_sum_reg   <= {SPAN_W{1'b0}};
     end else begin
       // Age the open burst
       if (burst_start) begin
@@ -284,17 +365,32 @@ module ool_capture (
         burst_age_reg <= burst_age_reg + 1'b1;
       end
 
-      // Count unpredicted bursts per span
-      span_reg <= span_reg + 1'b1;
-      if (span_end) begin
-        dense_reg <= {DENSE_W{1'b0}};
-      end else if (unpredicted_burst && (dense_reg != DENSE_BURSTS[DENSE_W-1:0])) begin
-        dense_reg <= dense_reg + 1'b1;
+      // Keep the spacings of the last clipped bursts
+      if (clipped_burst) begin
+        burst_counted_reg <= 1'b1;
+      end else if (burst_start) begin
+        burst_counted_reg <= 1'b0;
       end
-      if (vote_span_end) begin
-        vote_bursts_reg <= {DENSE_W{1'b0}};
-      end else if (unpredicted_burst && (vote_bursts_reg != DENSE_BURSTS[DENSE_W-1:0])) begin
-        vote_bursts_reg <= vote_bursts_reg + 1'b1;
+      if (clipped_burst) begin
+        spacing_reg <= {{(SPACING_W - 1) {1'b0}}, 1'b1};
+      end else if (spacing_reg != {SPACING_W{1'b1}}) begin
+        spacing_reg <= spacing_reg + 1'b1;
+      end
+
+      // Empty the history on an overload or a step-down request, so that the
+      // next one needs DENSE_BURSTS new bursts
+      if (overload_enter || vote_full) begin
+        starts_reg      <= {STARTS_W{1'b0}};
+        history_sum_reg <= {SPAN_W{1'b0}};
+      end else if (clipped_burst) begin
+        if (starts_reg != {STARTS_W{1'b0}}) begin
+          history_reg <= {history_reg[(HISTORY-1)*SPACING_W-1:0], spacing_reg};
+          history_sum_reg <= span - (history_full ?
+              {{(SPAN_W - SPACING_W) {1'b0}}, oldest_spacing} : {SPAN_W{1'b0}});
+        end
+        if (!history_full) begin
+          starts_reg <= starts_reg + 1'b1;
+        end
       end
 
       // Hold the overload until the detector stays quiet
@@ -372,12 +468,17 @@ module ool_capture (
   end
 
   // Measure power over windows of unflagged samples
+  wire [POWER_W-1:0] reference = reference_valid_reg ? reference_reg : target_power_reg;
   reg [POWER_ACC_W-1:0] power_acc_reg;
   reg [WINDOW_LOG2-1:0] window_count_reg;
   reg window_done_reg;
   reg [RUN_W-1:0] clip_run_reg;
   reg attack_reg;
   reg window_clipped_reg;
+
+  wire [POWER_W-1:0] window_mean = power_acc_reg[POWER_ACC_W-1:WINDOW_LOG2];
+  wire window_live = (window_mean >= loss_power_reg);
+  wire previous_live = (power_mean_reg >= loss_power_reg);
 
   wire overload_clip = clip_reg && !predicted && overload_reg;
 
@@ -398,6 +499,8 @@ module ool_capture (
       window_count_reg  <= {WINDOW_LOG2{1'b0}};
       window_done_reg   <= 1'b0;
       power_mean_reg    <= {POWER_W{1'b0}};
+      reference_reg     <= {POWER_W{1'b0}};
+      reference_valid_reg <= 1'b0;
       impulse_level_reg <= {LEVEL_W{1'b0}};
       clip_run_reg      <= {RUN_W{1'b0}};
       attack_reg        <= 1'b0;
@@ -406,14 +509,23 @@ module ool_capture (
       if (!flagged) begin
         window_count_reg <= window_count_reg + 1'b1;
         if (window_count_reg == {WINDOW_LOG2{1'b1}}) begin
-          power_mean_reg  <= power_acc_reg[POWER_ACC_W-1:WINDOW_LOG2];
+          power_mean_reg  <= window_mean;
+          // Take the larger of the last two window means, and only when both
+          // are live, so that a window straddling a loss or a return of the
+          // input never lowers the reference
+          if (window_live && previous_live) begin
+            reference_reg       <= (window_mean > power_mean_reg) ? window_mean : power_mean_reg;
+            reference_valid_reg <= 1'b1;
+          end
           power_acc_reg   <= {{WINDOW_LOG2{1'b0}}, square_reg};
           window_done_reg <= 1'b1;
         end else begin
           power_acc_reg <= power_acc_reg + {{WINDOW_LOG2{1'b0}}, square_reg};
         end
       end
-      impulse_level_reg <= power_mean_reg * (multiple * multiple);
+
+      // Take TARGET^2 as the reference until the first live window
+      impulse_level_reg <= reference * (multiple * multiple);
 
       // Attack at the end of every window that clipped during an overload, and
       // on every CLIP_RUN + 1 clipped samples of an overload
@@ -432,8 +544,6 @@ module ool_capture (
   end
 
   // Compare the window mean with the target and the dead band
-  reg [POWER_W-1:0] target_power_reg;
-  reg [POWER_W-1:0] loss_power_reg;
   reg [ BAND_W-1:0] band_high_reg;
   reg [ BAND_W-1:0] band_low_reg;
   reg [ BAND_W-1:0] coarse_high_reg;

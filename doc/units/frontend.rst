@@ -14,16 +14,18 @@ flags impulses, and runs the AGC. The DC estimate is frozen on clipped samples,
 so an impulse does not pull it.
 
 A sample is detected as an impulse when it clips or when its power exceeds
-MULT^2 times the mean power of the previous 256-sample window. A burst starts at
-a detected sample that follows at least 32 undetected ones, and it stays open
-until 32 undetected samples have passed. Every detected sample and the 8 samples
+MULT^2 times the reference. The reference is the larger of the last two
+256-sample window means, taken only when both are at or above LOSS^2, so that a
+window straddling a loss or a return of the input never lowers it. It starts at
+TARGET^2 after reset. A burst starts at a detected sample that follows at least
+64 undetected ones, and it stays open until 64 undetected samples have passed,
+so a group of short bursts 3 us apart is one burst. Every detected sample and the 8 samples
 on either side of it are flagged, so the rising edge of a burst and the quieter
 samples between the clipped ones of a long burst are flagged with them. The
 output is delayed by 8 samples for this. Every sample inside a predicted burst window is
 flagged as well once a train is learned. Flagged samples are zeroed and marked
 by m_blank when BLANK_EN is set, and they are left out of the AGC power window
-whether or not BLANK_EN is set. The window mean is also the detector's
-reference, so a burst cannot raise its own threshold.
+whether or not BLANK_EN is set, so a burst cannot raise its own threshold.
 
 Overload
 ~~~~~~~~
@@ -31,18 +33,24 @@ Overload
 Clipping that lasts is an overload of the input, not an impulse. The channel
 declares an overload in two cases:
 
-- a burst still has detected samples more than 512 samples (25 us) after its
+- a burst still has detected samples 1,024 samples (50 us) or more after its
   start;
-- the eighth burst outside predicted windows starts within one 4,096-sample
-  span of a free-running counter.
+- a clipped burst comes less than 4,096 samples after the seventh clipped
+  burst before it.
+
+A clipped burst is taken at its first clipped sample outside a predicted
+window, and bursts detected by power alone never count. The channel keeps the
+spacings of the last seven clipped bursts and their sum, so the test is exact
+at any sample, with no counter phase.
 
 The overload ends after 4,095 samples in a row without a detected sample. While
 it lasts, detected samples are not flagged and no burst starts, because a
 clipped sample of an overloaded input still carries most of the signal. Only
 predicted windows of a learned train are still flagged. An overload also clears
 the learner's count of agreeing intervals, so clipping is never learned as a
-train. A burst of up to 512 samples (a 20 us impulse is 407) is blanked whole
-and leaves the gain code alone.
+train. A burst of up to 1,024 samples (a 20 us impulse is 407) is blanked whole
+and leaves the gain code alone. The price is the first attack on a strong
+overload, which comes about 1,060 samples after the clipping starts.
 
 AGC
 ~~~
@@ -60,19 +68,21 @@ code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
 
 In a Rayleigh fade the window mean is more often below the dead band than above
 it, so the code creeps up while TRACKING until the peaks clip. Sparse clipping
-therefore asks for a step down: when eight bursts outside predicted windows
-start within one 16,384-sample span of the free-running counter, the next step
-that the hold allows goes down by one step whatever the window means, unless
-the input is lost. An attack or a step down clears the request.
+therefore asks for a step down: when a clipped burst comes less than 16,384
+samples after the seventh clipped burst before it, and is not an overload, the
+next step that the hold allows goes down by one step whatever the window means,
+unless the input is lost. An attack or a step down clears the request. An
+overload or a request empties the list of clipped bursts, so the next needs
+eight new ones.
 
 The attack steps the code down by eight at once, in any state, during an
 overload: at the end of every window that held a clipped sample since the last
 attack, and at every 33rd clipped sample. Clipped samples inside a predicted
 burst window do not count. These are the only steps of more than one code while
-TRACKING. A strong overload therefore takes its first attack a little over 512
-samples after the clipping starts and then about one every 35 samples, while
-sparse clipping at the peaks of a returning fade takes one attack per window
-once eight clipped bursts have come within a 4,096-sample span.
+TRACKING. A strong overload therefore takes its first attack a little over
+1,024 samples after the clipping starts and then about one every 35 samples,
+while sparse clipping at the peaks of a returning fade takes one attack per
+window once eight clipped bursts have come within 4,096 samples.
 
 Impulse trains
 ~~~~~~~~~~~~~~
@@ -322,19 +332,31 @@ Test                What it checks
 capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     against a tuner model (0.25 dB a code, 2 us settling),
                     hold during loss and return at the old code (also
-                    with a 3 LSB noise floor during the loss), one step
+                    with a 3 LSB noise floor during the loss), with no
+                    detection on the return and a clipping burst right
+                    after it blanked, one step
                     per PERIOD and a steady code in the dead band while
-                    TRACKING, a 407-sample noise burst at 30 times the RMS
+                    TRACKING, noise bursts of 407, 600 and 1,018 samples at
+                    30 times the RMS
                     (every sample blanked, one impulse, window mean within
-                    1 dB, code unmoved), a clipping impulse train while
+                    1 dB, code unmoved, no overload), eight 1 us clipping
+                    bursts 3 us apart (one impulse, all blanked, code
+                    unmoved), a clipping impulse train while
                     TRACKING that must not move the code, learning, a weak
                     burst in the predicted window, forgetting, clip and
                     impulse counts, 32 lone clipped samples 1,000 to 2,000
                     samples apart while TRACKING (two to four codes down, no
-                    train, no overload), an input 12 dB over the target while
+                    train, no overload), seven lone clipped samples 350 to
+                    550 samples apart at a random counter phase (no
+                    overload) and then eight (an overload at the eighth and
+                    not before), eight bursts without clipping in a 20 dB
+                    fade (eight impulses, all blanked, no overload), an
+                    input 12 dB over the target while
                     TRACKING (at least 16 codes down within 4,096 samples,
                     settled within 100,000, fine steps one per PERIOD), fast
-                    attack, and four 30 dB fades at 80 Hz with TRACKING set
+                    attack, a reset in mid-traffic followed by a clipping
+                    burst (blanked, one impulse, no overload, code 96), and
+                    four 30 dB fades at 80 Hz with TRACKING set
                     at the first null (see below)
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay

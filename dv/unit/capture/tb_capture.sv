@@ -15,8 +15,15 @@ module tb_capture;
   localparam int Latency = 12;
   localparam int BurstLength = 20;
   localparam int TrainInterval = 3000;
-  localparam int ImpulseMax = 512;
+  localparam int ImpulseMax = 1024;
   localparam int LongBurst = 407;
+  localparam int SubBursts = 8;
+  localparam int SubBurstSpacing = 61;
+  localparam int DenseSpacing = 350;
+  localparam int SourceA = 10000;
+  localparam int SourceB = 7000;
+  localparam int SourceBOffset = 3100;
+  localparam int JitterRms = 10;
   localparam real FadeRate = 80.0;
   localparam real FadeDepthDb = 30.0;
   localparam int FadeCycles = 4;
@@ -153,6 +160,14 @@ module tb_capture;
     end
   end
 
+  // Note overloads and blanked samples
+  bit overload_seen;
+  int blanked_count;
+  always @(posedge clk) begin
+    if (!rst && u_dut.overload_reg) overload_seen = 1'b1;
+    if (!rst && m_blank) blanked_count++;
+  end
+
   // Measure the output power over unblanked samples
   real power_sum;
   real mean_sum;
@@ -243,7 +258,7 @@ module tb_capture;
   end
 
   // A 20 us noise burst at 30 times the antenna RMS, ahead of the tuner
-  task automatic long_burst();
+  task automatic long_burst(int length);
     logic [7:0] code;
     logic [15:0] impulses;
     int power_before;
@@ -254,13 +269,14 @@ module tb_capture;
     blank_misses = 0;
     changes = 0;
     $display("[%0t] %s: noise burst of %0d samples at 30 times the RMS", $time, test_name,
-             LongBurst);
+             length);
+    overload_seen = 1'b0;
     burst_rms = 30.0 * antenna_rms;
-    run(LongBurst);
+    run(length);
     burst_rms = 0.0;
     run(Latency + 16);
     if (blank_misses != 0)
-      fail($sformatf("%0d of %0d long-burst samples not blanked", blank_misses, LongBurst));
+      fail($sformatf("%0d of %0d long-burst samples not blanked", blank_misses, length));
     run(2048);
     power_after = int'(status[23:8]);
     $display("[%0t] %s: reference power %0d before, %0d after, code %0d to %0d", $time, test_name,
@@ -271,7 +287,7 @@ module tb_capture;
     if (changes != 0 || tuner_gain != code) fail("long burst moved the gain code");
     if (status_impulses - impulses != 16'd1)
       fail($sformatf("long burst counted as %0d impulses", status_impulses - impulses));
-    if (u_dut.overload_reg) fail("long burst taken as an overload");
+    if (overload_seen) fail("long burst taken as an overload");
   endtask
 
   // Replay deep fades, tracking from the first null on, and check that the
@@ -401,12 +417,26 @@ module tb_capture;
       run(20000);
       if (!status_loss) fail("loss not reported");
       if (tuner_gain != code) fail($sformatf("code moved to %0d during loss", tuner_gain));
+      impulses = status_impulses;
+      overload_seen = 1'b0;
+      blanked_count = 0;
       antenna_rms = 126.0 * 32.0;
       floor_rms = 0.0;
-      run(3000);
+      run(1000);
+      blank_misses = 0;
+      burst(4000.0);
+      run(2000 - BurstLength);
       if (tuner_gain != code)
         fail($sformatf("code %0d after return, %0d before loss", tuner_gain, code));
       if (status_loss) fail("loss still reported after return");
+      if (overload_seen) fail("return from loss taken as an overload");
+      if (blank_misses != 0) fail("burst after return from loss not blanked");
+      if (status_impulses - impulses != 16'd1)
+        fail($sformatf("return from loss counted %0d impulses, expected the burst alone",
+                       status_impulses - impulses));
+      $display("[%0t] %s: %0d samples blanked after return", $time, test_name, blanked_count);
+      if (blanked_count > 2 * BurstLength + 32)
+        fail($sformatf("%0d samples blanked after return", blanked_count));
       converge("after return", 20000);
     end
 
@@ -421,8 +451,29 @@ module tb_capture;
     run(30000);
     if (changes != 0) fail($sformatf("code moved %0d times inside the dead band", changes));
 
-    // One long noise burst: every sample blanked, reference and code unmoved
-    long_burst();
+    // Long noise bursts: every sample blanked, reference and code unmoved
+    long_burst(LongBurst);
+    long_burst(600);
+    long_burst(1018);
+
+    // A burst of short clipping bursts 3 us apart is one impulse
+    $display("[%0t] %s: %0d clipping bursts %0d samples apart", $time, test_name, SubBursts,
+             SubBurstSpacing);
+    code = tuner_gain;
+    impulses = status_impulses;
+    blank_misses = 0;
+    changes = 0;
+    overload_seen = 1'b0;
+    for (int k = 0; k < SubBursts; k++) begin
+      burst(4000.0);
+      run(SubBurstSpacing - BurstLength);
+    end
+    run(4096);
+    if (blank_misses != 0) fail($sformatf("%0d sub-burst samples not blanked", blank_misses));
+    if (overload_seen) fail("sub-bursts taken as an overload");
+    if (changes != 0 || tuner_gain != code) fail("sub-bursts moved the gain code");
+    if (status_impulses - impulses != 16'd1)
+      fail($sformatf("sub-bursts counted as %0d impulses", status_impulses - impulses));
 
     // Clipping impulse train while tracking
     code = tuner_gain;
@@ -467,6 +518,65 @@ module tb_capture;
     if (status_learned) fail("stopped train still learned");
     if (changes != 0 || tuner_gain != code) fail("gain code moved during the train");
 
+    // Two sources: the learner finds one train between the bursts of the other
+    $display("[%0t] %s: clipping trains every %0d and every %0d samples", $time, test_name,
+             SourceA, SourceB);
+    code = tuner_gain;
+    changes = 0;
+    blank_misses = 0;
+    begin
+      int learned_at;
+      int forgotten;
+      learned_at = -1;
+      forgotten  = 0;
+      for (int n = 0; n < 12 * SourceA; n++) begin
+        burst_level = ((n % SourceA) < BurstLength ||
+                       (n >= SourceBOffset && ((n - SourceBOffset) % SourceB) < BurstLength)) ?
+            4000.0 : 0.0;
+        @(posedge clk);
+        if (status_learned && learned_at < 0) learned_at = n;
+        if (!status_learned && learned_at >= 0) forgotten++;
+      end
+      burst_level = 0.0;
+      $display("[%0t] %s: two sources, learned after %0d samples, %0d samples forgotten", $time,
+               test_name, learned_at, forgotten);
+      if (learned_at < 0 || learned_at > 6 * SourceA) fail("no train learned from two sources");
+      if (forgotten != 0) fail("train of two sources forgotten while it ran");
+    end
+    if (blank_misses != 0) fail($sformatf("%0d two-source burst samples not blanked", blank_misses));
+    if (changes != 0 || tuner_gain != code) fail("two sources moved the gain code");
+    run(4 * SourceA);
+    if (status_learned) fail("stopped two-source train still learned");
+
+    // A train with 0.5 us RMS jitter is learned and kept
+    $display("[%0t] %s: clipping train every %0d samples with %0d samples RMS jitter", $time,
+             test_name, TrainInterval, JitterRms);
+    blank_misses = 0;
+    begin
+      int jitter;
+      int last_jitter;
+      int learned_burst;
+      int forgotten;
+      learned_burst = -1;
+      forgotten = 0;
+      last_jitter = 0;
+      for (int k = 0; k < 24; k++) begin
+        burst(4000.0);
+        if (status_learned && learned_burst < 0) learned_burst = k;
+        if (!status_learned && learned_burst >= 0) forgotten++;
+        jitter = $dist_normal(noise_seed, 0, JitterRms);
+        run(TrainInterval - BurstLength + jitter - last_jitter);
+        last_jitter = jitter;
+      end
+      $display("[%0t] %s: jittered train learned at burst %0d, forgotten at %0d bursts after", $time,
+               test_name, learned_burst, forgotten);
+      if (learned_burst < 0 || learned_burst > 8) fail("jittered train not learned within 8 bursts");
+      if (forgotten != 0) fail("jittered train forgotten while it ran");
+    end
+    if (blank_misses != 0) fail($sformatf("%0d jittered burst samples not blanked", blank_misses));
+    run(4 * TrainInterval);
+    if (status_learned) fail("stopped jittered train still learned");
+
     // Sparse clipping while tracking: lone clipped samples at irregular
     // intervals of 1,000 to 2,000 samples step the code down one code at a time
     $display("[%0t] %s: tracking, sparse clipping", $time, test_name);
@@ -485,6 +595,49 @@ module tb_capture;
     if (status_learned) fail("sparse clipping learned as a train");
     if (u_dut.overload_reg) fail("sparse clipping taken as an overload");
     converge("after sparse clipping", 60000);
+
+    // Seven lone clipped samples in a short span are no overload, and the
+    // eighth within 4,096 samples of the first is one, at any counter phase
+    $display("[%0t] %s: tracking, lone clipped samples %0d to %0d apart", $time, test_name,
+             DenseSpacing, DenseSpacing + 200);
+    code = tuner_gain;
+    run($urandom_range(4096));
+    overload_seen = 1'b0;
+    for (int k = 0; k < 7; k++) begin
+      burst_level = 4000.0;
+      run(1);
+      burst_level = 0.0;
+      run(DenseSpacing - 1 + $urandom_range(200));
+    end
+    if (overload_seen) fail("seven clipped bursts taken as an overload");
+    run(16384 + 1000);
+    for (int k = 0; k < 8; k++) begin
+      if (k == 7 && overload_seen) fail("overload before the eighth clipped burst");
+      burst_level = 4000.0;
+      run(1);
+      burst_level = 0.0;
+      run(DenseSpacing - 1 + $urandom_range(200));
+    end
+    if (!overload_seen) fail("eight clipped bursts within 4,096 samples not taken as an overload");
+    run(2 * 4096);
+
+    // Bursts detected by power alone never count towards an overload
+    $display("[%0t] %s: tracking, bursts without clipping in a 20 dB fade", $time, test_name);
+    antenna_rms = antenna_rms / 10.0;
+    run(2048);
+    impulses = status_impulses;
+    blank_misses = 0;
+    overload_seen = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      burst(1000.0);
+      run(300);
+    end
+    if (overload_seen) fail("bursts without clipping taken as an overload");
+    if (blank_misses != 0) fail($sformatf("%0d unclipped burst samples not blanked", blank_misses));
+    if (status_impulses - impulses != 16'd8)
+      fail($sformatf("%0d unclipped bursts counted, expected 8", status_impulses - impulses));
+    antenna_rms = antenna_rms * 10.0;
+    converge("after the bursts without clipping", 60000);
 
     // Overload while tracking: an input 12 dB over the target clips often but
     // in short runs, and each three clipping windows in a row take an attack
@@ -508,9 +661,30 @@ module tb_capture;
     watch_tracking = 1'b0;
     code = tuner_gain;
     antenna_rms = antenna_rms * 6.0;
-    run(Period / 2);
+    run(ImpulseMax + 200);
     if (tuner_gain > code - 8) fail("no fast attack while tracking");
     converge("attack while tracking", 200000);
+
+    // Reset in mid-traffic with the input at target for the reset code: no
+    // detection but a burst, which must be blanked before the first window ends
+    $display("[%0t] %s: reset in mid-traffic", $time, test_name);
+    antenna_rms = antenna_rms * $pow(10.0, (real'(tuner_gain) - 96.0) * 0.25 / 20.0);
+    rst <= 1'b1;
+    run(4);
+    rst <= 1'b0;
+    overload_seen = 1'b0;
+    blanked_count = 0;
+    run(100);
+    blank_misses = 0;
+    burst(4000.0);
+    run(8192);
+    if (overload_seen) fail("input after reset taken as an overload");
+    if (blank_misses != 0) fail("burst after reset not blanked");
+    if (status_impulses != 16'd1)
+      fail($sformatf("%0d impulses after reset, expected the burst alone", status_impulses));
+    if (blanked_count > 2 * BurstLength + 32)
+      fail($sformatf("%0d samples blanked after reset", blanked_count));
+    if (tuner_gain != 8'd96) fail($sformatf("code %0d after reset, expected 96", tuner_gain));
 
     // Deep fades outside tracking
     fading_test();
