@@ -134,6 +134,15 @@ its first attack step within 1,224 samples, and one 12 dB over loses at least
 16 codes within 4,096 samples. Samples flagged by the impulse detector are
 excluded from the AGC's power measurement.
 
+A periodic impulse train is learned (interrupt IMPULSE) when three of the last
+four burst starts are evenly spaced, within 32 samples and with a spacing of at
+least 2,048 samples, and LEARN - 2 further bursts start within 32 samples of one
+period after the train's own last start. Bursts at other times do not stop the
+learning, but a predicted start passed by more than 32 samples drops the
+candidate. A learned train flags every sample from 32 samples before each
+predicted start to 32 samples after the end of the last burst, and it is
+forgotten after three predicted windows in a row without a burst start.
+
 Output stream
 -------------
 
@@ -378,7 +387,8 @@ Offset  Name             Access Fields (reset value)
                                 threshold (16). [27:24] DEADBAND in code steps (4)
 0x030   IMPULSE          RW     [3:0] MULT, detection threshold in multiples of the
                                 running RMS (6). [4] BLANK_EN (1). [11:8] LEARN,
-                                agreeing intervals to learn a train (3)
+                                agreeing intervals to learn a train (3, at least 2
+                                take effect)
 0x034   LOCK_CFG         RW     [3:0] R, passing symbols before RECOVERING (2).
                                 [7:4] L, symbols without any valid branch or accepted
                                 cascade symbol before global

@@ -87,16 +87,25 @@ window once eight clipped bursts have come within 4,096 samples.
 Impulse trains
 ~~~~~~~~~~~~~~
 
-The learner measures the interval between burst starts. Two intervals agree
-when they differ by at most 8 samples (0.4 us). When LEARN consecutive intervals
-agree, the train is learned and CAPSTAT_LEARNED is set (LEARN = 0 disables
-learning). From then on each predicted burst opens a window from 8 samples
-before the predicted start to 8 samples after the end of the last burst, and
-every sample in it is flagged. A burst that starts inside the window restarts
-the prediction from its own start, and the interval follows it when it agrees.
-Bursts outside the window are blanked as detected but do not move the
-prediction. After three windows in a row without a detected burst the train is
-forgotten.
+The learner keeps the ages of the last four burst starts. Two intervals agree
+when they differ by at most 32 samples (1.6 us, about three times the RMS
+difference of two intervals with 0.5 us of jitter). A candidate period is found
+when three of the four starts are evenly spaced within that tolerance, with a
+spacing of at least 2,048 samples (100 us), so the starts of a second source in
+between do not hide a train. The candidate then counts two agreeing intervals,
+and each later burst that starts within the tolerance of one period after the
+candidate's own last start adds one and sets the period to its interval.
+Bursts at other times are ignored, and the candidate is dropped once its
+predicted start has passed by more than the tolerance. When the count reaches
+LEARN (at least 2), the train is learned and CAPSTAT_LEARNED is set (LEARN = 0
+disables learning). From then on each predicted burst opens a window from 32
+samples before the predicted start to 32 samples after the end of the last
+burst, and every sample in it is flagged. A burst that starts inside the window
+restarts the prediction from its own start, and the interval follows it when it
+agrees. Bursts outside the window are blanked as detected but do not move the
+prediction. After three windows in a row without a burst start the train is
+forgotten. Spacings under 2,048 samples are never learned, because the peaks
+of a periodic signal just over the rails clip that often.
 
 ================ ===========================================================
 Status field     Meaning
@@ -344,7 +353,12 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     unmoved), a clipping impulse train while
                     TRACKING that must not move the code, learning, a weak
                     burst in the predicted window, forgetting, clip and
-                    impulse counts, 32 lone clipped samples 1,000 to 2,000
+                    impulse counts, trains every 10,000 and every 7,000
+                    samples together (one learned within six periods of the
+                    first, never forgotten while they run), a train every
+                    3,000 samples with 10 samples (0.5 us) RMS jitter
+                    (learned within 8 bursts and kept for 24),
+                    32 lone clipped samples 1,000 to 2,000
                     samples apart while TRACKING (two to four codes down, no
                     train, no overload), seven lone clipped samples 350 to
                     550 samples apart at a random counter phase (no
@@ -378,8 +392,8 @@ outside TRACKING, and TRACKING is set at the null, so the return clips. After
 each null the test requires the clipping to span at most 65,536 samples from its
 first to its last clipped sample, to hold at most 64 clipped samples, and never
 to be learned as a train. Measured with make test TEST=capture: the first return
-clips on 37 samples over 49,001 samples (254 samples blanked before the overload
-is declared), the code falls from 142 to 45, and the three later fades, which
+clips on 31 samples over 42,585 samples (401 samples blanked before the overload
+is declared), the code falls from 228 to 132, and the three later fades, which
 TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
 a tracking step is one code and respects the hold, that the counters move by
