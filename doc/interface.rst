@@ -139,8 +139,10 @@ four burst starts are evenly spaced, within 32 samples and with a spacing of at
 least 2,048 samples, and LEARN - 2 further bursts start within 32 samples of one
 period after the train's own last start. Bursts at other times do not stop the
 learning, but a predicted start passed by more than 32 samples drops the
-candidate. A learned train flags every sample from 32 samples before each
-predicted start to 32 samples after the end of the last burst, and it is
+candidate. A learned train flags every sample from 64 samples before each
+predicted start to 64 samples after the end of the last burst. A burst that
+starts in the window restarts the prediction, and when its interval agrees
+within 32 samples the period moves a quarter of the way to it. The train is
 forgotten after three predicted windows in a row without a burst start.
 
 Output stream

@@ -65,7 +65,7 @@ module ool_capture (
   localparam integer MISS_LIMIT = 3;
   localparam integer MISS_W = 2;
   localparam [INTERVAL_W-1:0] INTERVAL_MAX = {INTERVAL_W{1'b1}};
-  localparam [INTERVAL_W-1:0] MARGIN = TOLERANCE[INTERVAL_W-1:0];
+  localparam [INTERVAL_W-1:0] MARGIN = 2 * TOLERANCE[INTERVAL_W-1:0];
   localparam signed [INTERVAL_W:0] ERROR_HIGH = TOLERANCE[INTERVAL_W:0];
   localparam signed [INTERVAL_W:0] ERROR_LOW = -ERROR_HIGH;
   localparam signed [INTERVAL_W:0] ERROR_PASSED = ERROR_HIGH + 1;
@@ -222,6 +222,12 @@ module ool_capture (
   wire interval_agrees = since_valid &&
       (interval_error <= ERROR_HIGH) && (interval_error >= ERROR_LOW);
 
+  // Move a learned period a quarter of the way to each agreeing interval, so
+  // that the jitter of one burst does not shift every later window
+  wire [INTERVAL_W-1:0] interval_smoothed = interval_reg + {
+    interval_error[INTERVAL_W], interval_error[INTERVAL_W:2]
+  };
+
   // Find three evenly spaced starts among the newest and the three before it,
   // so that a train is found between the bursts of a second source. Periods
   // under PERIOD_MIN are left alone, because the peaks of a periodic signal
@@ -309,7 +315,7 @@ module ool_capture (
           since_reg <= {INTERVAL_W{1'b0}};
           miss_reg  <= {MISS_W{1'b0}};
           if (interval_agrees) begin
-            interval_reg <= since_reg;
+            interval_reg <= interval_smoothed;
           end
         end else if (window_end_reg) begin
           since_reg <= since_reg - interval_reg + 1'b1;

@@ -98,11 +98,12 @@ candidate's own last start adds one and sets the period to its interval.
 Bursts at other times are ignored, and the candidate is dropped once its
 predicted start has passed by more than the tolerance. When the count reaches
 LEARN (at least 2), the train is learned and CAPSTAT_LEARNED is set (LEARN = 0
-disables learning). From then on each predicted burst opens a window from 32
-samples before the predicted start to 32 samples after the end of the last
+disables learning). From then on each predicted burst opens a window from 64
+samples before the predicted start to 64 samples after the end of the last
 burst, and every sample in it is flagged. A burst that starts inside the window
-restarts the prediction from its own start, and the interval follows it when it
-agrees. Bursts outside the window are blanked as detected but do not move the
+restarts the prediction from its own start, and when its interval agrees the
+period moves a quarter of the way to it, so one late burst does not shift every
+later window. Bursts outside the window are blanked as detected but do not move the
 prediction. After three windows in a row without a burst start the train is
 forgotten. Spacings under 2,048 samples are never learned, because the peaks
 of a periodic signal just over the rails clip that often.
