@@ -68,7 +68,6 @@ module ool_capture (
   localparam [INTERVAL_W-1:0] MARGIN = 2 * TOLERANCE[INTERVAL_W-1:0];
   localparam signed [INTERVAL_W:0] ERROR_HIGH = TOLERANCE[INTERVAL_W:0];
   localparam signed [INTERVAL_W:0] ERROR_LOW = -ERROR_HIGH;
-  localparam signed [INTERVAL_W:0] ERROR_PASSED = ERROR_HIGH + 1;
   localparam signed [INTERVAL_W+1:0] SPACING_HIGH = TOLERANCE[INTERVAL_W+1:0];
   localparam signed [INTERVAL_W+1:0] SPACING_LOW = -SPACING_HIGH;
   localparam [LEARN_W-1:0] TRIPLE_AGREE = 2;
@@ -207,8 +206,7 @@ module ool_capture (
   wire [SPAN_W-1:0] span = history_sum_reg + {{(SPAN_W - SPACING_W) {1'b0}}, spacing_reg};
   wire [SPACING_W-1:0] oldest_spacing = history_reg[HISTORY*SPACING_W-1-:SPACING_W];
   wire dense_burst = clipped_burst && history_full && (span < DENSE_SPAN[SPAN_W-1:0]);
-  wire vote_full = clipped_burst && history_full && !dense_burst &&
-      (span < VOTE_SPAN[SPAN_W-1:0]);
+  wire vote_full = clipped_burst && history_full && !dense_burst && (span < VOTE_SPAN[SPAN_W-1:0]);
 
   wire long_burst = detected && burst_open && (burst_age_reg == IMPULSE_MAX[AGE_W-1:0]);
   wire overload_enter = !overload_reg && (long_burst || dense_burst);
@@ -269,7 +267,7 @@ module ool_capture (
       {1'b0, interval_reg}
   );
   wire train_hit = candidate && (train_error <= ERROR_HIGH) && (train_error >= ERROR_LOW);
-  wire train_passed = candidate && (train_error == ERROR_PASSED);
+  wire train_passed = candidate && (train_error > ERROR_HIGH);
   wire [LEARN_W-1:0] agree_next = train_hit ? agree_reg + 1'b1 : TRIPLE_AGREE;
 
   always @(posedge clk) begin
@@ -337,7 +335,7 @@ module ool_capture (
         // Count agreeing intervals until the train is learned
         since_reg <= {INTERVAL_W{1'b0}};
         older_reg <= {older_reg[(OLDER-1)*INTERVAL_W-1:0], since_reg};
-        if (train_hit || (!candidate && triple_found)) begin
+        if (train_hit || ((!candidate || train_passed) && triple_found)) begin
           interval_reg  <= train_hit ? train_age_reg : triple_period;
           train_age_reg <= {INTERVAL_W{1'b0}};
           agree_reg     <= agree_next;
@@ -345,6 +343,8 @@ module ool_capture (
             learned_reg <= 1'b1;
             miss_reg    <= {MISS_W{1'b0}};
           end
+        end else if (train_passed) begin
+          agree_reg <= {LEARN_W{1'b0}};
         end
       end else if (train_passed) begin
         agree_reg <= {LEARN_W{1'b0}};
@@ -501,21 +501,21 @@ module ool_capture (
 
   always @(posedge clk) begin
     if (rst) begin
-      power_acc_reg     <= {POWER_ACC_W{1'b0}};
-      window_count_reg  <= {WINDOW_LOG2{1'b0}};
-      window_done_reg   <= 1'b0;
-      power_mean_reg    <= {POWER_W{1'b0}};
-      reference_reg     <= {POWER_W{1'b0}};
+      power_acc_reg       <= {POWER_ACC_W{1'b0}};
+      window_count_reg    <= {WINDOW_LOG2{1'b0}};
+      window_done_reg     <= 1'b0;
+      power_mean_reg      <= {POWER_W{1'b0}};
+      reference_reg       <= {POWER_W{1'b0}};
       reference_valid_reg <= 1'b0;
-      impulse_level_reg <= {LEVEL_W{1'b0}};
-      clip_run_reg      <= {RUN_W{1'b0}};
-      attack_reg        <= 1'b0;
+      impulse_level_reg   <= {LEVEL_W{1'b0}};
+      clip_run_reg        <= {RUN_W{1'b0}};
+      attack_reg          <= 1'b0;
     end else begin
       window_done_reg <= 1'b0;
       if (!flagged) begin
         window_count_reg <= window_count_reg + 1'b1;
         if (window_count_reg == {WINDOW_LOG2{1'b1}}) begin
-          power_mean_reg  <= window_mean;
+          power_mean_reg <= window_mean;
           // Take the larger of the last two window means, and only when both
           // are live, so that a window straddling a loss or a return of the
           // input never lowers the reference
@@ -530,7 +530,7 @@ module ool_capture (
         end
       end
 
-      // Take TARGET^2 as the reference until the first live window
+      // Use TARGET^2 until two live windows have passed
       impulse_level_reg <= reference * (multiple * multiple);
 
       // Attack at the end of every window that clipped during an overload, and
@@ -550,10 +550,10 @@ module ool_capture (
   end
 
   // Compare the window mean with the target and the dead band
-  reg [ BAND_W-1:0] band_high_reg;
-  reg [ BAND_W-1:0] band_low_reg;
-  reg [ BAND_W-1:0] coarse_high_reg;
-  reg [ BAND_W-1:0] coarse_low_reg;
+  reg [BAND_W-1:0] band_high_reg;
+  reg [BAND_W-1:0] band_low_reg;
+  reg [BAND_W-1:0] coarse_high_reg;
+  reg [BAND_W-1:0] coarse_low_reg;
 
   always @(posedge clk) begin
     target_power_reg <= target * target;
