@@ -40,8 +40,8 @@ declares an overload in two cases:
 
 A clipped burst is taken at its first clipped sample outside a predicted
 window, and bursts detected by power alone never count. The channel keeps the
-spacings of the last seven clipped bursts and their sum, so the test is exact
-at any sample, with no counter phase.
+six spacings between the last seven clipped bursts and their sum, so the test
+is exact at any sample, with no counter phase.
 
 The overload ends after 4,095 samples in a row without a detected sample. While
 it lasts, detected samples are not flagged and no burst starts, because a
@@ -50,7 +50,7 @@ predicted windows of a learned train are still flagged. An overload also clears
 the learner's count of agreeing intervals, so clipping is never learned as a
 train. A burst of up to 1,024 samples (a 20 us impulse is 407) is blanked whole
 and leaves the gain code alone. The price is the first attack on a strong
-overload, which comes about 1,060 samples after the clipping starts.
+overload, which comes a little over 1,024 samples after the clipping starts.
 
 AGC
 ~~~
@@ -105,8 +105,8 @@ restarts the prediction from its own start, and when its interval agrees the
 period moves a quarter of the way to it, so one late burst does not shift every
 later window. Bursts outside the window are blanked as detected but do not move the
 prediction. After three windows in a row without a burst start the train is
-forgotten. Spacings under 2,048 samples are never learned, because the peaks
-of a periodic signal just over the rails clip that often.
+forgotten. The lower limit on the spacing is there because the peaks of a
+periodic signal just over the rails clip that often.
 
 ================ ===========================================================
 Status field     Meaning
