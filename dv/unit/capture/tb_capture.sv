@@ -62,6 +62,7 @@ module tb_capture;
   );
 
   // Antenna and impulse sources
+  int blank_misses;
   real antenna_rms;
   real gain_db;
   real burst_level;
@@ -150,11 +151,9 @@ module tb_capture;
     adc_data <= 12'(code);
     injected.push_back(burst_level != 0.0 || burst_rms != 0.0);
     sample_index++;
-  end
 
-  // Check that every burst sample comes out blanked
-  int blank_misses;
-  always @(posedge clk) begin
+    // Check that every burst sample comes out blanked, in this process so that
+    // the latency does not depend on the simulator's order of processes
     if (injected.size() > Latency) begin
       if (injected.pop_front() && !m_blank) blank_misses++;
     end
