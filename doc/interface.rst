@@ -389,8 +389,8 @@ Offset  Name             Access Fields (reset value)
                                 threshold (16). [27:24] DEADBAND in code steps (4)
 0x030   IMPULSE          RW     [3:0] MULT, detection threshold in multiples of the
                                 running RMS (6). [4] BLANK_EN (1). [11:8] LEARN,
-                                agreeing intervals to learn a train (3, at least 2
-                                take effect)
+                                agreeing intervals to learn a train (3). 0 disables
+                                learning and 1 acts as 2
 0x034   LOCK_CFG         RW     [3:0] R, passing symbols before RECOVERING (2).
                                 [7:4] L, symbols without any valid branch or accepted
                                 cascade symbol before global
