@@ -154,6 +154,9 @@ module ool_capture (
   reg reference_valid_reg;
   reg [POWER_W-1:0] target_power_reg;
   reg [POWER_W-1:0] loss_power_reg;
+  reg [GAIN_W-1:0] gain_reg;
+  reg [GAIN_W-1:0] saved_gain_reg;
+  reg restore_pending_reg;
   reg [LEVEL_W-1:0] impulse_level_reg;
   reg learned_reg;
   reg in_window_reg;
@@ -210,6 +213,7 @@ module ool_capture (
 
   wire long_burst = detected && burst_open && (burst_age_reg == IMPULSE_MAX[AGE_W-1:0]);
   wire overload_enter = !overload_reg && (long_burst || dense_burst);
+  wire overload_exit = overload_reg && !detected && (release_reg == {RELEASE_W{1'b1}});
 
   wire since_valid = since_reg != INTERVAL_MAX;
   wire signed [INTERVAL_W:0] interval_error = $signed(
@@ -407,7 +411,7 @@ module ool_capture (
       end
       if (overload_enter) begin
         overload_reg <= 1'b1;
-      end else if (!detected && (release_reg == {RELEASE_W{1'b1}})) begin
+      end else if (overload_exit) begin
         overload_reg <= 1'b0;
       end
     end
@@ -488,6 +492,14 @@ module ool_capture (
 
   wire overload_clip = clip_reg && !predicted && overload_reg;
 
+  // Restore the code of the overload's start when the first window after it
+  // is more than 6 dB under the target. An overloaded input ends near the
+  // target after its attacks, while an impulse longer than IMPULSE_MAX ends
+  // far under it.
+  wire restore_far = (power_mean_reg < {2'b00, target_power_reg[POWER_W-1:2]});
+  wire restore = enable && !attack_reg && restore_pending_reg && window_done_reg &&
+      restore_far && (saved_gain_reg > gain_reg);
+
   // Note whether the window clipped during an overload since the last attack
   always @(posedge clk) begin
     if (rst) begin
@@ -528,6 +540,12 @@ module ool_capture (
         end else begin
           power_acc_reg <= power_acc_reg + {{WINDOW_LOG2{1'b0}}, square_reg};
         end
+      end
+
+      // Start the reference again from TARGET^2 after a restore, because the
+      // code has jumped by many steps
+      if (restore) begin
+        reference_valid_reg <= 1'b0;
       end
 
       // Use TARGET^2 until two live windows have passed
@@ -573,7 +591,6 @@ module ool_capture (
 
   // Step only when two windows in a row agree, so a window that straddles a
   // loss or a return of the input never moves the code
-  reg [GAIN_W-1:0] gain_reg;
   reg [PERIOD_W-1:0] hold_reg;
   reg [DIR_W-1:0] last_direction_reg;
   reg lost_reg;
@@ -592,12 +609,14 @@ module ool_capture (
 
   always @(posedge clk) begin
     if (rst) begin
-      gain_reg           <= GAIN_RESET;
-      hold_reg           <= {PERIOD_W{1'b0}};
-      last_direction_reg <= DIR_NONE;
-      lost_reg           <= 1'b0;
-      rise_wait_reg      <= {RISE_W{1'b0}};
-      down_vote_reg      <= 1'b0;
+      gain_reg            <= GAIN_RESET;
+      hold_reg            <= {PERIOD_W{1'b0}};
+      last_direction_reg  <= DIR_NONE;
+      lost_reg            <= 1'b0;
+      rise_wait_reg       <= {RISE_W{1'b0}};
+      down_vote_reg       <= 1'b0;
+      saved_gain_reg      <= GAIN_RESET;
+      restore_pending_reg <= 1'b0;
     end else begin
       if (hold_reg != {PERIOD_W{1'b0}}) begin
         hold_reg <= hold_reg - 1'b1;
@@ -612,11 +631,26 @@ module ool_capture (
       if (vote_full) begin
         down_vote_reg <= 1'b1;
       end
+
+      // Note the code at the overload's start
+      if (overload_enter) begin
+        saved_gain_reg      <= gain_reg;
+        restore_pending_reg <= 1'b0;
+      end else if (overload_exit) begin
+        restore_pending_reg <= 1'b1;
+      end else if (window_done_reg) begin
+        restore_pending_reg <= 1'b0;
+      end
+
       if (enable && attack_reg) begin
         gain_reg           <= (gain_reg > ATTACK_STEP) ? gain_reg - ATTACK_STEP : {GAIN_W{1'b0}};
         hold_reg           <= period;
         last_direction_reg <= DIR_NONE;
         down_vote_reg      <= 1'b0;
+      end else if (restore) begin
+        gain_reg           <= saved_gain_reg;
+        hold_reg           <= period;
+        last_direction_reg <= DIR_NONE;
       end else if (enable && window_done_reg && agreed && step_allowed &&
                    (step_down || rise_allowed)) begin
         if (step_down) begin

@@ -10,6 +10,7 @@ module ool_capture_checker (
     input logic [ 7:0] gain_reg,
     input logic [15:0] hold_reg,
     input logic        attack_reg,
+    input logic        restore,
     input logic        window_done_reg,
     input logic        power_lost,
     input logic        learned_reg,
@@ -26,7 +27,7 @@ module ool_capture_checker (
   assert property (@(posedge clk) disable iff (rst) m_blank |-> m_sample == 12'd0)
   else $error("blanked sample is not zero");
 
-  // The code moves only on an attack or on a window with input present
+  // The code moves only on an attack, a restore or a window with input present
   a_gain_cause :
   assert property (@(posedge clk) disable iff (rst) !$stable(
       gain_reg
@@ -34,6 +35,8 @@ module ool_capture_checker (
       enable
   ) && ($past(
       attack_reg
+  ) || $past(
+      restore
   ) || ($past(
       window_done_reg
   ) && !$past(
@@ -47,6 +50,8 @@ module ool_capture_checker (
       tracking
   ) && !$past(
       attack_reg
+  ) && !$past(
+      restore
   ) && !$stable(
       gain_reg
   ) |-> ((gain_reg == $past(
@@ -57,6 +62,13 @@ module ool_capture_checker (
       hold_reg
   ) == 16'd0))
   else $error("tracking step larger than one code or inside the hold time");
+
+  // A restore follows the end of an overload and raises the code
+  a_restore_cause :
+  assert property (@(posedge clk) disable iff (rst) restore && enable && !attack_reg |=> gain_reg > $past(
+      gain_reg
+  ))
+  else $error("restore without a rise of the code");
 
   // A train is learned only at a burst
   a_learn_at_burst :
@@ -105,6 +117,7 @@ bind ool_capture ool_capture_checker u_checker (
     .gain_reg         (gain_reg),
     .hold_reg         (hold_reg),
     .attack_reg       (attack_reg),
+    .restore          (restore),
     .window_done_reg  (window_done_reg),
     .power_lost       (power_lost),
     .learned_reg      (learned_reg),

@@ -17,6 +17,7 @@ module tb_capture;
   localparam int TrainInterval = 3000;
   localparam int ImpulseMax = 1024;
   localparam int LongBurst = 407;
+  localparam int LongerBurst = 1500;
   localparam int SubBursts = 8;
   localparam int SubBurstSpacing = 61;
   localparam int DenseSpacing = 350;
@@ -454,6 +455,37 @@ module tb_capture;
     long_burst(LongBurst);
     long_burst(600);
     long_burst(1018);
+
+    // A longer noise burst is an overload: the attacks take codes, and the code
+    // of its start comes back once the input is found far under the target
+    $display("[%0t] %s: noise burst of %0d samples at 30 times the RMS", $time, test_name,
+             LongerBurst);
+    code = tuner_gain;
+    watch_tracking = 1'b0;
+    overload_seen = 1'b0;
+    blank_misses = 0;
+    burst_rms = 30.0 * antenna_rms;
+    run(LongerBurst);
+    burst_rms = 0.0;
+    run(Latency + 16);
+    $display("[%0t] %s: code %0d before, %0d after the burst, %0d burst samples not blanked", $time,
+             test_name, code, tuner_gain, blank_misses);
+    if (!overload_seen) fail("longer burst not taken as an overload");
+    if (tuner_gain >= code) fail("no attack on the longer burst");
+    begin
+      int waited;
+      waited = 0;
+      while (tuner_gain != code && waited < 8192) begin
+        run(1);
+        waited++;
+      end
+      $display("[%0t] %s: code %0d restored %0d samples after the burst", $time, test_name,
+               tuner_gain, waited);
+      if (tuner_gain != code)
+        fail($sformatf("code %0d after the longer burst, %0d before", tuner_gain, code));
+    end
+    run(4096);
+    watch_tracking = 1'b1;
 
     // A burst of short clipping bursts 3 us apart is one impulse
     $display("[%0t] %s: %0d clipping bursts %0d samples apart", $time, test_name, SubBursts,
