@@ -125,7 +125,12 @@ an impulse train, and ends after 4,095 samples without a detected sample. While
 it lasts the AGC steps its code down by eight at once at the end of every
 256-sample power window that clipped, and at every 33rd clipped sample, in any
 receiver state, whether or not the clipped samples were flagged. Clipped
-samples inside a predicted burst window never count. When the clipped burst is
+samples inside a predicted burst window never count. When an overload ends
+and the first power window after it is more than 6 dB under the target (mean
+below TARGET^2/4), the code returns at once to its value at the overload's
+start, if that is higher, and the detector reference starts again from
+TARGET^2. This undoes the attacks of an impulse longer than 1,024 samples,
+whose samples past the first 1,024 are not blanked. When the clipped burst is
 less than 16,384 samples after the seventh before it, but not an overload, it
 asks for one step down at the next step that the symbol period allows. An
 overload or a step-down request empties the list, so the next one needs eight

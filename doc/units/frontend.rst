@@ -84,6 +84,14 @@ TRACKING. A strong overload therefore takes its first attack a little over
 while sparse clipping at the peaks of a returning fade takes one attack per
 window once eight clipped bursts have come within 4,096 samples.
 
+The code at the start of each overload is kept. When the overload ends and the
+first window after it is below TARGET^2/4, the code returns to the kept value
+if that is higher, in any state, and the detector reference restarts from
+TARGET^2. An overloaded input ends near the target after its attacks, so only
+an impulse longer than 1,024 samples, which the attacks took far under the
+target, is restored. Its samples past the first 1,024 are neither blanked nor
+flagged.
+
 Impulse trains
 ~~~~~~~~~~~~~~
 
@@ -349,7 +357,9 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     TRACKING, noise bursts of 407, 600 and 1,018 samples at
                     30 times the RMS
                     (every sample blanked, one impulse, window mean within
-                    1 dB, code unmoved, no overload), eight 1 us clipping
+                    1 dB, code unmoved, no overload), a 1,500-sample
+                    burst (an overload, code restored after it), eight
+                    1 us clipping
                     bursts 3 us apart (one impulse, all blanked, code
                     unmoved), a clipping impulse train while
                     TRACKING that must not move the code, learning, a weak
