@@ -14,16 +14,18 @@ flags impulses, and runs the AGC. The DC estimate is frozen on clipped samples,
 so an impulse does not pull it.
 
 A sample is detected as an impulse when it clips or when its power exceeds
-MULT^2 times the mean power of the previous 256-sample window. A burst starts at
-a detected sample that follows at least 32 undetected ones, and it stays open
-until 32 undetected samples have passed. Every detected sample and the 8 samples
+MULT^2 times the reference. The reference is the larger of the last two
+256-sample window means, taken only when both are at or above LOSS^2, so that a
+window straddling a loss or a return of the input never lowers it. It starts at
+TARGET^2 after reset. A burst starts at a detected sample that follows at least
+64 undetected ones, and it stays open until 64 undetected samples have passed,
+so a group of short bursts 3 us apart is one burst. Every detected sample and the 8 samples
 on either side of it are flagged, so the rising edge of a burst and the quieter
 samples between the clipped ones of a long burst are flagged with them. The
 output is delayed by 8 samples for this. Every sample inside a predicted burst window is
 flagged as well once a train is learned. Flagged samples are zeroed and marked
 by m_blank when BLANK_EN is set, and they are left out of the AGC power window
-whether or not BLANK_EN is set. The window mean is also the detector's
-reference, so a burst cannot raise its own threshold.
+whether or not BLANK_EN is set, so a burst cannot raise its own threshold.
 
 Overload
 ~~~~~~~~
@@ -31,18 +33,24 @@ Overload
 Clipping that lasts is an overload of the input, not an impulse. The channel
 declares an overload in two cases:
 
-- a burst still has detected samples more than 512 samples (25 us) after its
+- a burst still has detected samples 1,024 samples (50 us) or more after its
   start;
-- the eighth burst outside predicted windows starts within one 4,096-sample
-  span of a free-running counter.
+- a clipped burst comes less than 4,096 samples after the seventh clipped
+  burst before it.
+
+A clipped burst is taken at its first clipped sample outside a predicted
+window, and bursts detected by power alone never count. The channel keeps the
+six spacings between the last seven clipped bursts and their sum, so the test
+is exact at any sample, with no counter phase.
 
 The overload ends after 4,095 samples in a row without a detected sample. While
 it lasts, detected samples are not flagged and no burst starts, because a
 clipped sample of an overloaded input still carries most of the signal. Only
 predicted windows of a learned train are still flagged. An overload also clears
 the learner's count of agreeing intervals, so clipping is never learned as a
-train. A burst of up to 512 samples (a 20 us impulse is 407) is blanked whole
-and leaves the gain code alone.
+train. A burst of up to 1,024 samples (a 20 us impulse is 407) is blanked whole
+and leaves the gain code alone. The price is the first attack on a strong
+overload, which comes a little over 1,024 samples after the clipping starts.
 
 AGC
 ~~~
@@ -60,33 +68,53 @@ code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
 
 In a Rayleigh fade the window mean is more often below the dead band than above
 it, so the code creeps up while TRACKING until the peaks clip. Sparse clipping
-therefore asks for a step down: when eight bursts outside predicted windows
-start within one 16,384-sample span of the free-running counter, the next step
-that the hold allows goes down by one step whatever the window means, unless
-the input is lost. An attack or a step down clears the request.
+therefore asks for a step down: when a clipped burst comes less than 16,384
+samples after the seventh clipped burst before it, and is not an overload, the
+next step that the hold allows goes down by one step whatever the window means,
+unless the input is lost. An attack or a step down clears the request. An
+overload or a request empties the list of clipped bursts, so the next needs
+eight new ones.
 
 The attack steps the code down by eight at once, in any state, during an
 overload: at the end of every window that held a clipped sample since the last
 attack, and at every 33rd clipped sample. Clipped samples inside a predicted
 burst window do not count. These are the only steps of more than one code while
-TRACKING. A strong overload therefore takes its first attack a little over 512
-samples after the clipping starts and then about one every 35 samples, while
-sparse clipping at the peaks of a returning fade takes one attack per window
-once eight clipped bursts have come within a 4,096-sample span.
+TRACKING. A strong overload therefore takes its first attack a little over
+1,024 samples after the clipping starts and then about one every 35 samples,
+while sparse clipping at the peaks of a returning fade takes one attack per
+window once eight clipped bursts have come within 4,096 samples.
+
+The code at the start of each overload is kept. When the overload ends and the
+first window after it is below TARGET^2/4, the code returns to the kept value
+if that is higher, in any state, and the detector reference restarts from
+TARGET^2. An overloaded input ends near the target after its attacks, so only
+an impulse longer than 1,024 samples, which the attacks took far under the
+target, is restored. Its samples past the first 1,024 are neither blanked nor
+flagged.
 
 Impulse trains
 ~~~~~~~~~~~~~~
 
-The learner measures the interval between burst starts. Two intervals agree
-when they differ by at most 8 samples (0.4 us). When LEARN consecutive intervals
-agree, the train is learned and CAPSTAT_LEARNED is set (LEARN = 0 disables
-learning). From then on each predicted burst opens a window from 8 samples
-before the predicted start to 8 samples after the end of the last burst, and
-every sample in it is flagged. A burst that starts inside the window restarts
-the prediction from its own start, and the interval follows it when it agrees.
-Bursts outside the window are blanked as detected but do not move the
-prediction. After three windows in a row without a detected burst the train is
-forgotten.
+The learner keeps the ages of the last four burst starts. Two intervals agree
+when they differ by at most 32 samples (1.6 us, about three times the RMS
+difference of two intervals with 0.5 us of jitter). A candidate period is found
+when three of the four starts are evenly spaced within that tolerance, with a
+spacing of at least 2,048 samples (100 us), so the starts of a second source in
+between do not hide a train. The candidate then counts two agreeing intervals,
+and each later burst that starts within the tolerance of one period after the
+candidate's own last start adds one and sets the period to its interval.
+Bursts at other times are ignored, and the candidate is dropped once its
+predicted start has passed by more than the tolerance. When the count reaches
+LEARN (at least 2), the train is learned and CAPSTAT_LEARNED is set (LEARN = 0
+disables learning). From then on each predicted burst opens a window from 64
+samples before the predicted start to 64 samples after the end of the last
+burst, and every sample in it is flagged. A burst that starts inside the window
+restarts the prediction from its own start, and when its interval agrees the
+period moves a quarter of the way to it, so one late burst does not shift every
+later window. Bursts outside the window are blanked as detected but do not move the
+prediction. After three windows in a row without a burst start the train is
+forgotten. The lower limit on the spacing is there because the peaks of a
+periodic signal just over the rails clip that often.
 
 ================ ===========================================================
 Status field     Meaning
@@ -322,19 +350,38 @@ Test                What it checks
 capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     against a tuner model (0.25 dB a code, 2 us settling),
                     hold during loss and return at the old code (also
-                    with a 3 LSB noise floor during the loss), one step
+                    with a 3 LSB noise floor during the loss), with no
+                    detection on the return and a clipping burst right
+                    after it blanked, one step
                     per PERIOD and a steady code in the dead band while
-                    TRACKING, a 407-sample noise burst at 30 times the RMS
+                    TRACKING, noise bursts of 407, 600 and 1,018 samples at
+                    30 times the RMS
                     (every sample blanked, one impulse, window mean within
-                    1 dB, code unmoved), a clipping impulse train while
+                    1 dB, code unmoved, no overload), a 1,500-sample
+                    burst (an overload, code restored after it), eight
+                    1 us clipping
+                    bursts 3 us apart (one impulse, all blanked, code
+                    unmoved), a clipping impulse train while
                     TRACKING that must not move the code, learning, a weak
                     burst in the predicted window, forgetting, clip and
-                    impulse counts, 32 lone clipped samples 1,000 to 2,000
+                    impulse counts, trains every 10,000 and every 7,000
+                    samples together (one learned within six periods of the
+                    first, never forgotten while they run), a train every
+                    3,000 samples with 10 samples (0.5 us) RMS jitter
+                    (learned within 8 bursts and kept for 24),
+                    32 lone clipped samples 1,000 to 2,000
                     samples apart while TRACKING (two to four codes down, no
-                    train, no overload), an input 12 dB over the target while
+                    train, no overload), seven lone clipped samples 350 to
+                    550 samples apart at a random counter phase (no
+                    overload) and then eight (an overload at the eighth and
+                    not before), eight bursts without clipping in a 20 dB
+                    fade (eight impulses, all blanked, no overload), an
+                    input 12 dB over the target while
                     TRACKING (at least 16 codes down within 4,096 samples,
                     settled within 100,000, fine steps one per PERIOD), fast
-                    attack, and four 30 dB fades at 80 Hz with TRACKING set
+                    attack, a reset in mid-traffic followed by a clipping
+                    burst (blanked, one impulse, no overload, code 96), and
+                    four 30 dB fades at 80 Hz with TRACKING set
                     at the first null (see below)
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
@@ -356,8 +403,8 @@ outside TRACKING, and TRACKING is set at the null, so the return clips. After
 each null the test requires the clipping to span at most 65,536 samples from its
 first to its last clipped sample, to hold at most 64 clipped samples, and never
 to be learned as a train. Measured with make test TEST=capture: the first return
-clips on 37 samples over 49,001 samples (254 samples blanked before the overload
-is declared), the code falls from 142 to 45, and the three later fades, which
+clips on 31 samples over 42,585 samples (401 samples blanked before the overload
+is declared), the code falls from 228 to 132, and the three later fades, which
 TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
 a tracking step is one code and respects the hold, that the counters move by
