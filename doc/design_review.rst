@@ -9,8 +9,7 @@ who had only the requirements and the changed plan: the clock-offset lags of the
 guard correlator (rows AR-n), the half-band and quarter clock detectors (rows
 CR-n), the first-path lead that acquisition gives the window loop (rows WL-n),
 the folded resampler (rows FR-n) and the capture's impulse and overload rules
-(rows IS-3 and later). Rows IS-1 and IS-2 were found by the tests before that
-review.
+(rows IS-3 to IS-6). Rows IS-1, IS-2 and HT-1 were found by the tests.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -229,4 +228,37 @@ IS-2     medium   At a fade's return every clipped sample was  Lasting clipping 
                   never fired and the gain stayed high.        The gain rises at most one code in four
                                                                windows outside TRACK, and sparse clipping
                                                                asks for a step down.
+IS-3     high     A clipping burst of 600 to 1,018 samples, or A burst is an impulse up to 1,024 samples    capture (407, 600, 1,018 and
+                  eight 1 us bursts 3 us apart, while tracking and closes after 64 quiet samples. The code  1,500-sample bursts, eight short
+                  was taken as an overload at 512 samples. Its at an overload's start is restored when the  bursts)
+                  tail reached the FFT unflagged, and the      first window after it is below TARGET^2/4,
+                  attacks took 32 to 104 codes off every       and the reference restarts from TARGET^2. A
+                  antenna at once.                             burst over 1,024 samples is still an
+                                                               overload (listed).
+IS-4     medium   The interface and the unit note counted      One rule in both: an overload when a clipped capture (seven and eight lone
+                  overload bursts differently (any             burst is under 4,096 samples after the       clipped samples at a random phase,
+                  4,096-sample span against blocks of a        seventh clipped burst before it, a step-down eight unclipped bursts in a 20 dB
+                  free-running counter, clipped bursts against request under 16,384. Power-only bursts      fade, sparse clipping)
+                  any burst), so 14 lone clipped bursts gave   never count, and either event empties the
+                  an overload by one and a blanked branch by   list.
+                  the other.
+IS-5     medium   The detector's reference after adc_rst_n or  The reference resets to TARGET^2, then       capture (return from a zero loss and
+                  a loss to zero input was not specified. A    follows the larger of the last two window    from a 3 LSB floor, reset in
+                  zero reference detects every sample forever, means while both are at or above LOSS^2, and mid-traffic with a burst)
+                  and a short quiet run gives a spurious       holds through a loss. The quiet run resets
+                  overload of about 4,600 samples on every     complete.
+                  antenna return.
+IS-6     medium   The train learner compared consecutive       A train is found from three evenly spaced    capture (trains every 10,000 and
+                  intervals only, with an 8-sample tolerance.  starts among the last four (within 32        7,000 samples, a 3,000-sample train
+                  Two sources at 10 and 7 ms were never        samples, spacing at least 2,048), followed   with 0.5 us RMS jitter)
+                  learned, and 0.5 us RMS jitter lost a        from its own last start with a window of 64
+                  learned train after about five windows.      samples and a period smoothed by a quarter.
+                                                               The tolerance is a constant.
+HT-1     high     Found by a test, not by review. An APB table The setup read's strobe follows the APB      host_reset_write, acquire_8k
+                  write whose setup cycle is the last cycle of inputs through reset, and a table read in
+                  core reset merged into a word never loaded,  reset takes the built-in tap.
+                  so the first continual-pilot write wrote X
+                  into FIR tap 0 of set 0, which shares the
+                  word, and MER in 8K guard 1/32 fell to -4.79
+                  dB.
 ======== ======== ============================================ ============================================ ====================================
