@@ -168,7 +168,7 @@ AR-2     medium   The unit's synthesis figures predated the    Re-synthesized wi
 AR-3     low      The clock-offset sign was defined one way in Defined once: e > 0 when the receiver is     lag check in every 8K acq case
                   the plan and the other in the test check, so fast, det_lag = 2 + round(N e).
                   a verifier would expect the opposite lag.
-AR-4     low      At an outer lag |S| can exceed half the      The 16-bit sums saturate, and the bound is   acq 8K cases
+AR-4     low      At an outer lag ``|S|`` can exceed half the  The 16-bit sums saturate, and the bound is   acq 8K cases
                   energy of lag N, so the 16-bit normalized    stated for lag N only.
                   sum could wrap and turn the peak's phase by
                   about pi.
