@@ -180,10 +180,14 @@ module ool_resampler_farrow (
   reg signed [PAIR_W-1:0] f1_diff_i_reg;
   reg signed [PAIR_W-1:0] f1_diff_q_reg;
 
-  reg signed [COEF_HIGH_W-1:0] f1_high_reg[0:FARROW_TERMS-1];
-  reg signed [COEF_LOW_W:0] f1_low_reg[0:FARROW_TERMS-1];
+  // Each multiplier gets its own copy of the piece and picks its coefficient
+  // half from it. The coefficients are constants, so registered halves would
+  // be merged into a few registers with many loads each; the copies are kept.
+  (* keep *) reg [GRID_W-1:0] f1_piece_high_i_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_high_q_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_low_i_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_low_q_reg[0:FARROW_TERMS-1];
 
-  // Pick the piece's coefficient halves with its pair
   always @(posedge clk) begin
     f1_first_reg  <= piece == 2'd0;
     f1_sum_i_reg  <= widen(pair_near_i_reg[0]) + widen(pair_far_i_reg[0]);
@@ -191,8 +195,31 @@ module ool_resampler_farrow (
     f1_diff_i_reg <= widen(pair_near_i_reg[0]) - widen(pair_far_i_reg[0]);
     f1_diff_q_reg <= widen(pair_near_q_reg[0]) - widen(pair_far_q_reg[0]);
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      f1_high_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
-      f1_low_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
+      f1_piece_high_i_reg[k] <= piece;
+      f1_piece_high_q_reg[k] <= piece;
+      f1_piece_low_i_reg[k]  <= piece;
+      f1_piece_low_q_reg[k]  <= piece;
+    end
+  end
+
+  // Pick the piece's coefficient halves
+  reg signed [COEF_HIGH_W-1:0] f1_high_i[0:FARROW_TERMS-1];
+  reg signed [COEF_HIGH_W-1:0] f1_high_q[0:FARROW_TERMS-1];
+  reg signed [COEF_LOW_W:0] f1_low_i[0:FARROW_TERMS-1];
+  reg signed [COEF_LOW_W:0] f1_low_q[0:FARROW_TERMS-1];
+
+  integer term;
+
+  always @(*) begin
+    for (term = 0; term < FARROW_TERMS; term = term + 1) begin
+      f1_high_i[term] =
+          farrow_coef[f1_piece_high_i_reg[term]*FARROW_TERMS+term][COEF_W-1:COEF_LOW_W];
+      f1_high_q[term] =
+          farrow_coef[f1_piece_high_q_reg[term]*FARROW_TERMS+term][COEF_W-1:COEF_LOW_W];
+      f1_low_i[term] =
+          $signed({1'b0, farrow_coef[f1_piece_low_i_reg[term]*FARROW_TERMS+term][COEF_LOW_W-1:0]});
+      f1_low_q[term] =
+          $signed({1'b0, farrow_coef[f1_piece_low_q_reg[term]*FARROW_TERMS+term][COEF_LOW_W-1:0]});
     end
   end
 
@@ -207,15 +234,15 @@ module ool_resampler_farrow (
     fp_first_reg <= f1_first_reg;
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
       if (k % 2 == 0) begin
-        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_reg[k];
-        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_reg[k];
-        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_reg[k];
-        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_reg[k];
+        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_i[k];
+        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_q[k];
+        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_i[k];
+        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_q[k];
       end else begin
-        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_reg[k];
-        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_reg[k];
-        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_reg[k];
-        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_reg[k];
+        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_i[k];
+        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_q[k];
+        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_i[k];
+        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_q[k];
       end
     end
   end

@@ -151,7 +151,12 @@ module ool_resampler_halfband #(
   reg d1_last_reg;
   reg d1_use_q_reg;
   reg signed [PAIR_W-1:0] d1_pair_reg[0:LANES-1];
-  reg signed [COEF_W-1:0] d1_coef_reg[0:LANES-1];
+
+  // Each multiplier gets its own copy of the half flag and picks its
+  // coefficient from it. The coefficients are constants, so registered ones
+  // would be merged into two registers with a hundred loads each; the copies
+  // are kept.
+  (* keep *) reg d1_second_reg[0:LANES-1];
   reg signed [HB_SUM_W-1:0] d1_centre_reg;
   reg blank_reg;
 
@@ -161,24 +166,32 @@ module ool_resampler_halfband #(
     d1_use_q_reg  <= use_q;
     d1_centre_reg <= second_half ? {HB_SUM_W{1'b0}} : half_centre(centre) + hb_round;
     for (k = 0; k < LANES; k = k + 1) begin
+      d1_second_reg[k] <= second_half;
       if (second_half) begin
         d1_pair_reg[k] <= widen(
             rail[(HB_CENTRE+2*(LANES+k)+1)*DATA_W+:DATA_W]
         ) + widen(
             rail[(HB_CENTRE-2*(LANES+k)-1)*DATA_W+:DATA_W]
         );
-        d1_coef_reg[k] <= hb_coef[LANES+k];
       end else begin
         d1_pair_reg[k] <= widen(
             rail[(HB_CENTRE+2*k+1)*DATA_W+:DATA_W]
         ) + widen(
             rail[(HB_CENTRE-2*k-1)*DATA_W+:DATA_W]
         );
-        d1_coef_reg[k] <= hb_coef[k];
       end
     end
     if (cycle_reg == 2'd0) begin
       blank_reg <= |hb_blank_reg[slot_branch_reg];
+    end
+  end
+
+  reg signed [COEF_W-1:0] d1_coef[0:LANES-1];
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      d1_coef[lane] = d1_second_reg[lane] ? hb_coef[LANES+lane] : hb_coef[lane];
     end
   end
 
@@ -195,7 +208,7 @@ module ool_resampler_halfband #(
     d2_use_q_reg  <= d1_use_q_reg;
     d2_centre_reg <= d1_centre_reg;
     for (k = 0; k < LANES; k = k + 1) begin
-      d2_product_reg[k] <= d1_pair_reg[k] * d1_coef_reg[k];
+      d2_product_reg[k] <= d1_pair_reg[k] * d1_coef[k];
     end
   end
 
@@ -207,13 +220,20 @@ module ool_resampler_halfband #(
     end
   endfunction
 
-  reg d3_first_reg;
+  // Each slice of the accumulator gets its own copy of the first-half flag,
+  // to keep fan-out low; the copies are kept
+  localparam integer SUM_SLICES = 4;
+  localparam integer SLICE_W = (HB_SUM_W + SUM_SLICES - 1) / SUM_SLICES;
+
+  (* keep *) reg d3_first_reg[0:SUM_SLICES-1];
   reg d3_last_reg;
   reg d3_use_q_reg;
   reg signed [HB_SUM_W-1:0] d3_partial_reg[0:1];
 
   always @(posedge clk) begin
-    d3_first_reg <= d2_first_reg;
+    for (k = 0; k < SUM_SLICES; k = k + 1) begin
+      d3_first_reg[k] <= d2_first_reg;
+    end
     d3_last_reg <= d2_last_reg;
     d3_use_q_reg <= d2_use_q_reg;
     d3_partial_reg[0] <= extend_product(
@@ -233,10 +253,19 @@ module ool_resampler_halfband #(
   reg signed [HB_SUM_W-1:0] sum_reg;
   reg sum_i_done_reg;
   reg signed [HB_SUM_W-1:0] sum_i_reg;
+  reg signed [HB_SUM_W-1:0] sum_base;
+  integer sum_bit;
+
+  // Start the rail from zero on its first half
+  always @(*) begin
+    for (sum_bit = 0; sum_bit < HB_SUM_W; sum_bit = sum_bit + 1) begin
+      sum_base[sum_bit] = sum_reg[sum_bit] && !d3_first_reg[sum_bit/SLICE_W];
+    end
+  end
 
   // Set the I sum aside a cycle after it completes, while Q starts
   always @(posedge clk) begin
-    sum_reg <= (d3_first_reg ? {HB_SUM_W{1'b0}} : sum_reg) + d3_partial_reg[0] + d3_partial_reg[1];
+    sum_reg <= sum_base + d3_partial_reg[0] + d3_partial_reg[1];
     sum_i_done_reg <= d3_last_reg && !d3_use_q_reg;
     if (sum_i_done_reg) begin
       sum_i_reg <= sum_reg;
