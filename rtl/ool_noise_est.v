@@ -122,11 +122,18 @@ module ool_noise_est #(
         (estimate_q < H_MIN) ? H_MIN[CELL_W-1:0] : estimate_q[CELL_W-1:0];
   end
 
-  // Squares
+  // Squares; each residual square is taken as two half products, of the
+  // residual with its signed high and unsigned low half, joined in the next stage
+  localparam integer RESID_LOW_W = RESID_W / 2;
+  localparam integer SQUARE_W = 2 * RESID_W + 1;
+  localparam integer RESID_PART_W = SQUARE_W - RESID_LOW_W;
+
   reg n2_valid_reg;
   reg [BRANCH_W-1:0] n2_branch_reg;
-  reg [2*RESID_W-1:0] n2_resid_ii_reg;
-  reg [2*RESID_W-1:0] n2_resid_qq_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_i_high_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_i_low_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_q_high_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_q_low_reg;
   reg [2*CELL_W-1:0] n2_power_ii_reg;
   reg [2*CELL_W-1:0] n2_power_qq_reg;
 
@@ -140,8 +147,10 @@ module ool_noise_est #(
 
   always @(posedge clk) begin
     n2_branch_reg   <= n1_branch_reg;
-    n2_resid_ii_reg <= n1_resid_i_reg * n1_resid_i_reg;
-    n2_resid_qq_reg <= n1_resid_q_reg * n1_resid_q_reg;
+    n2_resid_i_high_reg <= n1_resid_i_reg * $signed(n1_resid_i_reg[RESID_W-1:RESID_LOW_W]);
+    n2_resid_i_low_reg <= n1_resid_i_reg * $signed({1'b0, n1_resid_i_reg[RESID_LOW_W-1:0]});
+    n2_resid_q_high_reg <= n1_resid_q_reg * $signed(n1_resid_q_reg[RESID_W-1:RESID_LOW_W]);
+    n2_resid_q_low_reg <= n1_resid_q_reg * $signed({1'b0, n1_resid_q_reg[RESID_LOW_W-1:0]});
     n2_power_ii_reg <= n1_estimate_i_reg * n1_estimate_i_reg;
     n2_power_qq_reg <= n1_estimate_q_reg * n1_estimate_q_reg;
   end
@@ -154,6 +163,17 @@ module ool_noise_est #(
   reg [2*RESID_W:0] n3_resid_reg;
   reg [2*CELL_W:0] n3_power_reg;
 
+  function signed [SQUARE_W-1:0] join_square;
+    input signed [RESID_PART_W-1:0] high;
+    input signed [RESID_PART_W-1:0] low;
+    begin
+      join_square = {high, {RESID_LOW_W{1'b0}}} + {{RESID_LOW_W{low[RESID_PART_W-1]}}, low};
+    end
+  endfunction
+
+  wire signed [SQUARE_W-1:0] resid_ii = join_square(n2_resid_i_high_reg, n2_resid_i_low_reg);
+  wire signed [SQUARE_W-1:0] resid_qq = join_square(n2_resid_q_high_reg, n2_resid_q_low_reg);
+
   always @(posedge clk) begin
     if (rst) begin
       n3_valid_reg <= 1'b0;
@@ -164,7 +184,7 @@ module ool_noise_est #(
 
   always @(posedge clk) begin
     n3_branch_reg <= n2_branch_reg;
-    n3_resid_reg  <= {1'b0, n2_resid_ii_reg} + {1'b0, n2_resid_qq_reg};
+    n3_resid_reg  <= $unsigned(resid_ii + resid_qq);
     n3_power_reg  <= {1'b0, n2_power_ii_reg} + {1'b0, n2_power_qq_reg};
   end
 
@@ -322,6 +342,14 @@ module ool_noise_est #(
   reg [SIGMA_W-1:0] up_smooth_reg;
   reg [SIGMA_W-1:0] up_smooth_time_reg;
   reg up_smooth_time_valid_reg;
+  reg [SIGMA_W-1:0] up_sigma_now_reg;
+  reg [SIGMA_W-1:0] up_sigma_time_now_reg;
+  reg up_sigma_known_reg;
+  reg up_time_pair_reg;
+  reg up_time_use_reg;
+  reg up_time_restart_reg;
+  reg up_time_valid_reg;
+  reg [WEIGHT_EXP_W-1:0] up_weight_exp_reg;
   reg [5:0] up_lead_reg;
   // The remainder stays below the divisor and the quotient below 2^17
   /* verilator lint_off UNUSEDSIGNAL */
@@ -436,16 +464,33 @@ module ool_noise_est #(
   wire [INDEX_W-1:0] up_index = up_branch_reg[INDEX_W-1:0];
   wire [SIGMA_W-1:0] sigma_now = sigma_reg[up_index];
   wire [SIGMA_W-1:0] sigma_time_now = sigma_time_reg[up_index];
-  wire [SIGMA_W-1:0] sigma_next = sigma_known_reg[up_index] ? sigma_now + up_step_reg[SIGMA_W-1:0] :
-      up_measured_reg;
   // A first difference only stands in until the first second difference, which
   // restarts the estimate, because in fading the first difference reads high
   wire time_pair = up_pair_mask_reg[up_index];
   wire time_use = up_time_mask_reg[up_index] && (time_pair || !sigma_time_pair_reg[up_index]);
   wire time_restart = !sigma_time_known_reg[up_index] || (time_pair && !sigma_time_pair_reg[up_index]);
-  wire [SIGMA_W-1:0] sigma_time_next = !time_use ? sigma_time_now :
-      time_restart ? up_measured_time_reg : sigma_time_now + up_step_time_reg[SIGMA_W-1:0];
   wire sigma_time_valid = time_use || sigma_time_known_reg[up_index];
+
+  // Read the branch's estimates, flags and exponent a cycle ahead, so that no
+  // branch select sits in front of the adds. Nothing writes them between
+  // UP_MEASURE_TIME and UP_SMOOTH, or between UP_MEAN and UP_STORE, so the
+  // copies equal the arrays where they are used.
+  always @(posedge clk) begin
+    up_sigma_now_reg      <= sigma_now;
+    up_sigma_time_now_reg <= sigma_time_now;
+    up_sigma_known_reg    <= sigma_known_reg[up_index];
+    up_time_pair_reg      <= time_pair;
+    up_time_use_reg       <= time_use;
+    up_time_restart_reg   <= time_restart;
+    up_time_valid_reg     <= sigma_time_valid;
+    up_weight_exp_reg     <= weight_exp_reg[up_index];
+  end
+
+  wire [SIGMA_W-1:0] sigma_next = up_sigma_known_reg ?
+      up_sigma_now_reg + up_step_reg[SIGMA_W-1:0] : up_measured_reg;
+  wire [SIGMA_W-1:0] sigma_time_next = !up_time_use_reg ? up_sigma_time_now_reg :
+      up_time_restart_reg ? up_measured_time_reg :
+      up_sigma_time_now_reg + up_step_time_reg[SIGMA_W-1:0];
   wire [PRODUCT_W:0] sigma_scaled = up_product >> FACTOR_FRAC;
   wire [DIVIDEND_BITS:0] remainder_shifted = {
     up_remainder_reg[DIVIDEND_BITS-1:0], up_count_reg == 6'd0
@@ -454,7 +499,7 @@ module ool_noise_est #(
       - {{(DIVIDEND_BITS - 14) {1'b0}}, up_divisor_reg[15:0]};
   wire remainder_fits = !remainder_less[DIVIDEND_BITS+1];
   wire [PRODUCT_W:0] mean_power = up_product >> MER_FACTOR_FRAC;
-  wire [PRODUCT_W:0] mer_value = up_product >> weight_exp_reg[up_index];
+  wire [PRODUCT_W:0] mer_value = up_product >> up_weight_exp_reg;
   wire up_multiply_done = up_half_reg && (up_count_reg == FACTOR_W[5:0]);
 
   always @(posedge clk) begin
@@ -561,9 +606,10 @@ module ool_noise_est #(
 
         // Smooth over symbols whose pilots the branch passed, restart after an absence
         UP_STEP: begin
-          up_step_reg <= ($signed({2'b00, up_measured_reg}) - $signed({2'b00, sigma_now})) >>> 3;
+          up_step_reg <= ($signed({2'b00, up_measured_reg})
+              - $signed({2'b00, up_sigma_now_reg})) >>> 3;
           up_step_time_reg <= ($signed({2'b00, up_measured_time_reg})
-              - $signed({2'b00, sigma_time_now})) >>> 3;
+              - $signed({2'b00, up_sigma_time_now_reg})) >>> 3;
           if (!up_mask_reg[up_branch_reg]) begin
             sigma_known_reg[up_index] <= 1'b0;
             sigma_time_known_reg[up_index] <= 1'b0;
@@ -578,12 +624,13 @@ module ool_noise_est #(
         UP_SMOOTH: begin
           sigma_known_reg[up_index] <= 1'b1;
           sigma_reg[up_index] <= sigma_next;
-          sigma_time_known_reg[up_index] <= sigma_time_valid;
-          sigma_time_pair_reg[up_index] <= sigma_time_pair_reg[up_index] || (time_use && time_pair);
+          sigma_time_known_reg[up_index] <= up_time_valid_reg;
+          sigma_time_pair_reg[up_index] <= sigma_time_pair_reg[up_index] ||
+              (up_time_use_reg && up_time_pair_reg);
           sigma_time_reg[up_index] <= sigma_time_next;
           up_smooth_reg <= sigma_next;
           up_smooth_time_reg <= sigma_time_next;
-          up_smooth_time_valid_reg <= sigma_time_valid;
+          up_smooth_time_valid_reg <= up_time_valid_reg;
           up_state_reg <= UP_CHOOSE;
         end
 
