@@ -49,6 +49,7 @@ module ool_supervisor_branch #(
   reg     [    STAGES:1] valid_reg;
   reg     [        31:0] abs_i_reg;
   reg     [        31:0] abs_q_reg;
+  reg     [         7:0] quality_thr_reg;
   reg     [        35:0] part_high_reg;
   reg     [        35:0] part_low_reg;
   reg     [        31:0] abs_i2_reg;
@@ -99,10 +100,16 @@ module ool_supervisor_branch #(
     abs_q_reg  <= s_cp_sum_q[31] ? (~s_cp_sum_q + 1'b1) : s_cp_sum_q;
   end
 
+  // Copy the host's threshold next to its products. The host register sits
+  // far away with loads of its own, and a change takes effect one cycle later.
+  always @(posedge clk) begin
+    quality_thr_reg <= quality_thr;
+  end
+
   // Threshold times energy, in two nibble products joined in the next stage
   always @(posedge clk) begin
-    part_high_reg <= {4'd0, s_cp_energy} * {32'd0, quality_thr[7:4]};
-    part_low_reg  <= {4'd0, s_cp_energy} * {32'd0, quality_thr[3:0]};
+    part_high_reg <= {4'd0, s_cp_energy} * {32'd0, quality_thr_reg[7:4]};
+    part_low_reg  <= {4'd0, s_cp_energy} * {32'd0, quality_thr_reg[3:0]};
   end
 
   always @(posedge clk) begin
