@@ -192,8 +192,6 @@ module ool_acq_peak (
       q_i_reg <= p1_i_reg;
       q_q_reg <= p1_q_reg;
       q_lag_reg <= p1_lag_reg;
-      cross_new_reg <= p1_num_reg * p1_best_den_reg;
-      cross_best_reg <= p1_best_num_reg * p1_den_reg;
       age_reg <= p1_count_reg - p1_best_count_reg;
       q_best_valid_reg <= p1_best_valid_reg;
       q_best_num_reg <= p1_best_num_reg;
@@ -205,6 +203,13 @@ module ool_acq_peak (
       q_run_reg <= p1_run_reg;
       gap_reg <= p1_count_reg - p1_last_count_reg;
     end
+  end
+
+  // Multiply every cycle, so no enable mux follows the products; the
+  // comparison reads them only behind q_valid_reg
+  always @(posedge clk) begin
+    cross_new_reg  <= p1_num_reg * p1_best_den_reg;
+    cross_best_reg <= p1_best_num_reg * p1_den_reg;
   end
 
   // Stage 3: keep the larger value, and release a candidate that has held for
