@@ -168,7 +168,11 @@ The outputs of resampler_8m, resampler_9m14 and resampler_10m at seeds 1 and 2
 were compared with those of the unfolded pipeline and are identical. A
 branch-sample leaves 32 cycles after its slot starts. The Farrow and the
 half-band each keep a local copy of the slot grid, to hold the fan-out of the
-grid counter down.
+grid counter down. Each multiplier also keeps its own copy of the flag or
+piece number that picks its coefficient, and the half-band accumulator clears
+in four slices with a flag copy each. The coefficients are constants, so
+registered coefficients would be merged by synthesis into a few registers with
+about a hundred loads each.
 
 The fold holds the ADC rate while clk is at least 16 times the ADC clock, that
 is 325.9 MHz for 20.3685 MHz (326.0 MHz with the ADC clock 200 ppm fast).
@@ -209,22 +213,19 @@ compare as follows.
 Figure                      Unfolded       Folded
 =========================== ============== ==============
 Multipliers                 60             16
-Cells                       48,096         41,962
-Registers                   14,046         11,883
-Area (um^2)                 8,258          6,818
-Worst slack, path report    22 ps          -148 ps
-Worst slack, layout         179 ps         13 ps
+Cells                       48,096         41,941
+Registers                   14,046         11,907
+Area (um^2)                 8,258          6,784
+Worst slack, path report    22 ps          83 ps
+Worst slack, layout         179 ps         147 ps
 estimate
 =========================== ============== ==============
 
 The delay lines of the two filters (8 and 39 taps per branch and rail) are
 most of the registers and are the same in both, and the unfolded pipeline's
 products had constant coefficients, which synthesis builds from a few adders.
-The path report misses the period on 22 endpoints (total -1,236 ps), the
-half-band products and accumulator and the Farrow partial products, each
-starting at a coefficient or flag register whose many loads synthesis leaves
-to layout to buffer. The layout estimate, which counts those buffers, meets
-the period.
+The latest paths of the folded resampler are the top bits of the half-band
+accumulator and a Horner partial product.
 
 ================================ =============================================
 File                             Contents
