@@ -180,13 +180,17 @@ module ool_resampler_farrow (
   reg signed [PAIR_W-1:0] f1_diff_i_reg;
   reg signed [PAIR_W-1:0] f1_diff_q_reg;
 
-  // Each multiplier gets its own copy of the piece and picks its coefficient
-  // half from it. The coefficients are constants, so registered halves would
-  // be merged into a few registers with many loads each; the copies are kept.
-  (* keep *) reg [GRID_W-1:0] f1_piece_high_i_reg[0:FARROW_TERMS-1];
-  (* keep *) reg [GRID_W-1:0] f1_piece_high_q_reg[0:FARROW_TERMS-1];
-  (* keep *) reg [GRID_W-1:0] f1_piece_low_i_reg[0:FARROW_TERMS-1];
-  (* keep *) reg [GRID_W-1:0] f1_piece_low_q_reg[0:FARROW_TERMS-1];
+  // Each coefficient bit of each multiplier gets its own copy of the piece
+  // and is picked from it. The coefficients are constants, so registered
+  // halves would be merged into a few registers with many loads each, and one
+  // copy a multiplier still drives some thirty loads; the copies are kept.
+  localparam integer HIGH_COPIES = FARROW_TERMS * COEF_HIGH_W;
+  localparam integer LOW_COPIES = FARROW_TERMS * COEF_LOW_W;
+
+  (* keep *) reg [GRID_W-1:0] f1_piece_high_i_reg[0:HIGH_COPIES-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_high_q_reg[0:HIGH_COPIES-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_low_i_reg[0:LOW_COPIES-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_low_q_reg[0:LOW_COPIES-1];
 
   always @(posedge clk) begin
     f1_first_reg  <= piece == 2'd0;
@@ -194,11 +198,13 @@ module ool_resampler_farrow (
     f1_sum_q_reg  <= widen(pair_near_q_reg[0]) + widen(pair_far_q_reg[0]);
     f1_diff_i_reg <= widen(pair_near_i_reg[0]) - widen(pair_far_i_reg[0]);
     f1_diff_q_reg <= widen(pair_near_q_reg[0]) - widen(pair_far_q_reg[0]);
-    for (k = 0; k < FARROW_TERMS; k = k + 1) begin
+    for (k = 0; k < HIGH_COPIES; k = k + 1) begin
       f1_piece_high_i_reg[k] <= piece;
       f1_piece_high_q_reg[k] <= piece;
-      f1_piece_low_i_reg[k]  <= piece;
-      f1_piece_low_q_reg[k]  <= piece;
+    end
+    for (k = 0; k < LOW_COPIES; k = k + 1) begin
+      f1_piece_low_i_reg[k] <= piece;
+      f1_piece_low_q_reg[k] <= piece;
     end
   end
 
@@ -209,17 +215,24 @@ module ool_resampler_farrow (
   reg signed [COEF_LOW_W:0] f1_low_q[0:FARROW_TERMS-1];
 
   integer term;
+  integer coef_bit;
 
   always @(*) begin
     for (term = 0; term < FARROW_TERMS; term = term + 1) begin
-      f1_high_i[term] =
-          farrow_coef[f1_piece_high_i_reg[term]*FARROW_TERMS+term][COEF_W-1:COEF_LOW_W];
-      f1_high_q[term] =
-          farrow_coef[f1_piece_high_q_reg[term]*FARROW_TERMS+term][COEF_W-1:COEF_LOW_W];
-      f1_low_i[term] =
-          $signed({1'b0, farrow_coef[f1_piece_low_i_reg[term]*FARROW_TERMS+term][COEF_LOW_W-1:0]});
-      f1_low_q[term] =
-          $signed({1'b0, farrow_coef[f1_piece_low_q_reg[term]*FARROW_TERMS+term][COEF_LOW_W-1:0]});
+      for (coef_bit = 0; coef_bit < COEF_HIGH_W; coef_bit = coef_bit + 1) begin
+        f1_high_i[term][coef_bit] = farrow_coef[
+            f1_piece_high_i_reg[term*COEF_HIGH_W+coef_bit]*FARROW_TERMS+term][COEF_LOW_W+coef_bit];
+        f1_high_q[term][coef_bit] = farrow_coef[
+            f1_piece_high_q_reg[term*COEF_HIGH_W+coef_bit]*FARROW_TERMS+term][COEF_LOW_W+coef_bit];
+      end
+      f1_low_i[term][COEF_LOW_W] = 1'b0;
+      f1_low_q[term][COEF_LOW_W] = 1'b0;
+      for (coef_bit = 0; coef_bit < COEF_LOW_W; coef_bit = coef_bit + 1) begin
+        f1_low_i[term][coef_bit] = farrow_coef[
+            f1_piece_low_i_reg[term*COEF_LOW_W+coef_bit]*FARROW_TERMS+term][coef_bit];
+        f1_low_q[term][coef_bit] = farrow_coef[
+            f1_piece_low_q_reg[term*COEF_LOW_W+coef_bit]*FARROW_TERMS+term][coef_bit];
+      end
     end
   end
 
