@@ -49,7 +49,6 @@ module ool_supervisor_branch #(
   reg     [    STAGES:1] valid_reg;
   reg     [        31:0] abs_i_reg;
   reg     [        31:0] abs_q_reg;
-  reg     [         7:0] quality_thr_reg;
   reg     [        35:0] part_high_reg;
   reg     [        35:0] part_low_reg;
   reg     [        31:0] abs_i2_reg;
@@ -100,16 +99,23 @@ module ool_supervisor_branch #(
     abs_q_reg  <= s_cp_sum_q[31] ? (~s_cp_sum_q + 1'b1) : s_cp_sum_q;
   end
 
-  // Copy the host's threshold next to its products. The host register sits
-  // far away with loads of its own, and a change takes effect one cycle later.
+  // Copy the host's threshold next to its products, once for each half of the
+  // energy word, to keep fan-out low. The host register sits far away with
+  // loads of its own, and a change takes effect one cycle later.
+  (* keep *) reg [7:0] thr_low_half_reg;
+  (* keep *) reg [7:0] thr_high_half_reg;
+
   always @(posedge clk) begin
-    quality_thr_reg <= quality_thr;
+    thr_low_half_reg  <= quality_thr;
+    thr_high_half_reg <= quality_thr;
   end
 
   // Threshold times energy, in two nibble products joined in the next stage
   always @(posedge clk) begin
-    part_high_reg <= {4'd0, s_cp_energy} * {32'd0, quality_thr_reg[7:4]};
-    part_low_reg  <= {4'd0, s_cp_energy} * {32'd0, quality_thr_reg[3:0]};
+    part_high_reg <= {20'd0, s_cp_energy[15:0]} * {32'd0, thr_low_half_reg[7:4]}
+        + {4'd0, s_cp_energy[31:16], 16'd0} * {32'd0, thr_high_half_reg[7:4]};
+    part_low_reg <= {20'd0, s_cp_energy[15:0]} * {32'd0, thr_low_half_reg[3:0]}
+        + {4'd0, s_cp_energy[31:16], 16'd0} * {32'd0, thr_high_half_reg[3:0]};
   end
 
   always @(posedge clk) begin
