@@ -315,8 +315,15 @@ module ool_tracking #(
     end
   end
 
+  // Each rail gets its own copy of the selection, to keep fan-out low; the
+  // copies are kept
+  (* keep *) reg [NB-1:0] include_i_reg;
+  (* keep *) reg [NB-1:0] include_q_reg;
+
   always @(posedge clk) begin
-    include_reg <= include_mask;
+    include_reg   <= include_mask;
+    include_i_reg <= include_mask;
+    include_q_reg <= include_mask;
   end
 
   always @(posedge clk) begin
@@ -329,29 +336,34 @@ module ool_tracking #(
     end
   end
 
+  // The pair sums are taken every cycle, with no enable mux after the adds,
+  // and read only behind sum_a_valid_reg
+  always @(posedge clk) begin
+    sum_a_i_reg <= pick(
+        close_i_reg[0], include_i_reg[0]
+    ) + pick(
+        close_i_reg[NB>1?1 : 0], NB > 1 && include_i_reg[NB>1?1 : 0]
+    );
+    sum_a_q_reg <= pick(
+        close_q_reg[0], include_q_reg[0]
+    ) + pick(
+        close_q_reg[NB>1?1 : 0], NB > 1 && include_q_reg[NB>1?1 : 0]
+    );
+    sum_b_i_reg <= pick(
+        close_i_reg[NB>2?2 : 0], NB > 2 && include_i_reg[NB>2?2 : 0]
+    ) + pick(
+        close_i_reg[NB>3?3 : 0], NB > 3 && include_i_reg[NB>3?3 : 0]
+    );
+    sum_b_q_reg <= pick(
+        close_q_reg[NB>2?2 : 0], NB > 2 && include_q_reg[NB>2?2 : 0]
+    ) + pick(
+        close_q_reg[NB>3?3 : 0], NB > 3 && include_q_reg[NB>3?3 : 0]
+    );
+  end
+
   always @(posedge clk) begin
     if (select_reg) begin
       sum_symbol_reg <= close_symbol_reg;
-      sum_a_i_reg <= pick(
-          close_i_reg[0], include_reg[0]
-      ) + pick(
-          close_i_reg[NB>1?1 : 0], NB > 1 && include_reg[NB>1?1 : 0]
-      );
-      sum_a_q_reg <= pick(
-          close_q_reg[0], include_reg[0]
-      ) + pick(
-          close_q_reg[NB>1?1 : 0], NB > 1 && include_reg[NB>1?1 : 0]
-      );
-      sum_b_i_reg <= pick(
-          close_i_reg[NB>2?2 : 0], NB > 2 && include_reg[NB>2?2 : 0]
-      ) + pick(
-          close_i_reg[NB>3?3 : 0], NB > 3 && include_reg[NB>3?3 : 0]
-      );
-      sum_b_q_reg <= pick(
-          close_q_reg[NB>2?2 : 0], NB > 2 && include_reg[NB>2?2 : 0]
-      ) + pick(
-          close_q_reg[NB>3?3 : 0], NB > 3 && include_reg[NB>3?3 : 0]
-      );
     end
     if (sum_a_valid_reg) begin
       sum_i_reg <= sum_a_i_reg + sum_b_i_reg;
