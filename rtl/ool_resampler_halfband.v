@@ -152,11 +152,13 @@ module ool_resampler_halfband #(
   reg d1_use_q_reg;
   reg signed [PAIR_W-1:0] d1_pair_reg[0:LANES-1];
 
-  // Each multiplier gets its own copy of the half flag and picks its
-  // coefficient from it. The coefficients are constants, so registered ones
+  // Each coefficient bit of each multiplier gets its own copy of the half flag
+  // and is picked from it. The coefficients are constants, so registered ones
   // would be merged into two registers with a hundred loads each; the copies
   // are kept.
-  (* keep *) reg d1_second_reg[0:LANES-1];
+  localparam integer COEF_COPIES = LANES * COEF_W;
+
+  (* keep *) reg d1_second_reg[0:COEF_COPIES-1];
   reg signed [HB_SUM_W-1:0] d1_centre_reg;
   reg blank_reg;
 
@@ -165,8 +167,10 @@ module ool_resampler_halfband #(
     d1_last_reg   <= second_half;
     d1_use_q_reg  <= use_q;
     d1_centre_reg <= second_half ? {HB_SUM_W{1'b0}} : half_centre(centre) + hb_round;
-    for (k = 0; k < LANES; k = k + 1) begin
+    for (k = 0; k < COEF_COPIES; k = k + 1) begin
       d1_second_reg[k] <= second_half;
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
       if (second_half) begin
         d1_pair_reg[k] <= widen(
             rail[(HB_CENTRE+2*(LANES+k)+1)*DATA_W+:DATA_W]
@@ -188,10 +192,14 @@ module ool_resampler_halfband #(
 
   reg signed [COEF_W-1:0] d1_coef[0:LANES-1];
   integer lane;
+  integer coef_bit;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      d1_coef[lane] = d1_second_reg[lane] ? hb_coef[LANES+lane] : hb_coef[lane];
+      for (coef_bit = 0; coef_bit < COEF_W; coef_bit = coef_bit + 1) begin
+        d1_coef[lane][coef_bit] = d1_second_reg[lane*COEF_W+coef_bit] ?
+            hb_coef[LANES+lane][coef_bit] : hb_coef[lane][coef_bit];
+      end
     end
   end
 
@@ -220,18 +228,15 @@ module ool_resampler_halfband #(
     end
   endfunction
 
-  // Each slice of the accumulator gets its own copy of the first-half flag,
-  // to keep fan-out low; the copies are kept
-  localparam integer SUM_SLICES = 4;
-  localparam integer SLICE_W = (HB_SUM_W + SUM_SLICES - 1) / SUM_SLICES;
-
-  (* keep *) reg d3_first_reg[0:SUM_SLICES-1];
+  // Each bit of the accumulator gets its own copy of the first-half flag, to
+  // keep fan-out low; the copies are kept
+  (* keep *) reg d3_first_reg[0:HB_SUM_W-1];
   reg d3_last_reg;
   reg d3_use_q_reg;
   reg signed [HB_SUM_W-1:0] d3_partial_reg[0:1];
 
   always @(posedge clk) begin
-    for (k = 0; k < SUM_SLICES; k = k + 1) begin
+    for (k = 0; k < HB_SUM_W; k = k + 1) begin
       d3_first_reg[k] <= d2_first_reg;
     end
     d3_last_reg <= d2_last_reg;
@@ -259,7 +264,7 @@ module ool_resampler_halfband #(
   // Start the rail from zero on its first half
   always @(*) begin
     for (sum_bit = 0; sum_bit < HB_SUM_W; sum_bit = sum_bit + 1) begin
-      sum_base[sum_bit] = sum_reg[sum_bit] && !d3_first_reg[sum_bit/SLICE_W];
+      sum_base[sum_bit] = sum_reg[sum_bit] && !d3_first_reg[sum_bit];
     end
   end
 
