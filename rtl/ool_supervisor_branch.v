@@ -49,8 +49,8 @@ module ool_supervisor_branch #(
   reg     [    STAGES:1] valid_reg;
   reg     [        31:0] abs_i_reg;
   reg     [        31:0] abs_q_reg;
-  reg     [        35:0] part_high_reg;
-  reg     [        35:0] part_low_reg;
+  reg     [        23:0] part_high_reg;
+  reg     [        23:0] part_low_reg;
   reg     [        31:0] abs_i2_reg;
   reg     [        31:0] abs_q2_reg;
   // The low byte of the product is below the comparison's resolution
@@ -110,18 +110,16 @@ module ool_supervisor_branch #(
     thr_high_half_reg <= quality_thr;
   end
 
-  // Threshold times energy, in two nibble products joined in the next stage
+  // Threshold times each half of the energy, joined in the next stage
   always @(posedge clk) begin
-    part_high_reg <= {20'd0, s_cp_energy[15:0]} * {32'd0, thr_low_half_reg[7:4]}
-        + {4'd0, s_cp_energy[31:16], 16'd0} * {32'd0, thr_high_half_reg[7:4]};
-    part_low_reg <= {20'd0, s_cp_energy[15:0]} * {32'd0, thr_low_half_reg[3:0]}
-        + {4'd0, s_cp_energy[31:16], 16'd0} * {32'd0, thr_high_half_reg[3:0]};
+    part_high_reg <= {8'd0, s_cp_energy[31:16]} * {16'd0, thr_high_half_reg};
+    part_low_reg  <= {8'd0, s_cp_energy[15:0]} * {16'd0, thr_low_half_reg};
   end
 
   always @(posedge clk) begin
     abs_i2_reg <= abs_i_reg;
     abs_q2_reg <= abs_q_reg;
-    limit_reg  <= {part_high_reg, 4'd0} + {4'd0, part_low_reg};
+    limit_reg  <= {part_high_reg, 16'd0} + {16'd0, part_low_reg};
   end
 
   // Common scale so that the largest value fits 16 bits
