@@ -160,7 +160,8 @@ module ool_noise_est #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BRANCH_W-1:0] n3_branch_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*RESID_W:0] n3_resid_reg;
+  reg signed [SQUARE_W-1:0] n3_resid_ii_reg;
+  reg signed [SQUARE_W-1:0] n3_resid_qq_reg;
   reg [2*CELL_W:0] n3_power_reg;
 
   function signed [SQUARE_W-1:0] join_square;
@@ -170,9 +171,6 @@ module ool_noise_est #(
       join_square = {high, {RESID_LOW_W{1'b0}}} + {{RESID_LOW_W{low[RESID_PART_W-1]}}, low};
     end
   endfunction
-
-  wire signed [SQUARE_W-1:0] resid_ii = join_square(n2_resid_i_high_reg, n2_resid_i_low_reg);
-  wire signed [SQUARE_W-1:0] resid_qq = join_square(n2_resid_q_high_reg, n2_resid_q_low_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -184,8 +182,29 @@ module ool_noise_est #(
 
   always @(posedge clk) begin
     n3_branch_reg <= n2_branch_reg;
-    n3_resid_reg  <= $unsigned(resid_ii + resid_qq);
+    n3_resid_ii_reg <= join_square(n2_resid_i_high_reg, n2_resid_i_low_reg);
+    n3_resid_qq_reg <= join_square(n2_resid_q_high_reg, n2_resid_q_low_reg);
     n3_power_reg  <= {1'b0, n2_power_ii_reg} + {1'b0, n2_power_qq_reg};
+  end
+
+  // Residual magnitude, a stage after the power because its squares are joined first
+  reg n4_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BRANCH_W-1:0] n4_branch_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*RESID_W:0] n4_resid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      n4_valid_reg <= 1'b0;
+    end else begin
+      n4_valid_reg <= n3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    n4_branch_reg <= n3_branch_reg;
+    n4_resid_reg  <= $unsigned(n3_resid_ii_reg + n3_resid_qq_reg);
   end
 
   // Squares of the second difference in time
@@ -227,6 +246,7 @@ module ool_noise_est #(
   wire [INDEX_W-1:0] t2_index = t2_branch_reg[INDEX_W-1:0];
 
   wire [INDEX_W-1:0] n3_index = n3_branch_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] n4_index = n4_branch_reg[INDEX_W-1:0];
 
   // Accumulate per branch over the pass
   wire [ACC_WIDE_W-1:0] resid_acc_reg[0:NUM_BRANCHES-1];
@@ -241,6 +261,7 @@ module ool_noise_est #(
   generate
     for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin : g_acc
       wire hit = n3_valid_reg && (n3_index == branch[INDEX_W-1:0]);
+      wire resid_hit = n4_valid_reg && (n4_index == branch[INDEX_W-1:0]);
 
       ool_split_acc #(
           .WIDTH(ACC_WIDE_W),
@@ -249,9 +270,9 @@ module ool_noise_est #(
           .clk    (clk),
           .rst    (rst),
           .clear  (pass_start),
-          .s_valid(hit),
+          .s_valid(resid_hit),
           .s_first(1'b0),
-          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n3_resid_reg}),
+          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n4_resid_reg}),
           .sum    (resid_acc_reg[branch])
       );
 
