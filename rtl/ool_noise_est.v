@@ -187,24 +187,44 @@ module ool_noise_est #(
     n3_power_reg  <= {1'b0, n2_power_ii_reg} + {1'b0, n2_power_qq_reg};
   end
 
-  // Residual magnitude, a stage after the power because its squares are joined first
+  // Residual magnitude, two stages after the power because its squares are
+  // joined first and its sum is split in halves with the carry registered
+  localparam integer SUM_LOW_W = SQUARE_W / 2;
+  localparam integer SUM_HIGH_W = SQUARE_W - SUM_LOW_W;
+
   reg n4_valid_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [BRANCH_W-1:0] n4_branch_reg;
+  reg [SUM_LOW_W:0] n4_resid_low_reg;
+  reg [SUM_HIGH_W-1:0] n4_ii_high_reg;
+  reg [SUM_HIGH_W-1:0] n4_qq_high_reg;
+  reg n5_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BRANCH_W-1:0] n5_branch_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*RESID_W:0] n4_resid_reg;
+  reg [2*RESID_W:0] n5_resid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       n4_valid_reg <= 1'b0;
+      n5_valid_reg <= 1'b0;
     end else begin
       n4_valid_reg <= n3_valid_reg;
+      n5_valid_reg <= n4_valid_reg;
     end
   end
 
+  // The sum drops its last carry, because both squares stay below 2^39
+  wire [SUM_HIGH_W-1:0] n4_resid_high = n4_ii_high_reg + n4_qq_high_reg
+      + {{(SUM_HIGH_W - 1) {1'b0}}, n4_resid_low_reg[SUM_LOW_W]};
+
   always @(posedge clk) begin
-    n4_branch_reg <= n3_branch_reg;
-    n4_resid_reg  <= $unsigned(n3_resid_ii_reg + n3_resid_qq_reg);
+    n4_branch_reg    <= n3_branch_reg;
+    n4_resid_low_reg <= {1'b0, n3_resid_ii_reg[SUM_LOW_W-1:0]}
+        + {1'b0, n3_resid_qq_reg[SUM_LOW_W-1:0]};
+    n4_ii_high_reg   <= n3_resid_ii_reg[SQUARE_W-1:SUM_LOW_W];
+    n4_qq_high_reg   <= n3_resid_qq_reg[SQUARE_W-1:SUM_LOW_W];
+    n5_branch_reg    <= n4_branch_reg;
+    n5_resid_reg     <= {n4_resid_high, n4_resid_low_reg[SUM_LOW_W-1:0]};
   end
 
   // Squares of the second difference in time
@@ -246,7 +266,7 @@ module ool_noise_est #(
   wire [INDEX_W-1:0] t2_index = t2_branch_reg[INDEX_W-1:0];
 
   wire [INDEX_W-1:0] n3_index = n3_branch_reg[INDEX_W-1:0];
-  wire [INDEX_W-1:0] n4_index = n4_branch_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] n5_index = n5_branch_reg[INDEX_W-1:0];
 
   // Accumulate per branch over the pass
   wire [ACC_WIDE_W-1:0] resid_acc_reg[0:NUM_BRANCHES-1];
@@ -261,7 +281,7 @@ module ool_noise_est #(
   generate
     for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin : g_acc
       wire hit = n3_valid_reg && (n3_index == branch[INDEX_W-1:0]);
-      wire resid_hit = n4_valid_reg && (n4_index == branch[INDEX_W-1:0]);
+      wire resid_hit = n5_valid_reg && (n5_index == branch[INDEX_W-1:0]);
 
       ool_split_acc #(
           .WIDTH(ACC_WIDE_W),
@@ -272,7 +292,7 @@ module ool_noise_est #(
           .clear  (pass_start),
           .s_valid(resid_hit),
           .s_first(1'b0),
-          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n4_resid_reg}),
+          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n5_resid_reg}),
           .sum    (resid_acc_reg[branch])
       );
 
