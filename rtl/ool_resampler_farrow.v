@@ -192,6 +192,30 @@ module ool_resampler_farrow (
   (* keep *) reg [GRID_W-1:0] f1_piece_low_i_reg[0:LOW_COPIES-1];
   (* keep *) reg [GRID_W-1:0] f1_piece_low_q_reg[0:LOW_COPIES-1];
 
+  // Load the copies from replicas of the slot grid, one for each multiplier,
+  // so that the grid copy above keeps its own fan-out; the replicas are kept
+  (* keep *) reg [GRID_W-1:0] high_i_cycle_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] high_q_cycle_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] low_i_cycle_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] low_q_cycle_reg[0:FARROW_TERMS-1];
+  integer replica;
+
+  always @(posedge clk) begin
+    for (replica = 0; replica < FARROW_TERMS; replica = replica + 1) begin
+      if (rst) begin
+        high_i_cycle_reg[replica] <= {GRID_W{1'b0}};
+        high_q_cycle_reg[replica] <= {GRID_W{1'b0}};
+        low_i_cycle_reg[replica]  <= {GRID_W{1'b0}};
+        low_q_cycle_reg[replica]  <= {GRID_W{1'b0}};
+      end else begin
+        high_i_cycle_reg[replica] <= grid + 1'b1;
+        high_q_cycle_reg[replica] <= grid + 1'b1;
+        low_i_cycle_reg[replica]  <= grid + 1'b1;
+        low_q_cycle_reg[replica]  <= grid + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     f1_first_reg  <= piece == 2'd0;
     f1_sum_i_reg  <= widen(pair_near_i_reg[0]) + widen(pair_far_i_reg[0]);
@@ -199,12 +223,12 @@ module ool_resampler_farrow (
     f1_diff_i_reg <= widen(pair_near_i_reg[0]) - widen(pair_far_i_reg[0]);
     f1_diff_q_reg <= widen(pair_near_q_reg[0]) - widen(pair_far_q_reg[0]);
     for (k = 0; k < HIGH_COPIES; k = k + 1) begin
-      f1_piece_high_i_reg[k] <= piece;
-      f1_piece_high_q_reg[k] <= piece;
+      f1_piece_high_i_reg[k] <= high_i_cycle_reg[k/COEF_HIGH_W] - FIRST_PIECE_CYCLE;
+      f1_piece_high_q_reg[k] <= high_q_cycle_reg[k/COEF_HIGH_W] - FIRST_PIECE_CYCLE;
     end
     for (k = 0; k < LOW_COPIES; k = k + 1) begin
-      f1_piece_low_i_reg[k] <= piece;
-      f1_piece_low_q_reg[k] <= piece;
+      f1_piece_low_i_reg[k] <= low_i_cycle_reg[k/COEF_LOW_W] - FIRST_PIECE_CYCLE;
+      f1_piece_low_q_reg[k] <= low_q_cycle_reg[k/COEF_LOW_W] - FIRST_PIECE_CYCLE;
     end
   end
 

@@ -159,6 +159,21 @@ module ool_resampler_halfband #(
   localparam integer COEF_COPIES = LANES * COEF_W;
 
   (* keep *) reg d1_second_reg[0:COEF_COPIES-1];
+
+  // Load the copies from a replica of the slot grid's low bit per lane, so
+  // that the grid copy above keeps its own fan-out; the replicas are kept
+  (* keep *) reg lane_half_reg[0:LANES-1];
+  integer replica;
+
+  always @(posedge clk) begin
+    for (replica = 0; replica < LANES; replica = replica + 1) begin
+      if (rst) begin
+        lane_half_reg[replica] <= 1'b0;
+      end else begin
+        lane_half_reg[replica] <= !grid[0];
+      end
+    end
+  end
   reg signed [HB_SUM_W-1:0] d1_centre_reg;
   reg blank_reg;
 
@@ -168,7 +183,7 @@ module ool_resampler_halfband #(
     d1_use_q_reg  <= use_q;
     d1_centre_reg <= second_half ? {HB_SUM_W{1'b0}} : half_centre(centre) + hb_round;
     for (k = 0; k < COEF_COPIES; k = k + 1) begin
-      d1_second_reg[k] <= second_half;
+      d1_second_reg[k] <= lane_half_reg[k/COEF_W];
     end
     for (k = 0; k < LANES; k = k + 1) begin
       if (second_half) begin
