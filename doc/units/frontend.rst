@@ -168,11 +168,12 @@ The outputs of resampler_8m, resampler_9m14 and resampler_10m at seeds 1 and 2
 were compared with those of the unfolded pipeline and are identical. A
 branch-sample leaves 32 cycles after its slot starts. The Farrow and the
 half-band each keep a local copy of the slot grid, to hold the fan-out of the
-grid counter down. Each multiplier also keeps its own copy of the flag or
-piece number that picks its coefficient, and the half-band accumulator clears
-in four slices with a flag copy each. The coefficients are constants, so
-registered coefficients would be merged by synthesis into a few registers with
-about a hundred loads each.
+grid counter down. Each coefficient bit of each multiplier also has its own
+copy of the flag or piece number that picks it, loaded from a replica of the
+grid per multiplier, and each bit of the half-band accumulator has its own copy
+of the first-half flag. The coefficients are constants, so registered
+coefficients would be merged by synthesis into a few registers with about a
+hundred loads each.
 
 The fold holds the ADC rate while clk is at least 16 times the ADC clock, that
 is 325.9 MHz for 20.3685 MHz (326.0 MHz with the ADC clock 200 ppm fast).
@@ -213,19 +214,24 @@ compare as follows.
 Figure                      Unfolded       Folded
 =========================== ============== ==============
 Multipliers                 60             16
-Cells                       48,096         41,941
-Registers                   14,046         11,907
-Area (um^2)                 8,258          6,784
-Worst slack, path report    22 ps          83 ps
-Worst slack, layout         179 ps         147 ps
+Cells                       48,096         44,715
+Registers                   14,046         12,361
+Area (um^2)                 8,258          7,230
+Worst slack, path report    22 ps          -129 ps
+Worst slack, layout         179 ps         14 ps
 estimate
 =========================== ============== ==============
 
 The delay lines of the two filters (8 and 39 taps per branch and rail) are
 most of the registers and are the same in both, and the unfolded pipeline's
 products had constant coefficients, which synthesis builds from a few adders.
-The latest paths of the folded resampler are the top bits of the half-band
-accumulator and a Horner partial product.
+The path report misses the period on 10 endpoints (total -781 ps), all of
+them top bits of the Farrow products with the low coefficient half, which
+start at a piece copy and pass through the coefficient choice and the
+multiplier's sums. Synthesized alone with one copy per multiplier instead of
+one per coefficient bit, the resampler met the path report with 83 ps to spare,
+but in the full build that version missed by 82 ps on the same products, so
+the figures of one run are a guide only.
 
 ================================ =============================================
 File                             Contents
