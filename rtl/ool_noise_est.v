@@ -124,11 +124,18 @@ module ool_noise_est #(
         (estimate_q < H_MIN) ? H_MIN[CELL_W-1:0] : estimate_q[CELL_W-1:0];
   end
 
-  // Squares
+  // Squares; each residual square is taken as two half products, of the
+  // residual with its signed high and unsigned low half, joined in the next stage
+  localparam integer RESID_LOW_W = RESID_W / 2;
+  localparam integer SQUARE_W = 2 * RESID_W + 1;
+  localparam integer RESID_PART_W = SQUARE_W - RESID_LOW_W;
+
   reg n2_valid_reg;
   reg [BRANCH_W-1:0] n2_branch_reg;
-  reg [2*RESID_W-1:0] n2_resid_ii_reg;
-  reg [2*RESID_W-1:0] n2_resid_qq_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_i_high_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_i_low_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_q_high_reg;
+  reg signed [RESID_PART_W-1:0] n2_resid_q_low_reg;
   reg [2*CELL_W-1:0] n2_power_ii_reg;
   reg [2*CELL_W-1:0] n2_power_qq_reg;
 
@@ -142,8 +149,10 @@ module ool_noise_est #(
 
   always @(posedge clk) begin
     n2_branch_reg   <= n1_branch_reg;
-    n2_resid_ii_reg <= n1_resid_i_reg * n1_resid_i_reg;
-    n2_resid_qq_reg <= n1_resid_q_reg * n1_resid_q_reg;
+    n2_resid_i_high_reg <= n1_resid_i_reg * $signed(n1_resid_i_reg[RESID_W-1:RESID_LOW_W]);
+    n2_resid_i_low_reg <= n1_resid_i_reg * $signed({1'b0, n1_resid_i_reg[RESID_LOW_W-1:0]});
+    n2_resid_q_high_reg <= n1_resid_q_reg * $signed(n1_resid_q_reg[RESID_W-1:RESID_LOW_W]);
+    n2_resid_q_low_reg <= n1_resid_q_reg * $signed({1'b0, n1_resid_q_reg[RESID_LOW_W-1:0]});
     n2_power_ii_reg <= n1_estimate_i_reg * n1_estimate_i_reg;
     n2_power_qq_reg <= n1_estimate_q_reg * n1_estimate_q_reg;
   end
@@ -153,8 +162,17 @@ module ool_noise_est #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BRANCH_W-1:0] n3_branch_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*RESID_W:0] n3_resid_reg;
+  reg signed [SQUARE_W-1:0] n3_resid_ii_reg;
+  reg signed [SQUARE_W-1:0] n3_resid_qq_reg;
   reg [2*CELL_W:0] n3_power_reg;
+
+  function signed [SQUARE_W-1:0] join_square;
+    input signed [RESID_PART_W-1:0] high;
+    input signed [RESID_PART_W-1:0] low;
+    begin
+      join_square = {high, {RESID_LOW_W{1'b0}}} + {{RESID_LOW_W{low[RESID_PART_W-1]}}, low};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
@@ -166,8 +184,49 @@ module ool_noise_est #(
 
   always @(posedge clk) begin
     n3_branch_reg <= n2_branch_reg;
-    n3_resid_reg  <= {1'b0, n2_resid_ii_reg} + {1'b0, n2_resid_qq_reg};
+    n3_resid_ii_reg <= join_square(n2_resid_i_high_reg, n2_resid_i_low_reg);
+    n3_resid_qq_reg <= join_square(n2_resid_q_high_reg, n2_resid_q_low_reg);
     n3_power_reg  <= {1'b0, n2_power_ii_reg} + {1'b0, n2_power_qq_reg};
+  end
+
+  // Residual magnitude, two stages after the power because its squares are
+  // joined first and its sum is split in halves with the carry registered
+  localparam integer SUM_LOW_W = SQUARE_W / 2;
+  localparam integer SUM_HIGH_W = SQUARE_W - SUM_LOW_W;
+
+  reg n4_valid_reg;
+  reg [BRANCH_W-1:0] n4_branch_reg;
+  reg [SUM_LOW_W:0] n4_resid_low_reg;
+  reg [SUM_HIGH_W-1:0] n4_ii_high_reg;
+  reg [SUM_HIGH_W-1:0] n4_qq_high_reg;
+  reg n5_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BRANCH_W-1:0] n5_branch_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*RESID_W:0] n5_resid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      n4_valid_reg <= 1'b0;
+      n5_valid_reg <= 1'b0;
+    end else begin
+      n4_valid_reg <= n3_valid_reg;
+      n5_valid_reg <= n4_valid_reg;
+    end
+  end
+
+  // The sum drops its last carry, because both squares stay below 2^39
+  wire [SUM_HIGH_W-1:0] n4_resid_high = n4_ii_high_reg + n4_qq_high_reg
+      + {{(SUM_HIGH_W - 1) {1'b0}}, n4_resid_low_reg[SUM_LOW_W]};
+
+  always @(posedge clk) begin
+    n4_branch_reg    <= n3_branch_reg;
+    n4_resid_low_reg <= {1'b0, n3_resid_ii_reg[SUM_LOW_W-1:0]}
+        + {1'b0, n3_resid_qq_reg[SUM_LOW_W-1:0]};
+    n4_ii_high_reg   <= n3_resid_ii_reg[SQUARE_W-1:SUM_LOW_W];
+    n4_qq_high_reg   <= n3_resid_qq_reg[SQUARE_W-1:SUM_LOW_W];
+    n5_branch_reg    <= n4_branch_reg;
+    n5_resid_reg     <= {n4_resid_high, n4_resid_low_reg[SUM_LOW_W-1:0]};
   end
 
   // Squares of the second difference in time
@@ -209,6 +268,7 @@ module ool_noise_est #(
   wire [INDEX_W-1:0] t2_index = t2_branch_reg[INDEX_W-1:0];
 
   wire [INDEX_W-1:0] n3_index = n3_branch_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] n5_index = n5_branch_reg[INDEX_W-1:0];
 
   // Accumulate per branch over the pass
   wire [ACC_WIDE_W-1:0] resid_acc_reg[0:NUM_BRANCHES-1];
@@ -223,6 +283,7 @@ module ool_noise_est #(
   generate
     for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin : g_acc
       wire hit = n3_valid_reg && (n3_index == branch[INDEX_W-1:0]);
+      wire resid_hit = n5_valid_reg && (n5_index == branch[INDEX_W-1:0]);
 
       ool_split_acc #(
           .WIDTH(ACC_WIDE_W),
@@ -231,9 +292,9 @@ module ool_noise_est #(
           .clk    (clk),
           .rst    (rst),
           .clear  (pass_start),
-          .s_valid(hit),
+          .s_valid(resid_hit),
           .s_first(1'b0),
-          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n3_resid_reg}),
+          .s_term ({{(ACC_WIDE_W - 2 * RESID_W - 1) {1'b0}}, n5_resid_reg}),
           .sum    (resid_acc_reg[branch])
       );
 
@@ -324,6 +385,14 @@ module ool_noise_est #(
   reg [SIGMA_W-1:0] up_smooth_reg;
   reg [SIGMA_W-1:0] up_smooth_time_reg;
   reg up_smooth_time_valid_reg;
+  reg [SIGMA_W-1:0] up_sigma_now_reg;
+  reg [SIGMA_W-1:0] up_sigma_time_now_reg;
+  reg up_sigma_known_reg;
+  reg up_time_pair_reg;
+  reg up_time_use_reg;
+  reg up_time_restart_reg;
+  reg up_time_valid_reg;
+  reg [WEIGHT_EXP_W-1:0] up_weight_exp_reg;
   reg [5:0] up_lead_reg;
   // The remainder stays below the divisor and the quotient below 2^17
   /* verilator lint_off UNUSEDSIGNAL */
@@ -445,17 +514,33 @@ module ool_noise_est #(
       resid_hold_reg[up_index];
   wire [FACTOR_W-1:0] sigma_factor = !up_time_select_reg ? up_factor_reg :
       up_pair_mask_reg[up_index] ? up_time_factor_reg : up_step_factor_reg;
-
-  wire [SIGMA_W-1:0] sigma_next = sigma_known_reg[up_index] ? sigma_now + up_step_reg[SIGMA_W-1:0] :
-      up_measured_reg;
   // A first difference only stands in until the first second difference, which
   // restarts the estimate, because in fading the first difference reads high
   wire time_pair = up_pair_mask_reg[up_index];
   wire time_use = up_time_mask_reg[up_index] && (time_pair || !sigma_time_pair_reg[up_index]);
   wire time_restart = !sigma_time_known_reg[up_index] || (time_pair && !sigma_time_pair_reg[up_index]);
-  wire [SIGMA_W-1:0] sigma_time_next = !time_use ? sigma_time_now :
-      time_restart ? up_measured_time_reg : sigma_time_now + up_step_time_reg[SIGMA_W-1:0];
   wire sigma_time_valid = time_use || sigma_time_known_reg[up_index];
+
+  // Read the branch's estimates, flags and exponent a cycle ahead, so that no
+  // branch select sits in front of the adds. Nothing writes them between
+  // UP_MEASURE_TIME and UP_SMOOTH, or between UP_MEAN and UP_STORE, so the
+  // copies equal the arrays where they are used.
+  always @(posedge clk) begin
+    up_sigma_now_reg      <= sigma_now;
+    up_sigma_time_now_reg <= sigma_time_now;
+    up_sigma_known_reg    <= sigma_known_reg[up_index];
+    up_time_pair_reg      <= time_pair;
+    up_time_use_reg       <= time_use;
+    up_time_restart_reg   <= time_restart;
+    up_time_valid_reg     <= sigma_time_valid;
+    up_weight_exp_reg     <= weight_exp_reg[up_index];
+  end
+
+  wire [SIGMA_W-1:0] sigma_next = up_sigma_known_reg ?
+      up_sigma_now_reg + up_step_reg[SIGMA_W-1:0] : up_measured_reg;
+  wire [SIGMA_W-1:0] sigma_time_next = !up_time_use_reg ? up_sigma_time_now_reg :
+      up_time_restart_reg ? up_measured_time_reg :
+      up_sigma_time_now_reg + up_step_time_reg[SIGMA_W-1:0];
   wire [PRODUCT_W:0] sigma_scaled = up_product >> FACTOR_FRAC;
   wire [DIVIDEND_BITS:0] remainder_shifted = {
     up_remainder_reg[DIVIDEND_BITS-1:0], up_count_reg == 6'd0
@@ -464,7 +549,7 @@ module ool_noise_est #(
       - {{(DIVIDEND_BITS - 14) {1'b0}}, up_divisor_reg[15:0]};
   wire remainder_fits = !remainder_less[DIVIDEND_BITS+1];
   wire [PRODUCT_W:0] mean_power = up_product >> MER_FACTOR_FRAC;
-  wire [PRODUCT_W:0] mer_value = up_product >> weight_exp_reg[up_index];
+  wire [PRODUCT_W:0] mer_value = up_product >> up_weight_exp_reg;
   wire up_multiply_done = up_half_reg && (up_count_reg == FACTOR_W[5:0]);
 
   always @(posedge clk) begin
@@ -551,9 +636,10 @@ module ool_noise_est #(
 
         // Smooth over symbols whose pilots the branch passed, restart after an absence
         UP_STEP: begin
-          up_step_reg <= ($signed({2'b00, up_measured_reg}) - $signed({2'b00, sigma_now})) >>> 3;
+          up_step_reg <= ($signed({2'b00, up_measured_reg})
+              - $signed({2'b00, up_sigma_now_reg})) >>> 3;
           up_step_time_reg <= ($signed({2'b00, up_measured_time_reg})
-              - $signed({2'b00, sigma_time_now})) >>> 3;
+              - $signed({2'b00, up_sigma_time_now_reg})) >>> 3;
           if (!up_mask_reg[up_branch_reg]) begin
             sigma_known_reg[up_index] <= 1'b0;
             sigma_time_known_reg[up_index] <= 1'b0;
@@ -568,12 +654,13 @@ module ool_noise_est #(
         UP_SMOOTH: begin
           sigma_known_reg[up_index] <= 1'b1;
           sigma_reg[up_index] <= sigma_next;
-          sigma_time_known_reg[up_index] <= sigma_time_valid;
-          sigma_time_pair_reg[up_index] <= sigma_time_pair_reg[up_index] || (time_use && time_pair);
+          sigma_time_known_reg[up_index] <= up_time_valid_reg;
+          sigma_time_pair_reg[up_index] <= sigma_time_pair_reg[up_index] ||
+              (up_time_use_reg && up_time_pair_reg);
           sigma_time_reg[up_index] <= sigma_time_next;
           up_smooth_reg <= sigma_next;
           up_smooth_time_reg <= sigma_time_next;
-          up_smooth_time_valid_reg <= sigma_time_valid;
+          up_smooth_time_valid_reg <= up_time_valid_reg;
           up_state_reg <= UP_CHOOSE;
         end
 

@@ -180,19 +180,83 @@ module ool_resampler_farrow (
   reg signed [PAIR_W-1:0] f1_diff_i_reg;
   reg signed [PAIR_W-1:0] f1_diff_q_reg;
 
-  reg signed [COEF_HIGH_W-1:0] f1_high_reg[0:FARROW_TERMS-1];
-  reg signed [COEF_LOW_W:0] f1_low_reg[0:FARROW_TERMS-1];
+  // Each coefficient bit of each multiplier gets its own copy of the piece
+  // and is picked from it. The coefficients are constants, so registered
+  // halves would be merged into a few registers with many loads each, and one
+  // copy a multiplier still drives some thirty loads; the copies are kept.
+  localparam integer HIGH_COPIES = FARROW_TERMS * COEF_HIGH_W;
+  localparam integer LOW_COPIES = FARROW_TERMS * COEF_LOW_W;
 
-  // Pick the piece's coefficient halves with its pair
+  (* keep *) reg [GRID_W-1:0] f1_piece_high_i_reg[0:HIGH_COPIES-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_high_q_reg[0:HIGH_COPIES-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_low_i_reg[0:LOW_COPIES-1];
+  (* keep *) reg [GRID_W-1:0] f1_piece_low_q_reg[0:LOW_COPIES-1];
+
+  // Load the copies from replicas of the slot grid, one for each multiplier,
+  // so that the grid copy above keeps its own fan-out; the replicas are kept
+  (* keep *) reg [GRID_W-1:0] high_i_cycle_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] high_q_cycle_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] low_i_cycle_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [GRID_W-1:0] low_q_cycle_reg[0:FARROW_TERMS-1];
+  integer replica;
+
+  always @(posedge clk) begin
+    for (replica = 0; replica < FARROW_TERMS; replica = replica + 1) begin
+      if (rst) begin
+        high_i_cycle_reg[replica] <= {GRID_W{1'b0}};
+        high_q_cycle_reg[replica] <= {GRID_W{1'b0}};
+        low_i_cycle_reg[replica]  <= {GRID_W{1'b0}};
+        low_q_cycle_reg[replica]  <= {GRID_W{1'b0}};
+      end else begin
+        high_i_cycle_reg[replica] <= grid + 1'b1;
+        high_q_cycle_reg[replica] <= grid + 1'b1;
+        low_i_cycle_reg[replica]  <= grid + 1'b1;
+        low_q_cycle_reg[replica]  <= grid + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     f1_first_reg  <= piece == 2'd0;
     f1_sum_i_reg  <= widen(pair_near_i_reg[0]) + widen(pair_far_i_reg[0]);
     f1_sum_q_reg  <= widen(pair_near_q_reg[0]) + widen(pair_far_q_reg[0]);
     f1_diff_i_reg <= widen(pair_near_i_reg[0]) - widen(pair_far_i_reg[0]);
     f1_diff_q_reg <= widen(pair_near_q_reg[0]) - widen(pair_far_q_reg[0]);
-    for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      f1_high_reg[k] <= farrow_coef[piece*FARROW_TERMS+k][COEF_W-1:COEF_LOW_W];
-      f1_low_reg[k]  <= $signed({1'b0, farrow_coef[piece*FARROW_TERMS+k][COEF_LOW_W-1:0]});
+    for (k = 0; k < HIGH_COPIES; k = k + 1) begin
+      f1_piece_high_i_reg[k] <= high_i_cycle_reg[k/COEF_HIGH_W] - FIRST_PIECE_CYCLE;
+      f1_piece_high_q_reg[k] <= high_q_cycle_reg[k/COEF_HIGH_W] - FIRST_PIECE_CYCLE;
+    end
+    for (k = 0; k < LOW_COPIES; k = k + 1) begin
+      f1_piece_low_i_reg[k] <= low_i_cycle_reg[k/COEF_LOW_W] - FIRST_PIECE_CYCLE;
+      f1_piece_low_q_reg[k] <= low_q_cycle_reg[k/COEF_LOW_W] - FIRST_PIECE_CYCLE;
+    end
+  end
+
+  // Pick the piece's coefficient halves
+  reg signed [COEF_HIGH_W-1:0] f1_high_i[0:FARROW_TERMS-1];
+  reg signed [COEF_HIGH_W-1:0] f1_high_q[0:FARROW_TERMS-1];
+  reg signed [COEF_LOW_W:0] f1_low_i[0:FARROW_TERMS-1];
+  reg signed [COEF_LOW_W:0] f1_low_q[0:FARROW_TERMS-1];
+
+  integer term;
+  integer coef_bit;
+
+  always @(*) begin
+    for (term = 0; term < FARROW_TERMS; term = term + 1) begin
+      for (coef_bit = 0; coef_bit < COEF_HIGH_W; coef_bit = coef_bit + 1) begin
+        f1_high_i[term][coef_bit] = farrow_coef[
+            f1_piece_high_i_reg[term*COEF_HIGH_W+coef_bit]*FARROW_TERMS+term][COEF_LOW_W+coef_bit];
+        f1_high_q[term][coef_bit] = farrow_coef[
+            f1_piece_high_q_reg[term*COEF_HIGH_W+coef_bit]*FARROW_TERMS+term][COEF_LOW_W+coef_bit];
+      end
+      f1_low_i[term][COEF_LOW_W] = 1'b0;
+      f1_low_q[term][COEF_LOW_W] = 1'b0;
+      for (coef_bit = 0; coef_bit < COEF_LOW_W; coef_bit = coef_bit + 1) begin
+        f1_low_i[term][coef_bit] = farrow_coef[
+            f1_piece_low_i_reg[term*COEF_LOW_W+coef_bit]*FARROW_TERMS+term][coef_bit];
+        f1_low_q[term][coef_bit] = farrow_coef[
+            f1_piece_low_q_reg[term*COEF_LOW_W+coef_bit]*FARROW_TERMS+term][coef_bit];
+      end
     end
   end
 
@@ -207,15 +271,15 @@ module ool_resampler_farrow (
     fp_first_reg <= f1_first_reg;
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
       if (k % 2 == 0) begin
-        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_reg[k];
-        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_reg[k];
-        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_reg[k];
-        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_reg[k];
+        fp_high_i_reg[k] <= f1_sum_i_reg * f1_high_i[k];
+        fp_high_q_reg[k] <= f1_sum_q_reg * f1_high_q[k];
+        fp_low_i_reg[k]  <= f1_sum_i_reg * f1_low_i[k];
+        fp_low_q_reg[k]  <= f1_sum_q_reg * f1_low_q[k];
       end else begin
-        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_reg[k];
-        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_reg[k];
-        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_reg[k];
-        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_reg[k];
+        fp_high_i_reg[k] <= f1_diff_i_reg * f1_high_i[k];
+        fp_high_q_reg[k] <= f1_diff_q_reg * f1_high_q[k];
+        fp_low_i_reg[k]  <= f1_diff_i_reg * f1_low_i[k];
+        fp_low_q_reg[k]  <= f1_diff_q_reg * f1_low_q[k];
       end
     end
   end
