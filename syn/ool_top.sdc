@@ -2,9 +2,10 @@
 #
 # Times are in picoseconds, the unit of the ASAP7 cell libraries.
 
-set core_period 2778
-set adc_period 49096
-set casc_rx_period 16667
+# Clock frequencies in MHz give the periods in picoseconds
+set core_period [expr {1.0e6 / 360.0}]
+set adc_period [expr {1.0e6 / 20.3685}]
+set casc_rx_period [expr {1.0e6 / 60.0}]
 
 # Clocks
 create_clock -name clk -period $core_period [get_ports clk]
