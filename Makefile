@@ -39,7 +39,7 @@ COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary versions clean
+.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary eqcheck gates versions clean
 
 all: lint test elab
 
@@ -132,6 +132,22 @@ pnr:
 
 pnr-summary:
 	$(PYTHON) scripts/flow_summary.py $(PNR_DIR)
+
+# Equivalence of the routed small build with its RTL
+PNR_FINAL = $(PNR_DIR)/results/asap7/ool_top_2b_2k/base/6_final.v
+EQCHECK_NETLIST ?= $(PNR_FINAL)
+eqcheck:
+	@$(check_flow_home)
+	@$(call eqcheck_cmd,$(EQCHECK_NETLIST),$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/stages,$(BUILD_SMALL))
+
+# Netlist simulation of the small build's synthesis: reset from X and one top-level test
+GATE_LISTS = dv/gates/tests.txt
+gates:
+	@$(check_flow_home)
+	@test -s $(PNR_NETLIST) || { echo "no netlist $(PNR_NETLIST): run make pnr first"; exit 1; }
+	GATE_NETLIST=$(abspath $(PNR_NETLIST)) SIM_CMD='$(GATE_SIM_CMD)' \
+	  $(PYTHON) scripts/run_tests.py --lists $(GATE_LISTS) --seed $(SEED) --jobs $(JOBS) \
+	  --work $(BUILD)/gates $(if $(TEST),--test $(TEST))
 
 # Formal proofs: every task of every formal/*.sby, all started at once
 SBY ?= sby

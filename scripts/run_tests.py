@@ -50,9 +50,9 @@ class Test:
                 self.plusargs.append(word)
 
 
-def read_tests():
+def read_tests(patterns):
     tests = []
-    for pattern in TEST_LISTS:
+    for pattern in patterns:
         for list_file in sorted(ROOT.glob(pattern)):
             folder = list_file.parent
             for line_number, line in enumerate(list_file.read_text().splitlines(), 1):
@@ -249,6 +249,8 @@ def main():
     parser.add_argument("--rtl", type=Path, help="use this copy of the rtl/ folder")
     parser.add_argument("--work", type=Path, default=ROOT / "build" / "test",
                         help="folder for the tests' own folders")
+    parser.add_argument("--lists", default="",
+                        help="read tests from these tests.txt patterns instead (comma separated)")
     parser.add_argument("--build-check", action="store_true",
                         help="compile alone first, so that a build error is told apart")
     args = parser.parse_args()
@@ -256,7 +258,7 @@ def main():
     RTL_OVERRIDE = args.rtl.resolve() if args.rtl else None
     args.work = args.work.resolve()
 
-    tests = read_tests()
+    tests = read_tests(args.lists.split(",") if args.lists else TEST_LISTS)
     if args.test:
         wanted = args.test.split(",")
         missing = [name for name in wanted if name not in {test.name for test in tests}]

@@ -88,10 +88,15 @@ module tb_top;
     end
 
   // Design under test and the outside world
-  ool_top #(
+  // A netlist has its build's parameters fixed
+  ool_top
+`ifndef TB_NETLIST
+  #(
       .NUM_BRANCHES(NumBranches),
       .FFT_LOG2_MAX(FftLog2Max)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(rst_n),
       .adc_clk(adc_clk),

@@ -1,0 +1,2 @@
+-f dv/gates/files.f
+dv/gates/tb_reset_x.sv
