@@ -35,10 +35,14 @@ def read_metrics(logs):
     return metrics
 
 
+STAGES = ["floorplan", "globalplace", "detailedplace", "cts", "globalroute",
+          "detailedroute", "finish"]
+FINAL_RANK = STAGES.index("detailedroute")
+
+
 def latest_value(metrics, ending):
     """The value of the last flow stage that reports this metric."""
-    order = ["floorplan", "globalplace", "detailedplace", "cts", "globalroute",
-             "detailedroute", "finish"]
+    order = STAGES
     best = None
     for key, value in metrics.items():
         if not key.endswith(ending) or "__iter:" in key:
@@ -48,6 +52,48 @@ def latest_value(metrics, ending):
         if best is None or rank > best[0]:
             best = (rank, key, value)
     return best
+
+
+CORNERS = ["WC", "BC"]
+CORNER_LINE = re.compile(
+    r"^corner (\S+) (setup|hold) worst (\S+) failing (\d+) total (\S+)$", re.M)
+NETS_LINE = re.compile(r"^signal nets (\d+) unrouted (\d+)$", re.M)
+
+
+def corner_summary(reports):
+    """Print slack per corner and routed nets from the final corner report."""
+    found = sorted(reports.rglob("6_corners.rpt"))
+    if not found:
+        print(f"  corner report (6_corners.rpt)  not found under {reports}")
+        return False
+    text = found[-1].read_text(errors="replace")
+    clean = True
+    figures = {(corner, check): (worst, int(count), float(total))
+               for corner, check, worst, count, total in CORNER_LINE.findall(text)}
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            label = f"{corner} {check} worst slack"
+            if (corner, check) not in figures:
+                print(f"  {label:28s} not reported")
+                clean = False
+                continue
+            worst, count, total = figures[(corner, check)]
+            if worst == "none":
+                print(f"  {label:28s} {'no paths':14s} FAIL")
+                clean = False
+                continue
+            ok = float(worst) >= 0 and count == 0
+            clean = clean and ok
+            print(f"  {label:28s} {float(worst):<14g} {'ok' if ok else 'FAIL':4s} "
+                  f"({count} failing endpoints, total {total:g} ps)")
+    nets = NETS_LINE.search(text)
+    if not nets:
+        print(f"  {'routed nets':28s} not reported")
+        return False
+    total, unrouted = int(nets.group(1)), int(nets.group(2))
+    ok = total > 0 and unrouted == 0
+    print(f"  {'signal nets routed':28s} {total - unrouted} of {total:<9d} {'ok' if ok else 'FAIL'}")
+    return clean and ok
 
 
 def main():
@@ -66,8 +112,13 @@ def main():
             if rule:
                 clean = False
             continue
-        _, key, value = found
+        rank, key, value = found
         verdict = ""
+        # A verdict needs the figure of the finished layout
+        if rule and rank < FINAL_RANK:
+            print(f"  {label:28s} {value:<14g} FAIL (only {key}, the layout is not finished)")
+            clean = False
+            continue
         if rule:
             ok = rule(value)
             clean = clean and ok
@@ -76,12 +127,19 @@ def main():
 
     # The router's own count, in case no metric file has it
     route_logs = sorted(logs.rglob("5_2_route.log"))
+    counts = []
     if route_logs:
         counts = re.findall(r"Number of violations\s*=\s*(\d+)",
                             route_logs[-1].read_text(errors="replace"))
-        if counts:
-            print(f"  {'router log violations':28s} {counts[-1]}")
-            clean = clean and int(counts[-1]) == 0
+    if counts:
+        print(f"  {'router log violations':28s} {counts[-1]}")
+        clean = clean and int(counts[-1]) == 0
+    else:
+        print(f"  {'router log violations':28s} not found")
+        clean = False
+
+    # Slack at each corner and nets left without wires
+    clean = corner_summary(work / "reports") and clean
     print("layout is clean" if clean else "layout is NOT clean")
     return 0 if clean else 1
 

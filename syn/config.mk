@@ -30,3 +30,6 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
 export NUM_CORES ?= $(shell nproc)
+
+# Slack per corner and routed nets after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
