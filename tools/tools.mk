@@ -31,7 +31,7 @@ synth_unit_cmd = SYNTH_TOP=$(1) SYNTH_LIST="$(2)" SYNTH_SDC=$(3) $(GATESYN) $(SY
 PNR ?= laypnr
 PNR_EXE ?= $(shell command -v $(PNR))
 
-# Equivalence of a netlist with the RTL (make eqcheck)
+# Equivalence of a netlist with the RTL (make equiv)
 #
 # Words: netlist, work folder, synthesis stages, then the parameters. eqcheck
 # refuses inputs in its own folder and paths through links, so the inputs are
@@ -51,7 +51,7 @@ eqcheck_empty :=
 eqcheck_space := $(eqcheck_empty) $(eqcheck_empty)
 comma := ,
 eqcheck_list = [$(subst $(eqcheck_space),$(comma)$(eqcheck_space),$(foreach word,$(1),'$(word)'))]
-eqcheck_cmd = \
+equiv_cmd = \
   set -e; \
   test -s $(1) || { echo "eqcheck: no netlist $(1)"; exit 1; }; \
   test -d $(3) || { echo "eqcheck: no synthesis stages $(3)"; exit 1; }; \
