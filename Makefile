@@ -39,7 +39,7 @@ COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary eqcheck gates versions clean
+.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
 
 all: lint test elab
 
@@ -135,10 +135,10 @@ pnr-summary:
 
 # Equivalence of the routed small build with its RTL
 PNR_FINAL = $(PNR_DIR)/results/asap7/ool_top_2b_2k/base/6_final.v
-EQCHECK_NETLIST ?= $(PNR_FINAL)
-eqcheck:
+EQUIV_NETLIST ?= $(PNR_FINAL)
+equiv:
 	@$(check_flow_home)
-	@$(call eqcheck_cmd,$(EQCHECK_NETLIST),$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/stages,$(BUILD_SMALL))
+	@$(call equiv_cmd,$(EQUIV_NETLIST),$(PNR_DIR)/equiv,$(PNR_DIR)/synth/stages,$(BUILD_SMALL))
 
 # Netlist simulation of the small build's synthesis: reset from X and one top-level test
 GATE_LISTS = dv/gates/tests.txt
