@@ -365,6 +365,26 @@ cascade_slave_reset 64           7,000,000           201 s
 cascade_8k          56           22,000,000          425 s
 =================== ============ =================== ===============================
 
+Coverage
+--------
+
+make coverage runs every unit test that is not a known failure, and apb_regs,
+in Verilator with line, branch and cover-property counting. It merges only
+passing tests, excludes what dv/coverage_exclusions.txt lists with a reason
+(nothing today), and fails on a failed test, a shipped file without coverage
+points, or line or branch coverage below 90 %. The checkers' cover properties
+are counted. The other top-level tests run at about 1,760 clk cycles a second in
+Verilator, too slowly for the run.
+
+Netlist tests
+-------------
+
+make gates runs the synthesized netlist of the two-branch, 2K-only build with
+the cell models and without timing. reset_x (dv/gates) starts every flop at X,
+releases the three resets and checks that every control output is known in each
+of the next 2,000 core cycles. apb_regs and acquire_cold then run on the same
+netlist through the top-level testbench.
+
 Interpretations
 ---------------
 
