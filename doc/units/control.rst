@@ -371,10 +371,10 @@ First result                 The second symbol closed after trk_enable
 
 Each detector runs from the first tracked symbol of its mode to the end, so
 there is no hand-over. The quarter slope is no noisier than the half-band
-angle, and 2K keeps the half-band detector because its range covers 2K. The scattered-pilot sums are not used in either mode.
-This departs from the requirements' wording (a sample-clock loop from the
-scattered-pilot phase slope), because on a fading channel that slope follows
-the channel and not the clock.
+angle, and 2K keeps the half-band detector because its range covers 2K. No
+scattered-pilot sum is used in either mode. This departs from the requirements'
+wording (a sample-clock loop from the scattered-pilot phase slope), because on a
+fading channel that slope follows the channel and not the clock.
 
 A continual-pilot table with another spread of carriers changes S or s0 to s2
 and with it only the loop gain (the integrator still drives the drift to zero),
@@ -405,7 +405,6 @@ two uses per symbol of the shared loop multiplier (the drift and the carrier
 angle correction). Every stage holds at most one 32-bit add or one 16 by 16
 multiply. The drift is ready about 45 cycles after the first continual-pilot
 sum of the next symbol, which is before that symbol's second branch is routed.
-The scattered-pilot detector, its arctangent and its angle history are gone.
 
 The loop filter chooses the error and the two shifts, shifts, and rounds in
 three stages. Before this split the rounded gain products (pi1_kp and pi1_ki)
