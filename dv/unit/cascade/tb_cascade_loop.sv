@@ -240,6 +240,7 @@ module tb_cascade_loop;
     while (!data_carrier(symbol, last_data)) last_data--;
     for (int carrier = 0; carrier <= last_data; carrier++) begin
       if (!data_carrier(symbol, carrier)) begin
+        sum_valid <= 1'b0;
         repeat (spacing) @(posedge clk);
         continue;
       end
@@ -250,9 +251,15 @@ module tb_cascade_loop;
       sum_symbol  <= 16'(symbol);
       sum_last    <= carrier == last_data;
       @(posedge clk);
-      sum_valid <= 1'b0;
-      repeat (spacing - 1) @(posedge clk);
+      // Drop valid only before an idle cycle. Verilator lets an earlier
+      // nonblocking write win over a later one in the same time step of a
+      // process that waits, so back-to-back sums never clear and set it at once.
+      if (spacing > 1) begin
+        sum_valid <= 1'b0;
+        repeat (spacing - 1) @(posedge clk);
+      end
     end
+    sum_valid <= 1'b0;
   endtask
 
   // Master pass: every carrier, read port checked three cycles later
@@ -320,6 +327,7 @@ module tb_cascade_loop;
         feed_symbol(symbol);
         master_pass(symbol + IndexOffset, 1'b1);
       join
+      if (zeros_seen != 0) fail($sformatf("symbol %0d: %0d zero carriers", symbol, zeros_seen));
     end
     if (overflows.size() != 0) fail("overflow with one symbol per period");
     if (drops != 0) fail($sformatf("%0d drops in steady traffic", drops));
@@ -337,6 +345,7 @@ module tb_cascade_loop;
       end
       begin
         master_pass(46 + IndexOffset, 1'b1);
+        if (zeros_seen != 0) fail($sformatf("symbol 46: %0d zero carriers", zeros_seen));
       end
       begin
         wait_period(9);
