@@ -52,26 +52,26 @@ it from its neighbours.
 ======================== ========== ==========================================
 Unit                     Cells      Instance
 ======================== ========== ==========================================
-Capture (four channels)  9,829      u_capture in each g_capture
-ADC bridge               5,113      u_adc_bridge
-Resampler                50,518     u_resampler
-Symbol buffer            6,938      u_symbol_buffer
-FFT                      49,732     u_fft
-Acquisition              63,699     u_acquisition
-Tracking                 35,537     u_tracking
-Supervisor               13,641     u_supervisor
-Channel estimator        118,930    u_chan_est
-Delay line               4,313      u_delay_line
-Cascade receiver         7,564      u_casc_rx
-Cascade gate             161        u_casc_gate
-Cascade transmitter      2,774      u_casc_tx, u_casc_clk_div, u_casc_period
-Combiner                 20,750     u_combiner
+Capture (four channels)  17,432     u_capture in each g_capture
+ADC bridge               5,149      u_adc_bridge
+Resampler                45,854     u_resampler
+Symbol buffer            6,895      u_symbol_buffer
+FFT                      49,683     u_fft
+Acquisition              74,088     u_acquisition
+Tracking                 32,824     u_tracking
+Supervisor               13,842     u_supervisor
+Channel estimator        118,503    u_chan_est
+Delay line               4,399      u_delay_line
+Cascade receiver         7,571      u_casc_rx
+Cascade gate             162        u_casc_gate
+Cascade transmitter      2,775      u_casc_tx, u_casc_clk_div, u_casc_period
+Combiner                 20,792     u_combiner
 Output                   826        u_output
-TPS                      7,596      u_tps
-Host                     43,217     u_host
+TPS                      7,631      u_tps
+Host                     10,644     u_host
 Reset synchronizers      9          u_rst_core, u_rst_adc, u_rst_casc
-Top level                3,168      glue logic in ool_top
-Total                    444,315
+Top level                3,314      glue logic in ool_top
+Total                    422,393
 ======================== ========== ==========================================
 
 Symbol flow
