@@ -1,6 +1,7 @@
 rtl/ool_cordic.v
 rtl/ool_split_acc.v
 rtl/ool_cell_router.v
+rtl/ool_router_products.v
 rtl/ool_pilot_history.v
 rtl/ool_pass_seq.v
 rtl/ool_interp.v

@@ -4,4 +4,5 @@
 rtl/ool_cordic.v
 rtl/ool_split_acc.v
 rtl/ool_cell_router.v
+rtl/ool_router_products.v
 dv/unit/tracking/tb_router_drift.sv

@@ -1,0 +1,652 @@
+// Cell router products
+
+module ool_router_products (
+    clk,
+    rst,
+    s_valid,
+    s_first,
+    s_last,
+    s_cp,
+    s_tps,
+    s_upper,
+    s_lower,
+    s_outer,
+    s_branch,
+    s_symbol,
+    s_new_i,
+    s_new_q,
+    s_old_i,
+    s_old_q,
+    s_drift_valid,
+    s_drift,
+    m_cp_valid,
+    m_cp_branch,
+    m_cp_symbol,
+    m_cp_sum_i,
+    m_cp_sum_q,
+    m_cp_energy,
+    m_cp_upper_i,
+    m_cp_upper_q,
+    m_cp_lower_i,
+    m_cp_lower_q,
+    m_cp_top_i,
+    m_cp_top_q,
+    m_cp_bottom_i,
+    m_cp_bottom_q,
+    m_cp_drift,
+    m_tps_valid,
+    m_tps_branch,
+    m_tps_symbol,
+    m_tps_sum_i,
+    m_tps_sum_q,
+    routed_valid,
+    routed_symbol
+);
+
+  `include "ool_defs.vh"
+
+  localparam integer PRODUCT_W = 2 * CELL_W;
+  localparam integer SUM_SHIFT = 8;
+
+  input wire clk;
+  input wire rst;
+  input wire s_valid;
+  input wire s_first;
+  input wire s_last;
+  input wire s_cp;
+  input wire s_tps;
+  input wire s_upper;
+  input wire s_lower;
+  input wire s_outer;
+  input wire [BRANCH_W-1:0] s_branch;
+  input wire [SYM_W-1:0] s_symbol;
+  input wire [CELL_W-1:0] s_new_i;
+  input wire [CELL_W-1:0] s_new_q;
+  input wire [CELL_W-1:0] s_old_i;
+  input wire [CELL_W-1:0] s_old_q;
+  input wire s_drift_valid;
+  input wire [15:0] s_drift;
+  output wire m_cp_valid;
+  output wire [BRANCH_W-1:0] m_cp_branch;
+  output wire [SYM_W-1:0] m_cp_symbol;
+  output wire [ACC_W-1:0] m_cp_sum_i;
+  output wire [ACC_W-1:0] m_cp_sum_q;
+  output wire [ACC_W-1:0] m_cp_energy;
+  output wire [ACC_W-1:0] m_cp_upper_i;
+  output wire [ACC_W-1:0] m_cp_upper_q;
+  output wire [ACC_W-1:0] m_cp_lower_i;
+  output wire [ACC_W-1:0] m_cp_lower_q;
+  output wire [ACC_W-1:0] m_cp_top_i;
+  output wire [ACC_W-1:0] m_cp_top_q;
+  output wire [ACC_W-1:0] m_cp_bottom_i;
+  output wire [ACC_W-1:0] m_cp_bottom_q;
+  output wire [15:0] m_cp_drift;
+  output wire m_tps_valid;
+  output wire [BRANCH_W-1:0] m_tps_branch;
+  output wire [SYM_W-1:0] m_tps_symbol;
+  output wire [ACC_W-1:0] m_tps_sum_i;
+  output wire [ACC_W-1:0] m_tps_sum_q;
+  output wire routed_valid;
+  output wire [SYM_W-1:0] routed_symbol;
+
+  // Copy the operands once per product. No register then drives more than
+  // one multiplier, and the copies are kept apart because synthesis would
+  // otherwise join the equal registers again.
+  reg copy_valid_reg;
+  reg copy_first_reg;
+  reg copy_last_reg;
+  reg copy_cp_reg;
+  reg copy_tps_reg;
+  reg copy_upper_reg;
+  reg copy_lower_reg;
+  reg copy_outer_reg;
+  reg [BRANCH_W-1:0] copy_branch_reg;
+  reg [SYM_W-1:0] copy_symbol_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ac_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ac_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bd_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bd_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bc_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_bc_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ad_new_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_ad_old_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_new_i_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_new_q_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_old_i_reg;
+  (* keep *) reg signed [CELL_W-1:0] copy_old_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_valid_reg <= 1'b0;
+    end else begin
+      copy_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_first_reg  <= s_first;
+    copy_last_reg   <= s_last;
+    copy_cp_reg     <= s_cp;
+    copy_tps_reg    <= s_tps;
+    copy_upper_reg  <= s_upper;
+    copy_lower_reg  <= s_lower;
+    copy_outer_reg  <= s_outer;
+    copy_branch_reg <= s_branch;
+    copy_symbol_reg <= s_symbol;
+  end
+
+  always @(posedge clk) begin
+    copy_ac_new_reg <= s_new_i;
+    copy_ac_old_reg <= s_old_i;
+    copy_bd_new_reg <= s_new_q;
+    copy_bd_old_reg <= s_old_q;
+    copy_bc_new_reg <= s_new_q;
+    copy_bc_old_reg <= s_old_i;
+    copy_ad_new_reg <= s_new_i;
+    copy_ad_old_reg <= s_old_q;
+    copy_new_i_reg  <= s_new_i;
+    copy_new_q_reg  <= s_new_q;
+    copy_old_i_reg  <= s_old_i;
+    copy_old_q_reg  <= s_old_q;
+  end
+
+  // Multiply by the high and low bytes of the second operand
+  localparam integer BYTE_W = 8;
+
+  reg half_valid_reg;
+  reg half_first_reg;
+  reg half_last_reg;
+  reg half_cp_reg;
+  reg half_tps_reg;
+  reg half_upper_reg;
+  reg half_lower_reg;
+  reg half_outer_reg;
+  reg [BRANCH_W-1:0] half_branch_reg;
+  reg [SYM_W-1:0] half_symbol_reg;
+  reg signed [CELL_W+BYTE_W-1:0] half_high_reg[0:7];
+  reg signed [CELL_W+BYTE_W:0] half_low_reg[0:7];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      half_valid_reg <= 1'b0;
+    end else begin
+      half_valid_reg <= copy_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    half_first_reg   <= copy_first_reg;
+    half_last_reg    <= copy_last_reg;
+    half_cp_reg      <= copy_cp_reg;
+    half_tps_reg     <= copy_tps_reg;
+    half_upper_reg   <= copy_upper_reg;
+    half_lower_reg   <= copy_lower_reg;
+    half_outer_reg   <= copy_outer_reg;
+    half_branch_reg  <= copy_branch_reg;
+    half_symbol_reg  <= copy_symbol_reg;
+    half_high_reg[0] <= copy_ac_new_reg * $signed(copy_ac_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[0]  <= copy_ac_new_reg * $signed({1'b0, copy_ac_old_reg[BYTE_W-1:0]});
+    half_high_reg[1] <= copy_bd_new_reg * $signed(copy_bd_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[1]  <= copy_bd_new_reg * $signed({1'b0, copy_bd_old_reg[BYTE_W-1:0]});
+    half_high_reg[2] <= copy_bc_new_reg * $signed(copy_bc_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[2]  <= copy_bc_new_reg * $signed({1'b0, copy_bc_old_reg[BYTE_W-1:0]});
+    half_high_reg[3] <= copy_ad_new_reg * $signed(copy_ad_old_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[3]  <= copy_ad_new_reg * $signed({1'b0, copy_ad_old_reg[BYTE_W-1:0]});
+    half_high_reg[4] <= copy_new_i_reg * $signed(copy_new_i_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[4]  <= copy_new_i_reg * $signed({1'b0, copy_new_i_reg[BYTE_W-1:0]});
+    half_high_reg[5] <= copy_new_q_reg * $signed(copy_new_q_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[5]  <= copy_new_q_reg * $signed({1'b0, copy_new_q_reg[BYTE_W-1:0]});
+    half_high_reg[6] <= copy_old_i_reg * $signed(copy_old_i_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[6]  <= copy_old_i_reg * $signed({1'b0, copy_old_i_reg[BYTE_W-1:0]});
+    half_high_reg[7] <= copy_old_q_reg * $signed(copy_old_q_reg[CELL_W-1-:BYTE_W]);
+    half_low_reg[7]  <= copy_old_q_reg * $signed({1'b0, copy_old_q_reg[BYTE_W-1:0]});
+  end
+
+  // Join a product from its byte parts
+  function [PRODUCT_W-1:0] join_bytes;
+    input [CELL_W+BYTE_W-1:0] high;
+    input [CELL_W+BYTE_W:0] low;
+    begin
+      join_bytes = {high, {BYTE_W{1'b0}}} + {{(CELL_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
+    end
+  endfunction
+
+  // Products: new times conj(old), and both energies
+  reg m1_valid_reg;
+  reg m1_first_reg;
+  reg m1_last_reg;
+  reg m1_cp_reg;
+  reg m1_tps_reg;
+  reg m1_upper_reg;
+  reg m1_lower_reg;
+  reg m1_outer_reg;
+  reg [BRANCH_W-1:0] m1_branch_reg;
+  reg [SYM_W-1:0] m1_symbol_reg;
+  reg signed [PRODUCT_W-1:0] m1_ac_reg;
+  reg signed [PRODUCT_W-1:0] m1_bd_reg;
+  reg signed [PRODUCT_W-1:0] m1_bc_reg;
+  reg signed [PRODUCT_W-1:0] m1_ad_reg;
+  reg signed [PRODUCT_W-1:0] m1_new_ii_reg;
+  reg signed [PRODUCT_W-1:0] m1_new_qq_reg;
+  reg signed [PRODUCT_W-1:0] m1_old_ii_reg;
+  reg signed [PRODUCT_W-1:0] m1_old_qq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m1_valid_reg <= 1'b0;
+    end else begin
+      m1_valid_reg <= half_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m1_first_reg  <= half_first_reg;
+    m1_last_reg   <= half_last_reg;
+    m1_cp_reg     <= half_cp_reg;
+    m1_tps_reg    <= half_tps_reg;
+    m1_upper_reg  <= half_upper_reg;
+    m1_lower_reg  <= half_lower_reg;
+    m1_outer_reg  <= half_outer_reg;
+    m1_branch_reg <= half_branch_reg;
+    m1_symbol_reg <= half_symbol_reg;
+    m1_ac_reg     <= join_bytes(half_high_reg[0], half_low_reg[0]);
+    m1_bd_reg     <= join_bytes(half_high_reg[1], half_low_reg[1]);
+    m1_bc_reg     <= join_bytes(half_high_reg[2], half_low_reg[2]);
+    m1_ad_reg     <= join_bytes(half_high_reg[3], half_low_reg[3]);
+    m1_new_ii_reg <= join_bytes(half_high_reg[4], half_low_reg[4]);
+    m1_new_qq_reg <= join_bytes(half_high_reg[5], half_low_reg[5]);
+    m1_old_ii_reg <= join_bytes(half_high_reg[6], half_low_reg[6]);
+    m1_old_qq_reg <= join_bytes(half_high_reg[7], half_low_reg[7]);
+  end
+
+  // Sum the parts
+  reg m2_valid_reg;
+  reg m2_first_reg;
+  reg m2_last_reg;
+  reg m2_cp_reg;
+  reg m2_tps_reg;
+  reg m2_upper_reg;
+  reg m2_lower_reg;
+  reg m2_outer_reg;
+  reg [BRANCH_W-1:0] m2_branch_reg;
+  reg [SYM_W-1:0] m2_symbol_reg;
+  reg signed [PRODUCT_W:0] m2_re_reg;
+  reg signed [PRODUCT_W:0] m2_im_reg;
+  reg [PRODUCT_W:0] m2_new_energy_reg;
+  reg [PRODUCT_W:0] m2_old_energy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m2_valid_reg <= 1'b0;
+    end else begin
+      m2_valid_reg <= m1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m2_first_reg      <= m1_first_reg;
+    m2_last_reg       <= m1_last_reg;
+    m2_cp_reg         <= m1_cp_reg;
+    m2_tps_reg        <= m1_tps_reg;
+    m2_upper_reg      <= m1_upper_reg;
+    m2_lower_reg      <= m1_lower_reg;
+    m2_outer_reg      <= m1_outer_reg;
+    m2_branch_reg     <= m1_branch_reg;
+    m2_symbol_reg     <= m1_symbol_reg;
+    m2_re_reg         <= {m1_ac_reg[PRODUCT_W-1], m1_ac_reg} + {m1_bd_reg[PRODUCT_W-1], m1_bd_reg};
+    m2_im_reg         <= {m1_bc_reg[PRODUCT_W-1], m1_bc_reg} - {m1_ad_reg[PRODUCT_W-1], m1_ad_reg};
+    m2_new_energy_reg <= {1'b0, m1_new_ii_reg} + {1'b0, m1_new_qq_reg};
+    m2_old_energy_reg <= {1'b0, m1_old_ii_reg} + {1'b0, m1_old_qq_reg};
+  end
+
+  // Scale the terms
+  reg m3_valid_reg;
+  reg m3_first_reg;
+  reg m3_last_reg;
+  reg m3_cp_reg;
+  reg m3_tps_reg;
+  reg m3_upper_reg;
+  reg m3_lower_reg;
+  reg m3_outer_reg;
+  reg [BRANCH_W-1:0] m3_branch_reg;
+  reg [SYM_W-1:0] m3_symbol_reg;
+  reg [ACC_W-1:0] m3_re_reg;
+  reg [ACC_W-1:0] m3_im_reg;
+  reg [ACC_W-1:0] m3_energy_reg;
+
+  // Terms are scaled down by 2^8 and the energy by a further half
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W+1:0] m2_energy_sum = {1'b0, m2_new_energy_reg} + {1'b0, m2_old_energy_reg};
+  wire signed [PRODUCT_W:0] m2_re_scaled = m2_re_reg >>> SUM_SHIFT;
+  wire signed [PRODUCT_W:0] m2_im_scaled = m2_im_reg >>> SUM_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m3_valid_reg <= 1'b0;
+    end else begin
+      m3_valid_reg <= m2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m3_first_reg <= m2_first_reg;
+    m3_last_reg <= m2_last_reg;
+    m3_cp_reg <= m2_cp_reg;
+    m3_tps_reg <= m2_tps_reg;
+    m3_upper_reg <= m2_upper_reg;
+    m3_lower_reg <= m2_lower_reg;
+    m3_outer_reg <= m2_outer_reg;
+    m3_branch_reg <= m2_branch_reg;
+    m3_symbol_reg <= m2_symbol_reg;
+    m3_re_reg <= m2_re_scaled[ACC_W-1:0];
+    m3_im_reg <= m2_im_scaled[ACC_W-1:0];
+    m3_energy_reg <= {
+      {(ACC_W - PRODUCT_W + SUM_SHIFT - 1) {1'b0}}, m2_energy_sum[PRODUCT_W+1:SUM_SHIFT+1]
+    };
+  end
+
+  // Accumulate per transform, 40 bits wide so that only the report saturates
+  localparam integer SUM_W = 40;
+  localparam signed [SUM_W-1:0] REPORT_MAX = (1 <<< (ACC_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] REPORT_MIN = -(1 <<< (ACC_W - 1));
+
+  wire [SUM_W-1:0] cp_re_sum;
+  wire [SUM_W-1:0] cp_im_sum;
+  wire [SUM_W-1:0] cp_energy_sum;
+  wire [SUM_W-1:0] tps_re_sum;
+  wire [SUM_W-1:0] tps_im_sum;
+  wire [SUM_W-1:0] upper_re_sum;
+  wire [SUM_W-1:0] upper_im_sum;
+  wire [SUM_W-1:0] lower_re_sum;
+  wire [SUM_W-1:0] lower_im_sum;
+  wire m3_upper_cp = m3_cp_reg && m3_upper_reg;
+  wire m3_lower_cp = m3_cp_reg && m3_lower_reg;
+  wire m3_top_cp = m3_upper_cp && m3_outer_reg;
+  wire m3_bottom_cp = m3_lower_cp && m3_outer_reg;
+  wire [SUM_W-1:0] top_re_sum;
+  wire [SUM_W-1:0] top_im_sum;
+  wire [SUM_W-1:0] bottom_re_sum;
+  wire [SUM_W-1:0] bottom_im_sum;
+
+  function [SUM_W-1:0] widen;
+    input [ACC_W-1:0] value;
+    input use_it;
+    begin
+      widen = use_it ? {{(SUM_W - ACC_W) {value[ACC_W-1]}}, value} : {SUM_W{1'b0}};
+    end
+  endfunction
+
+  function [ACC_W-1:0] report;
+    input [SUM_W-1:0] value;
+    begin
+      if ($signed(value) > REPORT_MAX) begin
+        report = REPORT_MAX[ACC_W-1:0];
+      end else if ($signed(value) < REPORT_MIN) begin
+        report = REPORT_MIN[ACC_W-1:0];
+      end else begin
+        report = value[ACC_W-1:0];
+      end
+    end
+  endfunction
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_cp_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_cp_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_cp_reg)),
+      .sum    (cp_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_cp_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_cp_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_cp_reg)),
+      .sum    (cp_im_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_cp_energy (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_cp_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_energy_reg, m3_cp_reg)),
+      .sum    (cp_energy_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_tps_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_tps_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_tps_reg)),
+      .sum    (tps_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_tps_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_tps_reg || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_tps_reg)),
+      .sum    (tps_im_sum)
+  );
+
+  // Continual-pilot halves above and below the centre carrier
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_upper_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_upper_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_upper_cp)),
+      .sum    (upper_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_upper_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_upper_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_upper_cp)),
+      .sum    (upper_im_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_lower_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_lower_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_lower_cp)),
+      .sum    (lower_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_lower_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_lower_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_lower_cp)),
+      .sum    (lower_im_sum)
+  );
+
+  // Outer quarters of the continual pilots
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_top_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_top_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_top_cp)),
+      .sum    (top_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_top_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_top_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_top_cp)),
+      .sum    (top_im_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_bottom_re (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_bottom_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_re_reg, m3_bottom_cp)),
+      .sum    (bottom_re_sum)
+  );
+
+  ool_split_acc #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_bottom_im (
+      .clk    (clk),
+      .rst    (rst),
+      .clear  (1'b0),
+      .s_valid(m3_valid_reg && (m3_bottom_cp || m3_first_reg)),
+      .s_first(m3_first_reg),
+      .s_term (widen(m3_im_reg, m3_bottom_cp)),
+      .sum    (bottom_im_sum)
+  );
+
+  // Keep the transform's drift for its report
+  reg [15:0] tail_drift_reg;
+  reg [15:0] done_drift_reg;
+
+  always @(posedge clk) begin
+    if (s_drift_valid) begin
+      tail_drift_reg <= s_drift;
+    end
+  end
+
+  // Report two cycles after the last term, once the high halves have settled
+  reg last_reg;
+  reg done_reg;
+  reg routed_reg;
+  reg [BRANCH_W-1:0] done_branch_reg;
+  reg [SYM_W-1:0] done_symbol_reg;
+  reg [ACC_W-1:0] cp_re_reg;
+  reg [ACC_W-1:0] cp_im_reg;
+  reg [ACC_W-1:0] cp_energy_reg;
+  reg [ACC_W-1:0] tps_re_reg;
+  reg [ACC_W-1:0] tps_im_reg;
+  reg [ACC_W-1:0] upper_re_reg;
+  reg [ACC_W-1:0] upper_im_reg;
+  reg [ACC_W-1:0] lower_re_reg;
+  reg [ACC_W-1:0] lower_im_reg;
+  reg [ACC_W-1:0] top_re_reg;
+  reg [ACC_W-1:0] top_im_reg;
+  reg [ACC_W-1:0] bottom_re_reg;
+  reg [ACC_W-1:0] bottom_im_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_reg   <= 1'b0;
+      done_reg   <= 1'b0;
+      routed_reg <= 1'b0;
+    end else begin
+      last_reg   <= m3_valid_reg && m3_last_reg;
+      done_reg   <= last_reg;
+      routed_reg <= done_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m3_valid_reg && m3_last_reg) begin
+      done_branch_reg <= m3_branch_reg;
+      done_symbol_reg <= m3_symbol_reg;
+      done_drift_reg  <= tail_drift_reg;
+    end
+    if (last_reg) begin
+      cp_re_reg     <= report(cp_re_sum);
+      cp_im_reg     <= report(cp_im_sum);
+      cp_energy_reg <= report(cp_energy_sum);
+      tps_re_reg    <= report(tps_re_sum);
+      tps_im_reg    <= report(tps_im_sum);
+      upper_re_reg  <= report(upper_re_sum);
+      upper_im_reg  <= report(upper_im_sum);
+      lower_re_reg  <= report(lower_re_sum);
+      lower_im_reg  <= report(lower_im_sum);
+      top_re_reg    <= report(top_re_sum);
+      top_im_reg    <= report(top_im_sum);
+      bottom_re_reg <= report(bottom_re_sum);
+      bottom_im_reg <= report(bottom_im_sum);
+    end
+  end
+
+  assign m_cp_valid    = done_reg;
+  assign m_cp_branch   = done_branch_reg;
+  assign m_cp_symbol   = done_symbol_reg;
+  assign m_cp_sum_i    = cp_re_reg;
+  assign m_cp_sum_q    = cp_im_reg;
+  assign m_cp_energy   = cp_energy_reg;
+  assign m_cp_upper_i  = upper_re_reg;
+  assign m_cp_upper_q  = upper_im_reg;
+  assign m_cp_lower_i  = lower_re_reg;
+  assign m_cp_lower_q  = lower_im_reg;
+  assign m_cp_top_i    = top_re_reg;
+  assign m_cp_top_q    = top_im_reg;
+  assign m_cp_bottom_i = bottom_re_reg;
+  assign m_cp_bottom_q = bottom_im_reg;
+  assign m_cp_drift    = done_drift_reg;
+  assign m_tps_valid   = done_reg;
+  assign m_tps_branch  = done_branch_reg;
+  assign m_tps_symbol  = done_symbol_reg;
+  assign m_tps_sum_i   = tps_re_reg;
+  assign m_tps_sum_q   = tps_im_reg;
+  assign routed_valid  = routed_reg;
+  assign routed_symbol = done_symbol_reg;
+
+endmodule
