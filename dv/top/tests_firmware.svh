@@ -355,7 +355,8 @@
           for (int j = 0; j < i; j++)
             if (group_rams[i] == group_rams[j])
               tb_error($sformatf("flips %0d and %0d hit the same RAM", j, i));
-        if (ram_flip_time[$] - ram_flip_time[$-tc.branches+1] > 0.25 * period * 2.0 * 1.389)
+        if (ram_flip_time[ram_flip_time.size()-1] - ram_flip_time[ram_flip_time.size()-tc.branches]
+            > 0.25 * period * 2.0 * 1.389)
           tb_error("the flips of every branch did not land in one symbol");
       end
       flip_carrier.push_back(carrier);

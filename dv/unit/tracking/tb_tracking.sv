@@ -168,6 +168,10 @@ module tb_tracking;
   real symbol_time = 0.0;
   real noise_sigma = 0.0;
 
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   function automatic real uniform();
     return (real'($urandom) + 0.5) / 4294967296.0;
   endfunction
@@ -415,7 +419,7 @@ module tb_tracking;
     expected_offset = eps_true * RATE_NOMINAL;
     $display("tracking: clock offset %f ppm after %0d symbols", 1.0e6 * real'($signed(clock_offset)
              ) / real'(RATE_NOMINAL), index);
-    if ($abs(real'($signed(clock_offset)) - expected_offset) > 0.03 * $abs(expected_offset))
+    if (magnitude(real'($signed(clock_offset)) - expected_offset) > 0.03 * magnitude(expected_offset))
       fail($sformatf("clock offset %0d, expected %f", $signed(clock_offset), expected_offset));
     if (rate_step != RATE_NOMINAL + clock_offset) fail("rate word is not nominal plus offset");
     if (!dut.settled_reg) fail("clock loop not settled");
