@@ -376,11 +376,16 @@ soak_pinned         2 x 44       9,000,000           133 s
 Coverage
 --------
 
-make coverage runs every unit test that is not a known failure, and apb_regs,
-in Verilator with line, branch and cover-property counting. It merges only
+make coverage, which .ci/run calls last, runs every unit test that is not a
+known failure, and apb_regs, in Verilator with line, branch and cover-property counting. It merges only
 passing tests, excludes what dv/coverage_exclusions.txt lists with a reason
 (nothing today), and fails on a failed test, a shipped file without coverage
-points, or line or branch coverage below 90 %. The checkers' cover properties
+points, or line or branch coverage below 90 %. On the design as it stands it
+reports 99.0 % of lines and 97.5 % of branches, and took 15.5 minutes with six
+jobs on a loaded machine. Verilator 5.052 keeps the first of two nonblocking
+writes to one variable from a process that waits, in one time step, where the
+standard makes the last one win, so a testbench process never clears and sets a
+signal in the same time step. The checkers' cover properties
 are counted. The other top-level tests run at about 1,760 clk cycles a second in
 Verilator, too slowly for the run.
 
@@ -422,8 +427,8 @@ Not yet tested
   way between forwarded edges, and two chips on separate ADC clocks.
 * Seeds other than 1 for the 8K tests and the two-chip tests, except
   cascade_faults at seed 2.
-* Every top-level test in Verilator; they run in the simulator named in
-  tools/README.rst only.
+* Every top-level test but apb_regs in Verilator; they run in the simulator
+  named in tools/README.rst only.
 
 Unit tests also cover the following: the guard correlator's five 8K lags at
 -200, 0 and +200 ppm and at the lag boundaries (acq), the MER estimate against
