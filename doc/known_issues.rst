@@ -163,10 +163,13 @@ Slack figures              The synthesis tool's own layout estimate and its path
                            report.
 One-branch build           The one-branch tests use the four-branch build with one branch enabled. A
                            NUM_BRANCHES = 1 build is not linted or simulated.
-CI run time                The CI run took about 26 minutes on eight cores (tests 18, formal proofs
-                           3, mutants 4) against the aim of ten, with synthesis and a coverage run on
-                           the same machine. The 8K and two-chip tests run 2 to 6.5 minutes each. On
-                           two cores it will take several times longer, within the two-hour limit.
+CI run time                .ci/run took about 28 minutes on eight cores without its coverage step
+                           (tests 21, formal proofs 2, mutants 5), against the aim of ten and of half
+                           an hour once coverage is in. make coverage took another 15.5 minutes with
+                           six jobs, so a whole CI run takes about 45 minutes. The machine was loaded
+                           by other runs during both. The 8K and two-chip tests run 2 to 6.5 minutes
+                           each. On two cores it will take several times longer, within the two-hour
+                           limit.
 Reference model            The model does not model the AGC, DC removal, TPS demodulation or the
                            Farrow and half-band filters (it resamples ideally), and its fixed-point
                            FFT still halves in every stage where the design now keeps the last three
