@@ -32,7 +32,7 @@ Supervisor         ool_supervisor*.v            States, symbol sequencer, metada
 Channel estimator  ool_chan_est*.v, ool_cell*,  Cell router, pilot history, time and
                    ool_pilot*, ool_interp*,     frequency interpolation, noise, CIR
                    ool_fir*, ool_cir*,          staging, combine-pass sequencing
-                   ool_router*
+                   ool_router*, ool_conj*
 Delay line         ool_delay_line*.v            Eight SECDED-protected slots per branch
 Combiner           ool_combiner*.v, ool_recip.v MRC sums, reciprocal, CSI, flags
 Output             ool_output.v                 Output FIFO, AXI4-Stream, overflow

@@ -1,5 +1,6 @@
 rtl/ool_cordic.v
 rtl/ool_split_acc.v
+rtl/ool_conj_products.v
 rtl/ool_cell_router.v
 rtl/ool_router_products.v
 rtl/ool_pilot_history.v

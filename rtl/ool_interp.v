@@ -422,118 +422,42 @@ module ool_interp #(
   wire [NODES*WEIGHT_W9-1:0] rot_weights = rot_tag[TAG_W+:NODES*WEIGHT_W9];
   wire [TAG_W-1:0] rot_user_tag = rot_tag[0+:TAG_W];
 
-  // Doppler products: the pilot of symbol m times conj(the pilot four symbols earlier).
-  // Each product reads its own copy of its operands, so that no register drives
-  // more than one multiplier, and synthesis must keep the equal copies apart.
-  localparam integer BYTE_W = 8;
-  localparam integer PRODUCTS = 8;
+  // Doppler products: the pilot of symbol m times conj(the pilot four symbols earlier)
+  wire d2_valid;
+  wire [2*CELL_W-1:0] d2_ac;
+  wire [2*CELL_W-1:0] d2_bd;
+  wire [2*CELL_W-1:0] d2_bc;
+  wire [2*CELL_W-1:0] d2_ad;
+  wire [2*CELL_W-1:0] d2_now_ii;
+  wire [2*CELL_W-1:0] d2_now_qq;
+  wire [2*CELL_W-1:0] d2_back_ii;
+  wire [2*CELL_W-1:0] d2_back_qq;
 
-  reg d0_valid_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_ac_now_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_ac_back_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_bd_now_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_bd_back_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_bc_now_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_bc_back_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_ad_now_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_ad_back_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_now_i_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_now_q_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_back_i_reg;
-  (* keep *) reg signed [CELL_W-1:0] d0_back_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      d0_valid_reg <= 1'b0;
-    end else begin
-      d0_valid_reg <= rot_valid[0] && rot_doppler;
-    end
-  end
-
-  always @(posedge clk) begin
-    d0_ac_now_reg  <= rot_i[1];
-    d0_ac_back_reg <= rot_i[0];
-    d0_bd_now_reg  <= rot_q[1];
-    d0_bd_back_reg <= rot_q[0];
-    d0_bc_now_reg  <= rot_q[1];
-    d0_bc_back_reg <= rot_i[0];
-    d0_ad_now_reg  <= rot_i[1];
-    d0_ad_back_reg <= rot_q[0];
-    d0_now_i_reg   <= rot_i[1];
-    d0_now_q_reg   <= rot_q[1];
-    d0_back_i_reg  <= rot_i[0];
-    d0_back_q_reg  <= rot_q[0];
-  end
-
-  // Multiply by the high and the low byte of the second operand
-  reg d1_valid_reg;
-  reg signed [CELL_W+BYTE_W-1:0] d1_high_reg[0:PRODUCTS-1];
-  reg signed [CELL_W+BYTE_W:0] d1_low_reg[0:PRODUCTS-1];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      d1_valid_reg <= 1'b0;
-    end else begin
-      d1_valid_reg <= d0_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    d1_high_reg[0] <= d0_ac_now_reg * $signed(d0_ac_back_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[0]  <= d0_ac_now_reg * $signed({1'b0, d0_ac_back_reg[BYTE_W-1:0]});
-    d1_high_reg[1] <= d0_bd_now_reg * $signed(d0_bd_back_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[1]  <= d0_bd_now_reg * $signed({1'b0, d0_bd_back_reg[BYTE_W-1:0]});
-    d1_high_reg[2] <= d0_bc_now_reg * $signed(d0_bc_back_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[2]  <= d0_bc_now_reg * $signed({1'b0, d0_bc_back_reg[BYTE_W-1:0]});
-    d1_high_reg[3] <= d0_ad_now_reg * $signed(d0_ad_back_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[3]  <= d0_ad_now_reg * $signed({1'b0, d0_ad_back_reg[BYTE_W-1:0]});
-    d1_high_reg[4] <= d0_now_i_reg * $signed(d0_now_i_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[4]  <= d0_now_i_reg * $signed({1'b0, d0_now_i_reg[BYTE_W-1:0]});
-    d1_high_reg[5] <= d0_now_q_reg * $signed(d0_now_q_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[5]  <= d0_now_q_reg * $signed({1'b0, d0_now_q_reg[BYTE_W-1:0]});
-    d1_high_reg[6] <= d0_back_i_reg * $signed(d0_back_i_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[6]  <= d0_back_i_reg * $signed({1'b0, d0_back_i_reg[BYTE_W-1:0]});
-    d1_high_reg[7] <= d0_back_q_reg * $signed(d0_back_q_reg[CELL_W-1-:BYTE_W]);
-    d1_low_reg[7]  <= d0_back_q_reg * $signed({1'b0, d0_back_q_reg[BYTE_W-1:0]});
-  end
-
-  // Join a product from its byte parts
-  function [2*CELL_W-1:0] join_bytes;
-    input [CELL_W+BYTE_W-1:0] high;
-    input [CELL_W+BYTE_W:0] low;
-    begin
-      join_bytes = {high, {BYTE_W{1'b0}}} + {{(CELL_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
-    end
-  endfunction
-
-  reg d2_valid_reg;
-  reg signed [2*CELL_W-1:0] d2_ac_reg;
-  reg signed [2*CELL_W-1:0] d2_bd_reg;
-  reg signed [2*CELL_W-1:0] d2_bc_reg;
-  reg signed [2*CELL_W-1:0] d2_ad_reg;
-  reg signed [2*CELL_W-1:0] d2_now_ii_reg;
-  reg signed [2*CELL_W-1:0] d2_now_qq_reg;
-  reg signed [2*CELL_W-1:0] d2_back_ii_reg;
-  reg signed [2*CELL_W-1:0] d2_back_qq_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      d2_valid_reg <= 1'b0;
-    end else begin
-      d2_valid_reg <= d1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    d2_ac_reg      <= join_bytes(d1_high_reg[0], d1_low_reg[0]);
-    d2_bd_reg      <= join_bytes(d1_high_reg[1], d1_low_reg[1]);
-    d2_bc_reg      <= join_bytes(d1_high_reg[2], d1_low_reg[2]);
-    d2_ad_reg      <= join_bytes(d1_high_reg[3], d1_low_reg[3]);
-    d2_now_ii_reg  <= join_bytes(d1_high_reg[4], d1_low_reg[4]);
-    d2_now_qq_reg  <= join_bytes(d1_high_reg[5], d1_low_reg[5]);
-    d2_back_ii_reg <= join_bytes(d1_high_reg[6], d1_low_reg[6]);
-    d2_back_qq_reg <= join_bytes(d1_high_reg[7], d1_low_reg[7]);
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  ool_conj_products #(
+      .CELL_W(CELL_W),
+      .SIDE_W(1)
+  ) u_doppler_products (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (rot_valid[0] && rot_doppler),
+      .s_side  (1'b0),
+      .s_new_i (rot_i[1]),
+      .s_new_q (rot_q[1]),
+      .s_old_i (rot_i[0]),
+      .s_old_q (rot_q[0]),
+      .m_valid (d2_valid),
+      .m_side  (),
+      .m_ac    (d2_ac),
+      .m_bd    (d2_bd),
+      .m_bc    (d2_bc),
+      .m_ad    (d2_ad),
+      .m_new_ii(d2_now_ii),
+      .m_new_qq(d2_now_qq),
+      .m_old_ii(d2_back_ii),
+      .m_old_qq(d2_back_qq)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Sum the products
   reg d3_valid_reg;
@@ -546,15 +470,15 @@ module ool_interp #(
     if (rst) begin
       d3_valid_reg <= 1'b0;
     end else begin
-      d3_valid_reg <= d2_valid_reg;
+      d3_valid_reg <= d2_valid;
     end
   end
 
   always @(posedge clk) begin
-    d3_re_reg   <= {d2_ac_reg[2*CELL_W-1], d2_ac_reg} + {d2_bd_reg[2*CELL_W-1], d2_bd_reg};
-    d3_im_reg   <= {d2_bc_reg[2*CELL_W-1], d2_bc_reg} - {d2_ad_reg[2*CELL_W-1], d2_ad_reg};
-    d3_now_reg  <= {1'b0, d2_now_ii_reg} + {1'b0, d2_now_qq_reg};
-    d3_back_reg <= {1'b0, d2_back_ii_reg} + {1'b0, d2_back_qq_reg};
+    d3_re_reg   <= {d2_ac[2*CELL_W-1], d2_ac} + {d2_bd[2*CELL_W-1], d2_bd};
+    d3_im_reg   <= {d2_bc[2*CELL_W-1], d2_bc} - {d2_ad[2*CELL_W-1], d2_ad};
+    d3_now_reg  <= {1'b0, d2_now_ii} + {1'b0, d2_now_qq};
+    d3_back_reg <= {1'b0, d2_back_ii} + {1'b0, d2_back_qq};
   end
 
   // Energy is the mean of the two pilots' powers

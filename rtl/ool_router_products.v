@@ -89,175 +89,53 @@ module ool_router_products (
   output wire routed_valid;
   output wire [SYM_W-1:0] routed_symbol;
 
-  // Copy the operands once per product. No register then drives more than
-  // one multiplier, and the copies are kept apart because synthesis would
-  // otherwise join the equal registers again.
-  reg copy_valid_reg;
-  reg copy_first_reg;
-  reg copy_last_reg;
-  reg copy_cp_reg;
-  reg copy_tps_reg;
-  reg copy_upper_reg;
-  reg copy_lower_reg;
-  reg copy_outer_reg;
-  reg [BRANCH_W-1:0] copy_branch_reg;
-  reg [SYM_W-1:0] copy_symbol_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_ac_new_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_ac_old_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_bd_new_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_bd_old_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_bc_new_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_bc_old_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_ad_new_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_ad_old_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_new_i_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_new_q_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_old_i_reg;
-  (* keep *) reg signed [CELL_W-1:0] copy_old_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      copy_valid_reg <= 1'b0;
-    end else begin
-      copy_valid_reg <= s_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    copy_first_reg  <= s_first;
-    copy_last_reg   <= s_last;
-    copy_cp_reg     <= s_cp;
-    copy_tps_reg    <= s_tps;
-    copy_upper_reg  <= s_upper;
-    copy_lower_reg  <= s_lower;
-    copy_outer_reg  <= s_outer;
-    copy_branch_reg <= s_branch;
-    copy_symbol_reg <= s_symbol;
-  end
-
-  always @(posedge clk) begin
-    copy_ac_new_reg <= s_new_i;
-    copy_ac_old_reg <= s_old_i;
-    copy_bd_new_reg <= s_new_q;
-    copy_bd_old_reg <= s_old_q;
-    copy_bc_new_reg <= s_new_q;
-    copy_bc_old_reg <= s_old_i;
-    copy_ad_new_reg <= s_new_i;
-    copy_ad_old_reg <= s_old_q;
-    copy_new_i_reg  <= s_new_i;
-    copy_new_q_reg  <= s_new_q;
-    copy_old_i_reg  <= s_old_i;
-    copy_old_q_reg  <= s_old_q;
-  end
-
-  // Multiply by the high and low bytes of the second operand
-  localparam integer BYTE_W = 8;
-
-  reg half_valid_reg;
-  reg half_first_reg;
-  reg half_last_reg;
-  reg half_cp_reg;
-  reg half_tps_reg;
-  reg half_upper_reg;
-  reg half_lower_reg;
-  reg half_outer_reg;
-  reg [BRANCH_W-1:0] half_branch_reg;
-  reg [SYM_W-1:0] half_symbol_reg;
-  reg signed [CELL_W+BYTE_W-1:0] half_high_reg[0:7];
-  reg signed [CELL_W+BYTE_W:0] half_low_reg[0:7];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      half_valid_reg <= 1'b0;
-    end else begin
-      half_valid_reg <= copy_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    half_first_reg   <= copy_first_reg;
-    half_last_reg    <= copy_last_reg;
-    half_cp_reg      <= copy_cp_reg;
-    half_tps_reg     <= copy_tps_reg;
-    half_upper_reg   <= copy_upper_reg;
-    half_lower_reg   <= copy_lower_reg;
-    half_outer_reg   <= copy_outer_reg;
-    half_branch_reg  <= copy_branch_reg;
-    half_symbol_reg  <= copy_symbol_reg;
-    half_high_reg[0] <= copy_ac_new_reg * $signed(copy_ac_old_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[0]  <= copy_ac_new_reg * $signed({1'b0, copy_ac_old_reg[BYTE_W-1:0]});
-    half_high_reg[1] <= copy_bd_new_reg * $signed(copy_bd_old_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[1]  <= copy_bd_new_reg * $signed({1'b0, copy_bd_old_reg[BYTE_W-1:0]});
-    half_high_reg[2] <= copy_bc_new_reg * $signed(copy_bc_old_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[2]  <= copy_bc_new_reg * $signed({1'b0, copy_bc_old_reg[BYTE_W-1:0]});
-    half_high_reg[3] <= copy_ad_new_reg * $signed(copy_ad_old_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[3]  <= copy_ad_new_reg * $signed({1'b0, copy_ad_old_reg[BYTE_W-1:0]});
-    half_high_reg[4] <= copy_new_i_reg * $signed(copy_new_i_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[4]  <= copy_new_i_reg * $signed({1'b0, copy_new_i_reg[BYTE_W-1:0]});
-    half_high_reg[5] <= copy_new_q_reg * $signed(copy_new_q_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[5]  <= copy_new_q_reg * $signed({1'b0, copy_new_q_reg[BYTE_W-1:0]});
-    half_high_reg[6] <= copy_old_i_reg * $signed(copy_old_i_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[6]  <= copy_old_i_reg * $signed({1'b0, copy_old_i_reg[BYTE_W-1:0]});
-    half_high_reg[7] <= copy_old_q_reg * $signed(copy_old_q_reg[CELL_W-1-:BYTE_W]);
-    half_low_reg[7]  <= copy_old_q_reg * $signed({1'b0, copy_old_q_reg[BYTE_W-1:0]});
-  end
-
-  // Join a product from its byte parts
-  function [PRODUCT_W-1:0] join_bytes;
-    input [CELL_W+BYTE_W-1:0] high;
-    input [CELL_W+BYTE_W:0] low;
-    begin
-      join_bytes = {high, {BYTE_W{1'b0}}} + {{(CELL_W - BYTE_W - 1) {low[CELL_W+BYTE_W]}}, low};
-    end
-  endfunction
-
   // Products: new times conj(old), and both energies
-  reg m1_valid_reg;
-  reg m1_first_reg;
-  reg m1_last_reg;
-  reg m1_cp_reg;
-  reg m1_tps_reg;
-  reg m1_upper_reg;
-  reg m1_lower_reg;
-  reg m1_outer_reg;
-  reg [BRANCH_W-1:0] m1_branch_reg;
-  reg [SYM_W-1:0] m1_symbol_reg;
-  reg signed [PRODUCT_W-1:0] m1_ac_reg;
-  reg signed [PRODUCT_W-1:0] m1_bd_reg;
-  reg signed [PRODUCT_W-1:0] m1_bc_reg;
-  reg signed [PRODUCT_W-1:0] m1_ad_reg;
-  reg signed [PRODUCT_W-1:0] m1_new_ii_reg;
-  reg signed [PRODUCT_W-1:0] m1_new_qq_reg;
-  reg signed [PRODUCT_W-1:0] m1_old_ii_reg;
-  reg signed [PRODUCT_W-1:0] m1_old_qq_reg;
+  localparam integer SIDE_W = 7 + BRANCH_W + SYM_W;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      m1_valid_reg <= 1'b0;
-    end else begin
-      m1_valid_reg <= half_valid_reg;
-    end
-  end
+  wire m1_valid;
+  wire m1_first;
+  wire m1_last;
+  wire m1_cp;
+  wire m1_tps;
+  wire m1_upper;
+  wire m1_lower;
+  wire m1_outer;
+  wire [BRANCH_W-1:0] m1_branch;
+  wire [SYM_W-1:0] m1_symbol;
+  wire [PRODUCT_W-1:0] m1_ac;
+  wire [PRODUCT_W-1:0] m1_bd;
+  wire [PRODUCT_W-1:0] m1_bc;
+  wire [PRODUCT_W-1:0] m1_ad;
+  wire [PRODUCT_W-1:0] m1_new_ii;
+  wire [PRODUCT_W-1:0] m1_new_qq;
+  wire [PRODUCT_W-1:0] m1_old_ii;
+  wire [PRODUCT_W-1:0] m1_old_qq;
 
-  always @(posedge clk) begin
-    m1_first_reg  <= half_first_reg;
-    m1_last_reg   <= half_last_reg;
-    m1_cp_reg     <= half_cp_reg;
-    m1_tps_reg    <= half_tps_reg;
-    m1_upper_reg  <= half_upper_reg;
-    m1_lower_reg  <= half_lower_reg;
-    m1_outer_reg  <= half_outer_reg;
-    m1_branch_reg <= half_branch_reg;
-    m1_symbol_reg <= half_symbol_reg;
-    m1_ac_reg     <= join_bytes(half_high_reg[0], half_low_reg[0]);
-    m1_bd_reg     <= join_bytes(half_high_reg[1], half_low_reg[1]);
-    m1_bc_reg     <= join_bytes(half_high_reg[2], half_low_reg[2]);
-    m1_ad_reg     <= join_bytes(half_high_reg[3], half_low_reg[3]);
-    m1_new_ii_reg <= join_bytes(half_high_reg[4], half_low_reg[4]);
-    m1_new_qq_reg <= join_bytes(half_high_reg[5], half_low_reg[5]);
-    m1_old_ii_reg <= join_bytes(half_high_reg[6], half_low_reg[6]);
-    m1_old_qq_reg <= join_bytes(half_high_reg[7], half_low_reg[7]);
-  end
+  ool_conj_products #(
+      .CELL_W(CELL_W),
+      .SIDE_W(SIDE_W)
+  ) u_products (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_valid),
+      .s_side({s_first, s_last, s_cp, s_tps, s_upper, s_lower, s_outer, s_branch, s_symbol}),
+      .s_new_i(s_new_i),
+      .s_new_q(s_new_q),
+      .s_old_i(s_old_i),
+      .s_old_q(s_old_q),
+      .m_valid(m1_valid),
+      .m_side({
+        m1_first, m1_last, m1_cp, m1_tps, m1_upper, m1_lower, m1_outer, m1_branch, m1_symbol
+      }),
+      .m_ac(m1_ac),
+      .m_bd(m1_bd),
+      .m_bc(m1_bc),
+      .m_ad(m1_ad),
+      .m_new_ii(m1_new_ii),
+      .m_new_qq(m1_new_qq),
+      .m_old_ii(m1_old_ii),
+      .m_old_qq(m1_old_qq)
+  );
 
   // Sum the parts
   reg m2_valid_reg;
@@ -279,24 +157,24 @@ module ool_router_products (
     if (rst) begin
       m2_valid_reg <= 1'b0;
     end else begin
-      m2_valid_reg <= m1_valid_reg;
+      m2_valid_reg <= m1_valid;
     end
   end
 
   always @(posedge clk) begin
-    m2_first_reg      <= m1_first_reg;
-    m2_last_reg       <= m1_last_reg;
-    m2_cp_reg         <= m1_cp_reg;
-    m2_tps_reg        <= m1_tps_reg;
-    m2_upper_reg      <= m1_upper_reg;
-    m2_lower_reg      <= m1_lower_reg;
-    m2_outer_reg      <= m1_outer_reg;
-    m2_branch_reg     <= m1_branch_reg;
-    m2_symbol_reg     <= m1_symbol_reg;
-    m2_re_reg         <= {m1_ac_reg[PRODUCT_W-1], m1_ac_reg} + {m1_bd_reg[PRODUCT_W-1], m1_bd_reg};
-    m2_im_reg         <= {m1_bc_reg[PRODUCT_W-1], m1_bc_reg} - {m1_ad_reg[PRODUCT_W-1], m1_ad_reg};
-    m2_new_energy_reg <= {1'b0, m1_new_ii_reg} + {1'b0, m1_new_qq_reg};
-    m2_old_energy_reg <= {1'b0, m1_old_ii_reg} + {1'b0, m1_old_qq_reg};
+    m2_first_reg      <= m1_first;
+    m2_last_reg       <= m1_last;
+    m2_cp_reg         <= m1_cp;
+    m2_tps_reg        <= m1_tps;
+    m2_upper_reg      <= m1_upper;
+    m2_lower_reg      <= m1_lower;
+    m2_outer_reg      <= m1_outer;
+    m2_branch_reg     <= m1_branch;
+    m2_symbol_reg     <= m1_symbol;
+    m2_re_reg         <= {m1_ac[PRODUCT_W-1], m1_ac} + {m1_bd[PRODUCT_W-1], m1_bd};
+    m2_im_reg         <= {m1_bc[PRODUCT_W-1], m1_bc} - {m1_ad[PRODUCT_W-1], m1_ad};
+    m2_new_energy_reg <= {1'b0, m1_new_ii} + {1'b0, m1_new_qq};
+    m2_old_energy_reg <= {1'b0, m1_old_ii} + {1'b0, m1_old_qq};
   end
 
   // Scale the terms

@@ -3,6 +3,7 @@
 -f dv/models.f
 rtl/ool_cordic.v
 rtl/ool_split_acc.v
+rtl/ool_conj_products.v
 rtl/ool_cell_router.v
 rtl/ool_router_products.v
 dv/unit/tracking/tb_router_drift.sv
