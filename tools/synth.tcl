@@ -2,7 +2,8 @@
 #
 # Words: OUTPUT_DIR [PARAMETER=VALUE ...]. Run from the repository root.
 # SYNTH_TOP, SYNTH_LIST (one or more file lists) and SYNTH_SDC select a unit
-# instead of ool_top.
+# instead of ool_top. SYNTH_THREADS sets the thread count and SYNTH_SEED the
+# order in which gatesyn takes the gates (0 is its default).
 
 set output_dir [lindex $argv 0]
 set parameters [lrange $argv 1 end]
@@ -15,6 +16,8 @@ proc setting {name default} {
 set top [setting SYNTH_TOP ool_top]
 set file_list [setting SYNTH_LIST rtl/ool_top.f]
 set sdc [setting SYNTH_SDC syn/ool_top.sdc]
+set threads [setting SYNTH_THREADS 4]
+set seed [setting SYNTH_SEED 0]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -70,7 +73,9 @@ set_keep_hierarchy -all -across
 link_design $top
 read_sdc $sdc
 
-synthesize -effort medium -stages $output_dir/stages
+set_thread_count $threads
+puts "== synthesis with $threads threads, seed $seed"
+synthesize -effort medium -seed $seed -stages $output_dir/stages
 
 puts "== cells"
 report_cell_usage

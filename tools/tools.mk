@@ -21,11 +21,15 @@ elab_cmd = $(GATESYN) lint --top $(1) $(ELAB_RULES) -I rtl \
   $(foreach param,$(2),-G $(param)) \
   -f $(3)
 
-# Synthesis (make synth)
+# Synthesis (make synth). The netlist is the same at any thread count; another
+# seed draws the cells anew, which shows how far the slack moves between runs.
 SYNTH_SCRIPT = $(TOOLS_DIR)synth.tcl
-synth_cmd = $(GATESYN) $(SYNTH_SCRIPT) $(1)
+SYNTH_THREADS ?= 4
+SYNTH_SEED ?= 0
+synth_env = SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_SEED=$(SYNTH_SEED)
+synth_cmd = $(synth_env) $(GATESYN) $(SYNTH_SCRIPT) $(1)
 # One unit: top, file list, constraints, then the words of synth_cmd
-synth_unit_cmd = SYNTH_TOP=$(1) SYNTH_LIST="$(2)" SYNTH_SDC=$(3) $(GATESYN) $(SYNTH_SCRIPT) $(4)
+synth_unit_cmd = $(synth_env) SYNTH_TOP=$(1) SYNTH_LIST="$(2)" SYNTH_SDC=$(3) $(GATESYN) $(SYNTH_SCRIPT) $(4)
 
 # Place and route through the stock flow (make pnr)
 PNR ?= laypnr
