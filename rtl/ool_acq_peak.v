@@ -161,6 +161,13 @@ module ool_acq_peak (
   reg [SAMPLE_CNT_W-1:0] p1_below_count_reg;
   reg [SAMPLE_CNT_W-1:0] p1_best_edge_reg;
 
+  // Operands of the candidate compare, kept apart from the stage registers
+  // above, whose other loads would slow the products
+  (* keep *) reg [METRIC_W-1:0] cross_num_reg;
+  (* keep *) reg [METRIC_W-1:0] cross_den_reg;
+  (* keep *) reg [METRIC_W-1:0] cross_best_num_reg;
+  (* keep *) reg [METRIC_W-1:0] cross_best_den_reg;
+
   always @(posedge clk) begin
     if (rst || start) begin
       p1_valid_reg <= 1'b0;
@@ -192,6 +199,10 @@ module ool_acq_peak (
       p1_ref_den_reg <= ref_den_reg[s_metric_slot];
       p1_below_count_reg <= below_count_reg[s_metric_slot];
       p1_best_edge_reg <= best_edge_reg[s_metric_slot];
+      cross_num_reg <= s_metric_num;
+      cross_den_reg <= s_metric_den;
+      cross_best_num_reg <= best_num_reg[s_metric_slot];
+      cross_best_den_reg <= best_den_reg[s_metric_slot];
     end
   end
 
@@ -215,10 +226,9 @@ module ool_acq_peak (
   reg signed [METRIC_W-1:0] q_best_q_reg;
   reg [LAG_W-1:0] q_best_lag_reg;
   reg [RUN_W-1:0] q_run_reg;
+  reg [SAMPLE_CNT_W-1:0] q_last_count_reg;
   reg [SAMPLE_CNT_W-1:0] gap_reg;
   reg q_ref_valid_reg;
-  reg [METRIC_W-1:0] q_ref_num_reg;
-  reg [METRIC_W-1:0] q_ref_den_reg;
   reg [SAMPLE_CNT_W-1:0] q_below_count_reg;
   reg [SAMPLE_CNT_W-1:0] q_best_edge_reg;
 
@@ -248,10 +258,9 @@ module ool_acq_peak (
       q_best_q_reg <= p1_best_q_reg;
       q_best_lag_reg <= p1_best_lag_reg;
       q_run_reg <= p1_run_reg;
+      q_last_count_reg <= p1_last_count_reg;
       gap_reg <= p1_count_reg - p1_last_count_reg;
       q_ref_valid_reg <= p1_ref_valid_reg;
-      q_ref_num_reg <= p1_ref_num_reg;
-      q_ref_den_reg <= p1_ref_den_reg;
       q_below_count_reg <= p1_below_count_reg;
       q_best_edge_reg <= p1_best_edge_reg;
     end
@@ -260,8 +269,8 @@ module ool_acq_peak (
   // Multiply every cycle, so no enable mux follows the products; the
   // comparison reads them only behind q_valid_reg
   always @(posedge clk) begin
-    cross_new_reg  <= p1_num_reg * p1_best_den_reg;
-    cross_best_reg <= p1_best_num_reg * p1_den_reg;
+    cross_new_reg  <= cross_num_reg * cross_best_den_reg;
+    cross_best_reg <= cross_best_num_reg * cross_den_reg;
   end
 
   // Stage 3: keep the larger value, and release a candidate that has held for
@@ -314,18 +323,36 @@ module ool_acq_peak (
     end
   end
 
-  // Compare with the reference a stage later, from registers of their own.
-  // The products share no operand register with the candidate compare, whose
-  // fanout they would otherwise add to. The slot's next sample comes eight
+  // Compare with the reference two stages later. The edge products take half
+  // products in one stage and their sum in the next, from operand copies of
+  // their own, because the metric and denominator registers also feed the
+  // candidate compare and the slot tables. The slot's next sample comes eight
   // cycles later, after the edge state is written.
+  localparam integer HALF_W = METRIC_W / 2;
+  localparam integer HALF_PRODUCT_W = METRIC_W + HALF_W;
+
+  (* keep *) reg [METRIC_W-1:0] edge_num_reg;
+  (* keep *) reg [METRIC_W-1:0] edge_den_reg;
+  (* keep *) reg [METRIC_W-1:0] edge_ref_num_reg;
+  (* keep *) reg [METRIC_W-1:0] edge_ref_den_reg;
+
+  always @(posedge clk) begin
+    edge_num_reg <= p1_num_reg;
+    edge_den_reg <= p1_den_reg;
+    edge_ref_num_reg <= p1_ref_num_reg;
+    edge_ref_den_reg <= p1_ref_den_reg;
+  end
+
   reg r_valid_reg;
   reg r_replace_reg;
   reg [HYP_W-1:0] r_slot_reg;
   reg [SAMPLE_CNT_W-1:0] r_count_reg;
   reg r_ref_valid_reg;
   reg [SAMPLE_CNT_W-1:0] r_below_count_reg;
-  reg [2*METRIC_W-1:0] edge_new_reg;
-  reg [2*METRIC_W-1:0] edge_ref_reg;
+  reg [HALF_PRODUCT_W-1:0] edge_new_low_reg;
+  reg [HALF_PRODUCT_W-1:0] edge_new_high_reg;
+  reg [HALF_PRODUCT_W-1:0] edge_ref_low_reg;
+  reg [HALF_PRODUCT_W-1:0] edge_ref_high_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -342,22 +369,61 @@ module ool_acq_peak (
       r_count_reg <= q_count_reg;
       r_ref_valid_reg <= q_ref_valid_reg;
       r_below_count_reg <= q_below_count_reg;
-      edge_new_reg <= q_num_reg * q_ref_den_reg;
-      edge_ref_reg <= q_ref_num_reg * q_den_reg;
     end
   end
 
-  wire below = !r_ref_valid_reg ||
+  // Take half products every cycle, so no enable mux follows them
+  always @(posedge clk) begin
+    edge_new_low_reg  <= edge_num_reg * edge_ref_den_reg[HALF_W-1:0];
+    edge_new_high_reg <= edge_num_reg * edge_ref_den_reg[METRIC_W-1:HALF_W];
+    edge_ref_low_reg  <= edge_ref_num_reg * edge_den_reg[HALF_W-1:0];
+    edge_ref_high_reg <= edge_ref_num_reg * edge_den_reg[METRIC_W-1:HALF_W];
+  end
+
+  // Join the halves
+  reg e_valid_reg;
+  reg e_replace_reg;
+  reg [HYP_W-1:0] e_slot_reg;
+  reg [SAMPLE_CNT_W-1:0] e_count_reg;
+  reg e_ref_valid_reg;
+  reg [SAMPLE_CNT_W-1:0] e_below_count_reg;
+  reg [2*METRIC_W-1:0] edge_new_reg;
+  reg [2*METRIC_W-1:0] edge_ref_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      e_valid_reg <= 1'b0;
+    end else begin
+      e_valid_reg <= r_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_valid_reg) begin
+      e_replace_reg <= r_replace_reg;
+      e_slot_reg <= r_slot_reg;
+      e_count_reg <= r_count_reg;
+      e_ref_valid_reg <= r_ref_valid_reg;
+      e_below_count_reg <= r_below_count_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    edge_new_reg <= {{HALF_W{1'b0}}, edge_new_low_reg} + {edge_new_high_reg, {HALF_W{1'b0}}};
+    edge_ref_reg <= {{HALF_W{1'b0}}, edge_ref_low_reg} + {edge_ref_high_reg, {HALF_W{1'b0}}};
+  end
+
+  wire below = !e_ref_valid_reg ||
       ({edge_new_reg, {EDGE_LOG2{1'b0}}} < {{EDGE_LOG2{1'b0}}, edge_ref_reg});
-  wire [SAMPLE_CNT_W-1:0] edge_count = below ? r_count_reg : r_below_count_reg;
+  wire [SAMPLE_CNT_W-1:0] edge_count = below ? e_count_reg : e_below_count_reg;
 
   // Track the leading edge
   always @(posedge clk) begin
-    if (r_valid_reg && below) begin
-      below_count_reg[r_slot_reg] <= r_count_reg;
+    if (e_valid_reg && below) begin
+      below_count_reg[e_slot_reg] <= e_count_reg;
     end
-    if (r_valid_reg && r_replace_reg) begin
-      best_edge_reg[r_slot_reg] <= edge_count;
+    if (e_valid_reg && e_replace_reg) begin
+      best_edge_reg[e_slot_reg] <= edge_count;
     end
   end
 
@@ -382,6 +448,10 @@ module ool_acq_peak (
   reg [LAG_W-1:0] p2_lag_reg;
   reg [SAMPLE_CNT_W-1:0] p2_edge_reg;
 
+  // The slot's last peak count, read with its sample: only the slot's own
+  // earlier peaks write it, and they have left stage 4 by then
+  reg [SAMPLE_CNT_W-1:0] p2_last_count_reg;
+
   always @(posedge clk) begin
     if (rst || start) begin
       p2_emit_reg <= 1'b0;
@@ -400,6 +470,7 @@ module ool_acq_peak (
       p2_q_reg <= q_best_q_reg;
       p2_lag_reg <= q_best_lag_reg;
       p2_edge_reg <= q_best_edge_reg;
+      p2_last_count_reg <= q_last_count_reg;
     end
   end
 
@@ -429,7 +500,7 @@ module ool_acq_peak (
     if (p2_emit_reg) begin
       p3_slot_reg <= p2_slot_reg;
       p3_count_reg <= p2_count_reg;
-      spacing_reg <= p2_count_reg - last_count_reg[p2_slot_reg];
+      spacing_reg <= p2_count_reg - p2_last_count_reg;
       p3_floor_ok_reg <= {p2_num_reg, {FLOOR_LOG2{1'b0}}} > {{FLOOR_LOG2{1'b0}}, p2_den_reg};
       p3_i_reg <= p2_i_reg;
       p3_q_reg <= p2_q_reg;
