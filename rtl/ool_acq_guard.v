@@ -288,12 +288,33 @@ module ool_acq_guard #(
   wire [WORD_8K_W-1:0] old_word = !s1_old_ok_reg ? {WORD_8K_W{1'b0}} :
       (s1_slot_reg[2] ? old_8k : spread_2k(old_2k));
 
+  reg signed [SUM_P_W-1:0] sum_i_reg[0:7];
+  reg signed [SUM_P_W-1:0] sum_q_reg[0:7];
+  reg [SUM_E_W-1:0] sum_e_reg[0:7];
+  reg signed [SUM_P_W-1:0] side_i_reg[0:LAGS-2][0:3];
+  reg signed [SUM_P_W-1:0] side_q_reg[0:LAGS-2][0:3];
+
+  // Outer lags 0, 1, 3 and 4 use side entries 0 to 3
+  function automatic integer side_of;
+    input integer lag_index;
+    begin
+      side_of = lag_index < LAG_CENTRE ? lag_index : lag_index - 1;
+    end
+  endfunction
+
   reg s2_valid_reg;
   reg [HYP_W-1:0] s2_slot_reg;
   reg [SAMPLE_CNT_W-1:0] s2_count_reg;
   reg signed [STORE_P_W:0] d_i_reg[0:LAGS-1];
   reg signed [STORE_P_W:0] d_q_reg[0:LAGS-1];
   reg signed [STORE_E_W:0] d_e_reg;
+
+  // Read the slot's moving sums with its sample, a stage ahead of their
+  // update, to keep the slot select out of the adders. Slots follow each
+  // other cycle by cycle, so the slot being updated is never the one read.
+  reg signed [SUM_P_W-1:0] s2_sum_i_reg[0:LAGS-1];
+  reg signed [SUM_P_W-1:0] s2_sum_q_reg[0:LAGS-1];
+  reg [SUM_E_W-1:0] s2_sum_e_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -325,29 +346,26 @@ module ool_acq_guard #(
       ) - $signed(
           {1'b0, old_word[WORD_8K_W-1:PAIR_W*LAGS]}
       );
+      for (lag = 0; lag < LAGS; lag = lag + 1) begin
+        if (lag == LAG_CENTRE) begin
+          s2_sum_i_reg[lag] <= sum_i_reg[s1_slot_reg];
+          s2_sum_q_reg[lag] <= sum_q_reg[s1_slot_reg];
+        end else begin
+          s2_sum_i_reg[lag] <= side_i_reg[side_of(lag)][s1_slot_reg[1:0]];
+          s2_sum_q_reg[lag] <= side_q_reg[side_of(lag)][s1_slot_reg[1:0]];
+        end
+      end
+      s2_sum_e_reg <= sum_e_reg[s1_slot_reg];
     end
   end
 
   // Stage 3: moving sums. The centre lag and the energy have one sum per
-  // slot, the outer lags one per 8K slot only
-  reg signed [SUM_P_W-1:0] sum_i_reg[0:7];
-  reg signed [SUM_P_W-1:0] sum_q_reg[0:7];
-  reg [SUM_E_W-1:0] sum_e_reg[0:7];
-  reg signed [SUM_P_W-1:0] side_i_reg[0:LAGS-2][0:3];
-  reg signed [SUM_P_W-1:0] side_q_reg[0:LAGS-2][0:3];
+  // slot, the outer lags one per 8K slot only. Stage 2 has read them.
 
   function automatic signed [SUM_P_W-1:0] wide_diff;
     input signed [STORE_P_W:0] value;
     begin
       wide_diff = {{(SUM_P_W - STORE_P_W - 1) {value[STORE_P_W]}}, value};
-    end
-  endfunction
-
-  // Outer lags 0, 1, 3 and 4 use side entries 0 to 3
-  function automatic integer side_of;
-    input integer lag_index;
-    begin
-      side_of = lag_index < LAG_CENTRE ? lag_index : lag_index - 1;
     end
   endfunction
 
@@ -357,21 +375,16 @@ module ool_acq_guard #(
   integer next_lag;
   always @(*) begin
     for (next_lag = 0; next_lag < LAGS; next_lag = next_lag + 1) begin
-      if (next_lag == LAG_CENTRE) begin
-        sum_i_next[next_lag] = sum_i_reg[s2_slot_reg] + wide_diff(d_i_reg[next_lag]);
-        sum_q_next[next_lag] = sum_q_reg[s2_slot_reg] + wide_diff(d_q_reg[next_lag]);
-      end else if (s2_slot_reg[2]) begin
-        sum_i_next[next_lag] = side_i_reg[side_of(next_lag)][s2_guard] +
-            wide_diff(d_i_reg[next_lag]);
-        sum_q_next[next_lag] = side_q_reg[side_of(next_lag)][s2_guard] +
-            wide_diff(d_q_reg[next_lag]);
+      if (next_lag == LAG_CENTRE || s2_slot_reg[2]) begin
+        sum_i_next[next_lag] = s2_sum_i_reg[next_lag] + wide_diff(d_i_reg[next_lag]);
+        sum_q_next[next_lag] = s2_sum_q_reg[next_lag] + wide_diff(d_q_reg[next_lag]);
       end else begin
         sum_i_next[next_lag] = {SUM_P_W{1'b0}};
         sum_q_next[next_lag] = {SUM_P_W{1'b0}};
       end
     end
   end
-  wire [SUM_E_W-1:0] sum_e_next = sum_e_reg[s2_slot_reg] +
+  wire [SUM_E_W-1:0] sum_e_next = s2_sum_e_reg +
       {{(SUM_E_W - STORE_E_W - 1) {d_e_reg[STORE_E_W]}}, d_e_reg};
 
   integer slot;
