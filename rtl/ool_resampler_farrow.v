@@ -293,16 +293,19 @@ module ool_resampler_farrow (
     end
   endfunction
 
-  // Each accumulator gets its own copy of the first-piece flag, to keep fan-out low
-  (* keep *) reg f2_first_i_reg[0:FARROW_TERMS-1];
-  (* keep *) reg f2_first_q_reg[0:FARROW_TERMS-1];
+  // Each byte of each accumulator gets its own copy of the first-piece flag,
+  // to keep fan-out low; the copies are kept
+  localparam integer FIRST_GROUP_W = 8;
+  localparam integer FIRST_COPIES = (TERM_SUM_W + FIRST_GROUP_W - 1) / FIRST_GROUP_W;
+  (* keep *) reg [FIRST_COPIES-1:0] f2_first_i_reg[0:FARROW_TERMS-1];
+  (* keep *) reg [FIRST_COPIES-1:0] f2_first_q_reg[0:FARROW_TERMS-1];
   reg signed [PRODUCT_W-1:0] f2_product_i_reg[0:FARROW_TERMS-1];
   reg signed [PRODUCT_W-1:0] f2_product_q_reg[0:FARROW_TERMS-1];
 
   always @(posedge clk) begin
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      f2_first_i_reg[k]   <= fp_first_reg;
-      f2_first_q_reg[k]   <= fp_first_reg;
+      f2_first_i_reg[k]   <= {FIRST_COPIES{fp_first_reg}};
+      f2_first_q_reg[k]   <= {FIRST_COPIES{fp_first_reg}};
       f2_product_i_reg[k] <= join_farrow(fp_low_i_reg[k], fp_high_i_reg[k]);
       f2_product_q_reg[k] <= join_farrow(fp_low_q_reg[k], fp_high_q_reg[k]);
     end
@@ -316,17 +319,29 @@ module ool_resampler_farrow (
     end
   endfunction
 
-  wire signed [TERM_SUM_W-1:0] farrow_round = 1 <<< (FARROW_FRAC - 1);
+  localparam [TERM_SUM_W-1:0] FARROW_ROUND = 1 << (FARROW_FRAC - 1);
+
+  // Start from the rounding half on the first piece
+  function signed [TERM_SUM_W-1:0] restart;
+    input signed [TERM_SUM_W-1:0] total;
+    input [FIRST_COPIES-1:0] first;
+    integer sum_bit;
+    begin
+      for (sum_bit = 0; sum_bit < TERM_SUM_W; sum_bit = sum_bit + 1) begin
+        restart[sum_bit] = first[sum_bit/FIRST_GROUP_W] ? FARROW_ROUND[sum_bit] : total[sum_bit];
+      end
+    end
+  endfunction
 
   reg signed [TERM_SUM_W-1:0] term_sum_i_reg[0:FARROW_TERMS-1];
   reg signed [TERM_SUM_W-1:0] term_sum_q_reg[0:FARROW_TERMS-1];
 
   always @(posedge clk) begin
     for (k = 0; k < FARROW_TERMS; k = k + 1) begin
-      term_sum_i_reg[k] <= (f2_first_i_reg[k] ? farrow_round : term_sum_i_reg[k]) + extend_term(
+      term_sum_i_reg[k] <= restart(term_sum_i_reg[k], f2_first_i_reg[k]) + extend_term(
           f2_product_i_reg[k]
       );
-      term_sum_q_reg[k] <= (f2_first_q_reg[k] ? farrow_round : term_sum_q_reg[k]) + extend_term(
+      term_sum_q_reg[k] <= restart(term_sum_q_reg[k], f2_first_q_reg[k]) + extend_term(
           f2_product_q_reg[k]
       );
     end
@@ -373,9 +388,11 @@ module ool_resampler_farrow (
   // A slot enters on slot cycle 1 and comes round after three cycles, on
   // cycles 0 and 3, so the three steps of up to three slots never meet.
   localparam integer HORNER_STEPS = FARROW_TERMS - 1;
-  localparam integer MU_LOW_W = MU_W / 2;
-  localparam integer MU_HIGH_W = MU_W - MU_LOW_W;
-  localparam integer PARTIAL_W = HORNER_W + MU_HIGH_W;
+  localparam integer MU_PART_W = MU_W / 3;
+  localparam integer MU_HIGH_W = MU_W - 2 * MU_PART_W;
+  localparam integer LOW_PARTIAL_W = HORNER_W + MU_PART_W + 1;
+  localparam integer HIGH_PARTIAL_W = HORNER_W + MU_HIGH_W;
+  localparam integer TOTAL_W = HORNER_W + MU_W;
   localparam integer STEP_W = 2;
   localparam integer LAST_STEP_INDEX = HORNER_STEPS - 1;
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INDEX[STEP_W-1:0];
@@ -391,16 +408,17 @@ module ool_resampler_farrow (
   reg signed [TERM_W-1:0] ha_term_i_reg[0:HORNER_STEPS-1];
   reg signed [TERM_W-1:0] ha_term_q_reg[0:HORNER_STEPS-1];
 
-  // Each multiplier gets its own copy of mu, and each half product its own
+  // Each multiplier gets its own copy of mu, and each part product its own
   // copy of the accumulator, to keep fan-out low. Synthesis would merge the
   // equal registers, so the copies are kept.
-  localparam integer COPY_LOW_I = 0;
-  localparam integer COPY_LOW_Q = 1;
-  localparam integer COPY_HIGH_I = 2;
-  localparam integer COPY_HIGH_Q = 3;
-  (* keep *) reg signed [MU_W-1:0] ha_mu_copy_reg[0:3];
-  (* keep *) reg signed [HORNER_W-1:0] ha_acc_i_reg[0:1];
-  (* keep *) reg signed [HORNER_W-1:0] ha_acc_q_reg[0:1];
+  localparam integer PART_LOW = 0;
+  localparam integer PART_MID = 1;
+  localparam integer PART_HIGH = 2;
+  localparam integer PARTS = 3;
+  (* keep *) reg signed [MU_W-1:0] ha_mu_i_reg[0:PARTS-1];
+  (* keep *) reg signed [MU_W-1:0] ha_mu_q_reg[0:PARTS-1];
+  (* keep *) reg signed [HORNER_W-1:0] ha_acc_i_reg[0:PARTS-1];
+  (* keep *) reg signed [HORNER_W-1:0] ha_acc_q_reg[0:PARTS-1];
 
   reg hb_valid_reg;
   reg [STEP_W-1:0] hb_step_reg;
@@ -410,10 +428,12 @@ module ool_resampler_farrow (
   reg [MU_W-1:0] hb_mu_reg;
   reg signed [TERM_W-1:0] hb_term_i_reg[0:HORNER_STEPS-1];
   reg signed [TERM_W-1:0] hb_term_q_reg[0:HORNER_STEPS-1];
-  reg signed [PARTIAL_W-1:0] hb_low_i_reg;
-  reg signed [PARTIAL_W-1:0] hb_low_q_reg;
-  reg signed [PARTIAL_W-1:0] hb_high_i_reg;
-  reg signed [PARTIAL_W-1:0] hb_high_q_reg;
+  reg signed [LOW_PARTIAL_W-1:0] hb_low_i_reg;
+  reg signed [LOW_PARTIAL_W-1:0] hb_low_q_reg;
+  reg signed [LOW_PARTIAL_W-1:0] hb_mid_i_reg;
+  reg signed [LOW_PARTIAL_W-1:0] hb_mid_q_reg;
+  reg signed [HIGH_PARTIAL_W-1:0] hb_high_i_reg;
+  reg signed [HIGH_PARTIAL_W-1:0] hb_high_q_reg;
 
   reg hc_valid_reg;
   reg [STEP_W-1:0] hc_step_reg;
@@ -421,31 +441,33 @@ module ool_resampler_farrow (
   reg [BRANCH_W-1:0] hc_branch_reg;
   reg hc_blank_reg;
   reg [MU_W-1:0] hc_mu_reg;
-  reg signed [TERM_W-1:0] hc_term_i_reg[0:HORNER_STEPS-1];
-  reg signed [TERM_W-1:0] hc_term_q_reg[0:HORNER_STEPS-1];
-  reg signed [HORNER_W+MU_W-1:0] hc_product_i_reg;
-  reg signed [HORNER_W+MU_W-1:0] hc_product_q_reg;
+  reg signed [TERM_W-1:0] hc_term_i_reg[1:HORNER_STEPS-1];
+  reg signed [TERM_W-1:0] hc_term_q_reg[1:HORNER_STEPS-1];
+  reg signed [TOTAL_W-1:0] hc_total_i_reg;
+  reg signed [TOTAL_W-1:0] hc_total_q_reg;
 
-  localparam signed [HORNER_W+MU_W-1:0] HORNER_ROUND = 1 <<< (MU_FRAC - 1);
-
-  // Shift the high partial product past the low half of mu and add
-  function signed [HORNER_W+MU_W-1:0] join_partials;
-    input signed [PARTIAL_W-1:0] low;
-    input signed [PARTIAL_W-1:0] high;
+  // Add the three part products, each shifted to its part of mu, and the
+  // next lower term with the rounding half. The half lands on a zero bit of
+  // the shifted term, so it costs no adder.
+  function signed [TOTAL_W-1:0] horner_sum;
+    input signed [LOW_PARTIAL_W-1:0] low;
+    input signed [LOW_PARTIAL_W-1:0] mid;
+    input signed [HIGH_PARTIAL_W-1:0] high;
+    input signed [TERM_W-1:0] lower;
     begin
-      join_partials = {{(MU_W - MU_HIGH_W) {low[PARTIAL_W-1]}}, low} + {high, {MU_LOW_W{1'b0}}};
+      horner_sum = {{(TOTAL_W - LOW_PARTIAL_W) {low[LOW_PARTIAL_W-1]}}, low} +
+          {{(TOTAL_W - LOW_PARTIAL_W - MU_PART_W) {mid[LOW_PARTIAL_W-1]}}, mid, {MU_PART_W{1'b0}}} +
+          {high, {(2 * MU_PART_W) {1'b0}}} +
+          {{(TOTAL_W - TERM_W - MU_FRAC) {lower[TERM_W-1]}}, lower, 1'b1, {(MU_FRAC - 1) {1'b0}}};
     end
   endfunction
 
   // Rounding drops the fraction bits of the sum
   /* verilator lint_off UNUSEDSIGNAL */
-  function signed [HORNER_W-1:0] horner_add;
-    input signed [HORNER_W+MU_W-1:0] product;
-    input signed [TERM_W-1:0] lower;
-    reg signed [HORNER_W+MU_W-1:0] total;
+  function signed [HORNER_W-1:0] horner_of;
+    input signed [TOTAL_W-1:0] total;
     begin
-      total = product + HORNER_ROUND + ($signed({lower, {MU_FRAC{1'b0}}}));
-      horner_add = total[MU_FRAC+HORNER_W-1:MU_FRAC];
+      horner_of = total[MU_FRAC+HORNER_W-1:MU_FRAC];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -459,8 +481,8 @@ module ool_resampler_farrow (
 
   wire horner_again = hc_valid_reg && (hc_step_reg != LAST_STEP);
   wire horner_leave = hc_valid_reg && (hc_step_reg == LAST_STEP);
-  wire signed [HORNER_W-1:0] horner_i = horner_add(hc_product_i_reg, hc_term_i_reg[0]);
-  wire signed [HORNER_W-1:0] horner_q = horner_add(hc_product_q_reg, hc_term_q_reg[0]);
+  wire signed [HORNER_W-1:0] horner_i = horner_of(hc_total_i_reg);
+  wire signed [HORNER_W-1:0] horner_q = horner_of(hc_total_q_reg);
 
   integer copy;
 
@@ -484,10 +506,9 @@ module ool_resampler_farrow (
       ha_branch_reg <= hc_branch_reg;
       ha_blank_reg  <= hc_blank_reg;
       ha_mu_reg     <= hc_mu_reg;
-      for (copy = 0; copy < 4; copy = copy + 1) begin
-        ha_mu_copy_reg[copy] <= hc_mu_reg;
-      end
-      for (copy = 0; copy < 2; copy = copy + 1) begin
+      for (copy = 0; copy < PARTS; copy = copy + 1) begin
+        ha_mu_i_reg[copy]  <= hc_mu_reg;
+        ha_mu_q_reg[copy]  <= hc_mu_reg;
         ha_acc_i_reg[copy] <= horner_i;
         ha_acc_q_reg[copy] <= horner_q;
       end
@@ -501,10 +522,9 @@ module ool_resampler_farrow (
       ha_branch_reg <= term_branch_reg;
       ha_blank_reg  <= term_blank_reg;
       ha_mu_reg     <= term_mu_reg;
-      for (copy = 0; copy < 4; copy = copy + 1) begin
-        ha_mu_copy_reg[copy] <= term_mu_reg;
-      end
-      for (copy = 0; copy < 2; copy = copy + 1) begin
+      for (copy = 0; copy < PARTS; copy = copy + 1) begin
+        ha_mu_i_reg[copy]  <= term_mu_reg;
+        ha_mu_q_reg[copy]  <= term_mu_reg;
         ha_acc_i_reg[copy] <= widen_term(term_of(term_sum_i_reg[FARROW_TERMS-1]));
         ha_acc_q_reg[copy] <= widen_term(term_of(term_sum_q_reg[FARROW_TERMS-1]));
       end
@@ -515,7 +535,8 @@ module ool_resampler_farrow (
     end
   end
 
-  // Take the partial products, then their sum; the low half of mu is unsigned
+  // Take the part products, then their sum with the next lower term; the low
+  // and middle parts of mu are unsigned
   always @(posedge clk) begin
     hb_step_reg   <= ha_step_reg;
     hb_emit_reg   <= ha_emit_reg;
@@ -526,22 +547,28 @@ module ool_resampler_farrow (
       hb_term_i_reg[k] <= ha_term_i_reg[k];
       hb_term_q_reg[k] <= ha_term_q_reg[k];
     end
-    hb_low_i_reg  <= ha_acc_i_reg[0] * $signed({1'b0, ha_mu_copy_reg[COPY_LOW_I][MU_LOW_W-1:0]});
-    hb_low_q_reg  <= ha_acc_q_reg[0] * $signed({1'b0, ha_mu_copy_reg[COPY_LOW_Q][MU_LOW_W-1:0]});
-    hb_high_i_reg <= ha_acc_i_reg[1] * $signed(ha_mu_copy_reg[COPY_HIGH_I][MU_W-1:MU_LOW_W]);
-    hb_high_q_reg <= ha_acc_q_reg[1] * $signed(ha_mu_copy_reg[COPY_HIGH_Q][MU_W-1:MU_LOW_W]);
+    hb_low_i_reg <= ha_acc_i_reg[PART_LOW] *
+        $signed({1'b0, ha_mu_i_reg[PART_LOW][MU_PART_W-1:0]});
+    hb_low_q_reg <= ha_acc_q_reg[PART_LOW] *
+        $signed({1'b0, ha_mu_q_reg[PART_LOW][MU_PART_W-1:0]});
+    hb_mid_i_reg <= ha_acc_i_reg[PART_MID] *
+        $signed({1'b0, ha_mu_i_reg[PART_MID][2*MU_PART_W-1:MU_PART_W]});
+    hb_mid_q_reg <= ha_acc_q_reg[PART_MID] *
+        $signed({1'b0, ha_mu_q_reg[PART_MID][2*MU_PART_W-1:MU_PART_W]});
+    hb_high_i_reg <= ha_acc_i_reg[PART_HIGH] * $signed(ha_mu_i_reg[PART_HIGH][MU_W-1:2*MU_PART_W]);
+    hb_high_q_reg <= ha_acc_q_reg[PART_HIGH] * $signed(ha_mu_q_reg[PART_HIGH][MU_W-1:2*MU_PART_W]);
 
     hc_step_reg   <= hb_step_reg;
     hc_emit_reg   <= hb_emit_reg;
     hc_branch_reg <= hb_branch_reg;
     hc_blank_reg  <= hb_blank_reg;
     hc_mu_reg     <= hb_mu_reg;
-    for (k = 0; k < HORNER_STEPS; k = k + 1) begin
+    for (k = 1; k < HORNER_STEPS; k = k + 1) begin
       hc_term_i_reg[k] <= hb_term_i_reg[k];
       hc_term_q_reg[k] <= hb_term_q_reg[k];
     end
-    hc_product_i_reg <= join_partials(hb_low_i_reg, hb_high_i_reg);
-    hc_product_q_reg <= join_partials(hb_low_q_reg, hb_high_q_reg);
+    hc_total_i_reg <= horner_sum(hb_low_i_reg, hb_mid_i_reg, hb_high_i_reg, hb_term_i_reg[0]);
+    hc_total_q_reg <= horner_sum(hb_low_q_reg, hb_mid_q_reg, hb_high_q_reg, hb_term_q_reg[0]);
   end
 
   // Last add and saturation to the internal width
