@@ -94,11 +94,16 @@ module ool_resampler #(
     {(PHASE_ACC_W - ACC_FRAC - 1) {1'b0}}, 1'b1, {ACC_FRAC{1'b0}}
   };
 
-  // Move the output instant one input sample closer; emit when it falls inside the window
+  // Move the output instant one input sample closer; emit when it falls inside the window.
+  // The instant falls inside when its whole part is one, so the test and the
+  // step add read time_reg itself rather than the instant moved back.
+  localparam [PHASE_ACC_W-ACC_FRAC-1:0] WHOLE_ONE = 1;
   wire [PHASE_ACC_W-1:0] time_shifted = s_first ? {PHASE_ACC_W{1'b0}} : time_reg - ONE;
-  wire time_hit = time_shifted < ONE;
+  wire time_hit = s_first || time_reg[PHASE_ACC_W-1:ACC_FRAC] == WHOLE_ONE;
+  wire [PHASE_ACC_W-1:0] time_kept = s_first ? {PHASE_ACC_W{1'b0}} :
+      {{(PHASE_ACC_W - ACC_FRAC) {1'b0}}, time_reg[ACC_FRAC-1:0]};
   wire [PHASE_ACC_W-1:0] time_next = time_hit ?
-      time_shifted + {{(PHASE_ACC_W - RATE_W) {1'b0}}, rate_step} : time_shifted;
+      time_kept + {{(PHASE_ACC_W - RATE_W) {1'b0}}, rate_step} : time_shifted;
   wire [FARROW_FILL_W-1:0] farrow_fill_next = s_first ? {{(FARROW_FILL_W - 1) {1'b0}}, 1'b1} :
       (farrow_fill_reg == FARROW_TAPS[FARROW_FILL_W-1:0]) ? farrow_fill_reg : farrow_fill_reg + 1'b1;
   wire farrow_ready = farrow_fill_next == FARROW_TAPS[FARROW_FILL_W-1:0];

@@ -270,25 +270,48 @@ module ool_resampler_halfband #(
     ) + d2_centre_reg;
   end
 
-  reg signed [HB_SUM_W-1:0] sum_reg;
+  // The rail sum is kept as a sum word and a carry word, so that no carry
+  // ripples inside the accumulation; their total is taken where it is read
+  reg [HB_SUM_W-1:0] sum_word_reg;
+  reg [HB_SUM_W-1:0] carry_word_reg;
   reg sum_i_done_reg;
   reg signed [HB_SUM_W-1:0] sum_i_reg;
-  reg signed [HB_SUM_W-1:0] sum_base;
+  reg [HB_SUM_W-1:0] sum_base;
+  reg [HB_SUM_W-1:0] carry_base;
   integer sum_bit;
 
   // Start the rail from zero on its first half
   always @(*) begin
     for (sum_bit = 0; sum_bit < HB_SUM_W; sum_bit = sum_bit + 1) begin
-      sum_base[sum_bit] = sum_reg[sum_bit] && !d3_first_reg[sum_bit];
+      sum_base[sum_bit]   = sum_word_reg[sum_bit] && !d3_first_reg[sum_bit];
+      carry_base[sum_bit] = carry_word_reg[sum_bit] && !d3_first_reg[sum_bit];
     end
   end
 
+  // Compress the two words and the two partial sums to two words
+  wire [HB_SUM_W-1:0] partial_0 = d3_partial_reg[0];
+  wire [HB_SUM_W-1:0] partial_1 = d3_partial_reg[1];
+  wire [HB_SUM_W-1:0] first_sum = sum_base ^ carry_base ^ partial_0;
+  wire [HB_SUM_W-1:0] first_carry = {
+    (sum_base[HB_SUM_W-2:0] & carry_base[HB_SUM_W-2:0]) |
+    (sum_base[HB_SUM_W-2:0] & partial_0[HB_SUM_W-2:0]) |
+    (carry_base[HB_SUM_W-2:0] & partial_0[HB_SUM_W-2:0]), 1'b0
+  };
+  wire [HB_SUM_W-1:0] second_sum = first_sum ^ first_carry ^ partial_1;
+  wire [HB_SUM_W-1:0] second_carry = {
+    (first_sum[HB_SUM_W-2:0] & first_carry[HB_SUM_W-2:0]) |
+    (first_sum[HB_SUM_W-2:0] & partial_1[HB_SUM_W-2:0]) |
+    (first_carry[HB_SUM_W-2:0] & partial_1[HB_SUM_W-2:0]), 1'b0
+  };
+  wire signed [HB_SUM_W-1:0] sum_total = sum_word_reg + carry_word_reg;
+
   // Set the I sum aside a cycle after it completes, while Q starts
   always @(posedge clk) begin
-    sum_reg <= sum_base + d3_partial_reg[0] + d3_partial_reg[1];
+    sum_word_reg   <= second_sum;
+    carry_word_reg <= second_carry;
     sum_i_done_reg <= d3_last_reg && !d3_use_q_reg;
     if (sum_i_done_reg) begin
-      sum_i_reg <= sum_reg;
+      sum_i_reg <= sum_total;
     end
   end
 
@@ -364,7 +387,7 @@ module ool_resampler_halfband #(
       out_branch_reg <= done_branch_reg;
       out_blank_reg  <= done_blank_reg;
       out_i_reg      <= saturate_sample(sum_i_reg);
-      out_q_reg      <= saturate_sample(sum_reg);
+      out_q_reg      <= saturate_sample(sum_total);
       out_count_reg  <= count_reg;
     end
   end
