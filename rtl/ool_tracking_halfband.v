@@ -371,14 +371,19 @@ module ool_tracking_halfband #(
     end
   end
 
-  // Keep the agreeing pair, the first of them as read, and the centre of
-  // the pair as the reference for the third
-  reg anchor_step_reg;
-  reg [1:0] odd_reg;
-  reg [UNWRAP_W-1:0] anchor_first_reg;
-  reg [UNWRAP_W-1:0] anchor_second_reg;
-  reg [UNWRAP_W-1:0] centre_reg;
-  reg [15:0] odd_delta_reg;
+  // Vote on the agreeing pair, and form each pair's second difference and
+  // centre beside the vote. The vote and the sums take a stage of their own,
+  // because the magnitudes and compares ahead of the sums did not fit one.
+  reg vote_step_reg;
+  reg vote_13_reg;
+  reg vote_12_reg;
+  reg [15:0] vote_delta_reg[1:3];
+  reg [UNWRAP_W-1:0] second_13_reg;
+  reg [UNWRAP_W-1:0] second_12_reg;
+  reg [UNWRAP_W-1:0] second_23_reg;
+  reg [UNWRAP_W-1:0] centre_13_reg;
+  reg [UNWRAP_W-1:0] centre_12_reg;
+  reg [UNWRAP_W-1:0] centre_23_reg;
   wire [15:0] gap_12_size = magnitude(gap_12_reg);
   wire [15:0] gap_13_size = magnitude(gap_13_reg);
   wire [15:0] gap_23_size = magnitude(gap_23_reg);
@@ -390,31 +395,62 @@ module ool_tracking_halfband #(
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      anchor_step_reg <= 1'b0;
+      vote_step_reg <= 1'b0;
     end else begin
-      anchor_step_reg <= pair_step_reg;
+      vote_step_reg <= pair_step_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (agree_13) begin
+    vote_13_reg   <= agree_13;
+    vote_12_reg   <= agree_12;
+    second_13_reg <= widen(pair_delta_reg[1]) + widen(gap_13_reg);
+    second_12_reg <= widen(pair_delta_reg[1]) + widen(gap_12_reg);
+    second_23_reg <= widen(pair_delta_reg[2]) + widen(gap_23_reg);
+    centre_13_reg <= widen(pair_delta_reg[1]) + gap_13_half;
+    centre_12_reg <= widen(pair_delta_reg[1]) + gap_12_half;
+    centre_23_reg <= widen(pair_delta_reg[2]) + gap_23_half;
+    for (v = 1; v <= 3; v = v + 1) begin
+      vote_delta_reg[v] <= pair_delta_reg[v];
+    end
+  end
+
+  // Keep the agreeing pair, the first of them as read, and the centre of
+  // the pair as the reference for the third
+  reg anchor_step_reg;
+  reg [1:0] odd_reg;
+  reg [UNWRAP_W-1:0] anchor_first_reg;
+  reg [UNWRAP_W-1:0] anchor_second_reg;
+  reg [UNWRAP_W-1:0] centre_reg;
+  reg [15:0] odd_delta_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      anchor_step_reg <= 1'b0;
+    end else begin
+      anchor_step_reg <= vote_step_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vote_13_reg) begin
       odd_reg           <= 2'd2;
-      anchor_first_reg  <= widen(pair_delta_reg[1]);
-      anchor_second_reg <= widen(pair_delta_reg[1]) + widen(gap_13_reg);
-      centre_reg        <= widen(pair_delta_reg[1]) + gap_13_half;
-      odd_delta_reg     <= pair_delta_reg[2];
-    end else if (agree_12) begin
+      anchor_first_reg  <= widen(vote_delta_reg[1]);
+      anchor_second_reg <= second_13_reg;
+      centre_reg        <= centre_13_reg;
+      odd_delta_reg     <= vote_delta_reg[2];
+    end else if (vote_12_reg) begin
       odd_reg           <= 2'd3;
-      anchor_first_reg  <= widen(pair_delta_reg[1]);
-      anchor_second_reg <= widen(pair_delta_reg[1]) + widen(gap_12_reg);
-      centre_reg        <= widen(pair_delta_reg[1]) + gap_12_half;
-      odd_delta_reg     <= pair_delta_reg[3];
+      anchor_first_reg  <= widen(vote_delta_reg[1]);
+      anchor_second_reg <= second_12_reg;
+      centre_reg        <= centre_12_reg;
+      odd_delta_reg     <= vote_delta_reg[3];
     end else begin
       odd_reg           <= 2'd1;
-      anchor_first_reg  <= widen(pair_delta_reg[2]);
-      anchor_second_reg <= widen(pair_delta_reg[2]) + widen(gap_23_reg);
-      centre_reg        <= widen(pair_delta_reg[2]) + gap_23_half;
-      odd_delta_reg     <= pair_delta_reg[1];
+      anchor_first_reg  <= widen(vote_delta_reg[2]);
+      anchor_second_reg <= second_23_reg;
+      centre_reg        <= centre_23_reg;
+      odd_delta_reg     <= vote_delta_reg[1];
     end
   end
 
