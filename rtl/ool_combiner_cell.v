@@ -229,6 +229,16 @@ module ool_combiner_cell #(
 
   assign {copy_num_i, copy_num_q, copy_rest} = copy_side_reg;
 
+  // Copy the numerators once more for the high parts, so that each numerator
+  // register drives one multiplier
+  (* keep *) reg signed [SCALED_W-1:0] copy_num_i_high_reg;
+  (* keep *) reg signed [SCALED_W-1:0] copy_num_q_high_reg;
+
+  always @(posedge clk) begin
+    copy_num_i_high_reg <= side_reg[RECIP_LATENCY-1][CSI_W+TAG_W+1+SCALED_W+:SCALED_W];
+    copy_num_q_high_reg <= side_reg[RECIP_LATENCY-1][CSI_W+TAG_W+1+:SCALED_W];
+  end
+
   // Multiply the numerators by the reciprocal bytes
   reg part_valid_reg;
   reg [CSI_W+TAG_W:0] part_rest_reg;
@@ -247,9 +257,9 @@ module ool_combiner_cell #(
 
   always @(posedge clk) begin
     part_rest_reg   <= copy_rest;
-    part_i_high_reg <= copy_num_i * $signed({1'b0, copy_i_high_reg});
+    part_i_high_reg <= copy_num_i_high_reg * $signed({1'b0, copy_i_high_reg});
     part_i_low_reg  <= copy_num_i * $signed({1'b0, copy_i_low_reg});
-    part_q_high_reg <= copy_num_q * $signed({1'b0, copy_q_high_reg});
+    part_q_high_reg <= copy_num_q_high_reg * $signed({1'b0, copy_q_high_reg});
     part_q_low_reg  <= copy_num_q * $signed({1'b0, copy_q_low_reg});
   end
 

@@ -399,6 +399,10 @@ module ool_noise_est #(
   reg [DIVIDEND_BITS:0] up_remainder_reg;
   reg [DIVIDEND_BITS-1:0] up_quotient_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The dividend's one bit, held in a register of its own so that no
+  // compare of the step count sits in front of the subtraction
+  reg up_dividend_bit_reg;
   reg [WEIGHT_MANT_W-1:0] up_mant_reg;
   reg [5:0] up_exp_reg;
 
@@ -543,7 +547,7 @@ module ool_noise_est #(
       up_sigma_time_now_reg + up_step_time_reg[SIGMA_W-1:0];
   wire [PRODUCT_W:0] sigma_scaled = up_product >> FACTOR_FRAC;
   wire [DIVIDEND_BITS:0] remainder_shifted = {
-    up_remainder_reg[DIVIDEND_BITS-1:0], up_count_reg == 6'd0
+    up_remainder_reg[DIVIDEND_BITS-1:0], up_dividend_bit_reg
   };
   wire [DIVIDEND_BITS+1:0] remainder_less = {1'b0, remainder_shifted}
       - {{(DIVIDEND_BITS - 14) {1'b0}}, up_divisor_reg[15:0]};
@@ -566,6 +570,7 @@ module ool_noise_est #(
       up_time_mask_reg   <= {NUM_BRANCHES{1'b0}};
       up_mean_factor_reg <= {FACTOR_W{1'b0}};
       up_count_reg       <= 6'd0;
+      up_dividend_bit_reg <= 1'b0;
       up_half_reg        <= 1'b0;
       sigma_known_reg    <= {NUM_BRANCHES{1'b0}};
       sigma_time_known_reg <= {NUM_BRANCHES{1'b0}};
@@ -685,6 +690,7 @@ module ool_noise_est #(
           up_remainder_reg <= {(DIVIDEND_BITS + 1) {1'b0}};
           up_quotient_reg  <= {DIVIDEND_BITS{1'b0}};
           up_count_reg     <= 6'd0;
+          up_dividend_bit_reg <= 1'b1;
           up_state_reg     <= UP_DIVIDE;
         end
 
@@ -697,6 +703,7 @@ module ool_noise_est #(
           end
           up_quotient_reg <= {up_quotient_reg[DIVIDEND_BITS-2:0], remainder_fits};
           up_count_reg <= up_count_reg + 6'd1;
+          up_dividend_bit_reg <= 1'b0;
           if (up_count_reg == DIVIDEND_BITS[5:0] - 6'd1) begin
             up_state_reg <= UP_WEIGHT;
           end
