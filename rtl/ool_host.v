@@ -531,6 +531,36 @@ module ool_host #(
   // Read decode
   wire [ 1:0] branch_field = address[3:2];
   wire [ 1:0] branch_index = address[5:4];
+
+  // Per-branch status words for every branch number the address can hold.
+  // Numbers past the build's branches read as zero, so that no read passes
+  // the end of a status bus in a smaller build.
+  localparam integer BRANCH_SLOTS = 1 << BRANCH_W;
+  wire [31:0] branch_word[0:4*BRANCH_SLOTS-1];
+
+  genvar word_branch;
+  generate
+    for (word_branch = 0; word_branch < BRANCH_SLOTS; word_branch = word_branch + 1) begin : g_branch_word
+      if (word_branch < NB) begin : g_built
+        assign branch_word[4*word_branch] = {16'd0, branch_mer[word_branch*NOISE_W+:NOISE_W]};
+        assign branch_word[4*word_branch+1] = cfo[word_branch*NCO_W+:NCO_W];
+        assign branch_word[4*word_branch+2] = {
+          capture_status[word_branch*CAPSTAT_W+CAPSTAT_POWER_LSB+:16],
+          8'd0,
+          capture_status[word_branch*CAPSTAT_W+CAPSTAT_GAIN_LSB+:8]
+        };
+        assign branch_word[4*word_branch+3] = {
+          capture_status[word_branch*CAPSTAT_W+CAPSTAT_IMPULSES_LSB+:16],
+          capture_status[word_branch*CAPSTAT_W+CAPSTAT_CLIPS_LSB+:16]
+        };
+      end else begin : g_absent
+        assign branch_word[4*word_branch] = 32'd0;
+        assign branch_word[4*word_branch+1] = 32'd0;
+        assign branch_word[4*word_branch+2] = 32'd0;
+        assign branch_word[4*word_branch+3] = 32'd0;
+      end
+    end
+  endgenerate
   wire [ 3:0] count_index = address[5:2];
   wire [ 7:0] branch_states = {{(8 - 2 * NB) {1'b0}}, bstate};
   wire [31:0] status_word = {
@@ -619,15 +649,7 @@ module ool_host #(
         if ((address >= ADDR_BRANCH_BASE) && (address < ADDR_COUNT_BASE)) begin
           write_error = 1'b1;
           if ({30'd0, branch_index} < NB) begin
-            case (branch_field)
-              2'd0: read_value = {16'd0, branch_mer[branch_index*NOISE_W+:NOISE_W]};
-              2'd1: read_value = cfo[branch_index*NCO_W+:NCO_W];
-              2'd2: read_value = {capture_status[branch_index*CAPSTAT_W+CAPSTAT_POWER_LSB+:16],
-                                  8'd0,
-                                  capture_status[branch_index*CAPSTAT_W+CAPSTAT_GAIN_LSB+:8]};
-              default: read_value = {capture_status[branch_index*CAPSTAT_W+CAPSTAT_IMPULSES_LSB+:16],
-                                     capture_status[branch_index*CAPSTAT_W+CAPSTAT_CLIPS_LSB+:16]};
-            endcase
+            read_value = branch_word[{branch_index, branch_field}];
           end else begin
             read_error = 1'b1;
           end
