@@ -17,6 +17,8 @@ SEED ?= 1
 # Shipped builds: NUM_BRANCHES FFT_LOG2_MAX
 BUILD_FULL = NUM_BRANCHES=4 FFT_LOG2_MAX=13
 BUILD_SMALL = NUM_BRANCHES=2 FFT_LOG2_MAX=11
+# The smallest build the parameters allow, linted and elaborated beside them
+BUILD_ONE = NUM_BRANCHES=1 FFT_LOG2_MAX=13
 
 TOP = ool_top
 TOP_LIST = rtl/ool_top.f
@@ -57,6 +59,7 @@ lint:
 ifneq ($(HAVE_TOP),)
 	@$(call lint_build,$(BUILD_FULL))
 	@$(call lint_build,$(BUILD_SMALL))
+	@$(call lint_build,$(BUILD_ONE))
 else
 	@set -e; for module in $(LIB_MODULES); do \
 	  echo "lint $$module"; \
@@ -70,6 +73,7 @@ elab:
 ifneq ($(HAVE_TOP),)
 	$(call elab_cmd,$(TOP),$(BUILD_FULL),$(TOP_LIST))
 	$(call elab_cmd,$(TOP),$(BUILD_SMALL),$(TOP_LIST))
+	$(call elab_cmd,$(TOP),$(BUILD_ONE),$(TOP_LIST))
 else
 	@set -e; for module in $(LIB_MODULES); do \
 	  echo "elab $$module"; \

@@ -129,6 +129,10 @@ acquire_cold         One branch, 2K guard 1/4, mode     Target 4              Fi
                      unknown, +250 kHz, +150 ppm, 10                          symbols of the signal start, LOCK in
                      dB AWGN                                                  HISTORY, no LOSS, MER above 4 dB (the
                                                                               model reaches 8 dB)
+acquire_cold_1b      As acquire_cold, on a              Target 4, build       As acquire_cold
+                     NUM_BRANCHES = 1 build, which      parameters
+                     dv/top/files_1b.f selects through
+                     the testbench's TB_BRANCHES
 mer_2k               One branch, 2K guard 1/4, static   Target 1, TPS         MER no more than 0.3 dB below the
                      two-path at 25 dB, 10 symbols                            model, every TPS decision of the
                      after two skipped                                        measured symbols equal to the bit

@@ -506,7 +506,7 @@ module tb_top;
       foreach (ram_names[i]) $display("ram %0d: %s", i, ram_names[i]);
     case (test_name)
       "apb_regs": test_apb_regs();
-      "acquire_cold": test_acquire_cold();
+      "acquire_cold", "acquire_cold_1b": test_acquire_cold();
       "mer_2k", "mer_8k", "mer_8k_4b": test_mer();
       "mrc_gain": test_mrc_gain();
       "reset_core": test_reset_core();
