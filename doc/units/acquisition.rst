@@ -231,9 +231,14 @@ one stage and joined in the next, and each 8K lag has its own copy of x(n - 2).
 At full size the whole products behind one shared x register missed the clock
 by up to 89 ps. The squares, the 16 x 16 cross products of the peak logic and
 the 18 x 18 power squares each have a stage of their own, and the lag choice
-compares two pairs of 32-bit powers per stage. The leading-edge products use
-the metric a stage after the candidate compare, because synthesis merges
-equal registers and sharing the compare's operands cost 150 ps. One path runs from a RAM output to a RAM input: the accumulator read
+compares two pairs of 32-bit powers per stage. The candidate products and the
+leading-edge products each take their operands from copies of their own,
+because synthesis merges equal registers and sharing the stage registers cost
+up to 150 ps. The leading-edge products are split on the second operand's low
+byte into two parts in one stage and joined in the next, and the compare
+follows a stage later, still before the slot's next sample. The moving sums
+of the guard correlation and the last peak count of a slot are read a stage
+ahead of their use, so that no slot select sits in front of an adder. One path runs from a RAM output to a RAM input: the accumulator read
 data, a 20-bit add and the write data of the same bank in the next cycle. It
 holds the macro's clock-to-output time and one adder. The correlation reads
 two banks a cycle and adds each through a 4-to-1 bank select into its own

@@ -217,9 +217,11 @@ Total             16           Against 60 in a pipeline that takes one branch
 ================= ============ ================================================
 
 Each Farrow product is built from two partial products, of the pair with the
-high and the low half of the coefficient, and each Horner step from two, of the
-accumulator with the halves of mu, as in the unfolded pipeline. Synthesis
-therefore sees 26 multiplier instances for the 16 multipliers of the table. All
+high and the low half of the coefficient. Each Horner step takes three part
+products of the accumulator, with the low, middle and high six bits of mu, in
+its second stage, and adds them to the next lower term with its rounding half
+in its third. Synthesis therefore sees 28 multiplier instances for the 16
+multipliers of the table. All
 sums are exact at the widths of the unfolded pipeline, and rounding happens at
 the same points (mixer output, each power's sum, each Horner step, the
 half-band output), so every output equals the unfolded pipeline's bit for bit.
@@ -229,8 +231,11 @@ branch-sample leaves 32 cycles after its slot starts. The Farrow and the
 half-band each keep a local copy of the slot grid, to hold the fan-out of the
 grid counter down. Each coefficient bit of each multiplier also has its own
 copy of the flag or piece number that picks it, loaded from a replica of the
-grid per multiplier, and each bit of the half-band accumulator has its own copy
-of the first-half flag. The coefficients are constants, so registered
+grid per multiplier, each byte of a Farrow term accumulator and each bit of the
+half-band accumulator has its own copy of the first-piece or first-half flag.
+The half-band accumulator holds its rail sum as a sum word and a carry word,
+which are added only where the sum is read, so no carry ripples inside the
+accumulation. The coefficients are constants, so registered
 coefficients would be merged by synthesis into a few registers with about a
 hundred loads each.
 
