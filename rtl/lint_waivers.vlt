@@ -7,9 +7,6 @@
 // reset of its pointers and as a synchronous term of s_ready and m_valid.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/ool_rst_sync.v"
 
-// slang: -Wno-unused-subroutine
-// The macro models carry a bit-flip task that only testbenches call.
-
 // A RAM narrower than its macros leaves the padding bits of the macro
 // outputs unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ool_ram_*.v" -match "*'row_data'*"
@@ -22,7 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_host_tables.v" -match "*_address'[1:
 
 // Byte-merge helpers and offset words take whole buses and use some bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_host.v" -match "*'irq_clear_word'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_host_tables.v" -match "*offset'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_host_tables.v" -match "*function variable*"
 
 // The DBPSK decision needs only the real part of the sum, the metadata entry
@@ -38,11 +34,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_cmap.v" -match "*'word_reg'[2:0]*"
 // tag output open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ool_acq_peak.v" -match "*'m_tag'*"
 
-// The supervisor does not yet count an accepted cascade symbol in its loss rule.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ool_top.v" -match "*'casc_accepted'*"
-
-// In a two-branch build the 2-bit branch number indexes two-entry vectors.
-// Branch numbers never exceed NUM_BRANCHES - 1, so the top bit is always zero.
+// In the two-branch and one-branch builds the 2-bit branch number indexes
+// vectors of two entries or one. Branch numbers never exceed NUM_BRANCHES - 1,
+// so the bits above the vector's own index are always zero.
 lint_off -rule WIDTHTRUNC -file "*" -match "*requires 1 bit index, not 2 bits*"
 
 // Smaller builds leave the top bits of branch numbers, carrier addresses and
