@@ -23,17 +23,33 @@ echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the 
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
                            The first path is found while the echo is at most about 5 dB stronger at
                            0.9 G and 4.4 dB at 0.5 G (review row WL-2).
-360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
-                           negative slack 99 ps), while the tool's own layout estimate meets the
-                           clock with 177 ps to spare. 422,393 cells. This is the best of ten
-                           full-size runs (the others -350, -219, -274, -89, -299, -103, -77, -313
-                           and -70 ps). Between runs the tracking loop filter's gain products, the
-                           guard correlator's 8K lag products and the interpolator's Doppler products
-                           were split into stages, every resampler coefficient bit was given its own
-                           select copy, and the noise estimator's residual squares and sum were
-                           split. The failing endpoints are the leading-edge compare of the
-                           acquisition's peak detector (edge_ref_reg, -61 and -26 ps, from a
-                           denominator register with 21 loads) and one Farrow accumulator bit (-12
+360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
+                           seed, on one endpoint: the middle part product of the Farrow
+                           interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
+                           ha_mu_i_reg[1][8]), whose final adder synthesis builds as a ripple chain
+                           behind a mu fan-out of 12 to 19. On the same RTL make synth SYNTH_SEED=1
+                           meets the clock with 81.4 ps to spare (frequency FIR, t3_q_reg[0][0] to
+                           t4_q_reg[0][34]), and SYNTH_SEED=2 misses it by 8.0 ps (hb_mid_q_reg[27]).
+                           The layout estimate meets the clock at all three seeds, by 180, 306 and
+                           162 ps. 425,651 cells at the default seed. Two rounds of RTL fixes were
+                           made and the work stopped there. They covered the endpoints under 100 ps
+                           in the runs before them (the earlier runs, and seeds 0 and 1 of the
+                           unchanged RTL), except the FIR's last adder level, which already holds one
+                           add per stage. They split the peak detector's leading-edge products over
+                           two stages and gave its candidate products their own operands, read the
+                           guard correlator's moving sums and the last peak count a stage early,
+                           split the Horner product into three parts, gave the Farrow accumulators
+                           per-byte first flags, kept the half-band sum in carry-save form,
+                           simplified the resampler's output-instant test, gave the clock detector's
+                           pair vote a stage, and shortened the noise divider's and the combiner's
+                           high reciprocal cones. The first round's one-stage sum of the six half-
+                           band terms missed by 266 ps and was taken back. Endpoints still under 100
+                           ps at seeds 0 to 2 are the Horner part products (hb_mid_i_reg and
+                           hb_mid_q_reg, -26.3 to 92 ps, hb_low_i_reg and hb_low_q_reg, 62 and 69
+                           ps), the cascade receive buffer's count_index_reg (29 ps) and
+                           count_duplicate_reg (50 ps), the FIR's last adder level (77 to 96 ps), the
+                           integer search's margin_low_reg (67 to 92 ps), the combiner's high
+                           reciprocal products (84 and 98 ps) and the supervisor's pass_ptr_reg (97
                            ps).
 Layout of the small build  make pnr takes the two-branch, 2K-only build (342,126 cells) whole.
                            Detailed routing stopped with 1,109 violations, nearly all on M4 beside
@@ -148,9 +164,17 @@ Surviving mutants          M022 and M028 survive beyond the two waivers
                            reachable state reads, and no equivalence proof has closed on them.
 Combiner area              The combiner grew from about 15,700 to 20,800 cells, because every
                            multiply is split into byte parts with its own operand copies.
-Synthesis warnings         Synthesis reports reads that can pass the end of an array in the host's
-                           per-branch reads (ool_host.v) in the two-branch build. They are guarded by
-                           the branch count, so their values are unused there.
+Synthesis warnings         Synthesis reports reads that can pass the end of an array, and writes with
+                           an index wider than the array, in the two-branch and one-branch builds
+                           (make elab). They are in the tracking loops (ool_tracking.v,
+                           ool_tracking_filter.v, ool_tracking_window.v, ool_tracking_halfband.v),
+                           the supervisor (ool_supervisor_meta.v, ool_supervisor_branch.v) and the
+                           cell router, in the two-branch build also the delay line, and in the one-
+                           branch build also the FIR, the interpolator, the pilot history and the
+                           noise estimator. Each indexes a per-branch array with the 2-bit branch
+                           number, or with a one-bit index in the one-branch build, and branch
+                           numbers never reach NUM_BRANCHES, so the values past the end are never
+                           used. The host's per-branch reads no longer have them in any build.
 Cover points               The test plan names no cover points of its own, so make coverage counts
                            only the checkers' cover properties. c_int_fail and c_queue_deep of the
                            acquisition checker are never reached. Only apb_regs of the top-level
@@ -158,11 +182,15 @@ Cover points               The test plan names no cover points of its own, so ma
                            1,760 clk cycles a second in Verilator.
 Slack figures              The synthesis tool's own layout estimate and its path report give
                            different worst slacks for the same netlist, because the report counts
-                           wire delay by fan-out alone, and both move by up to about 300 ps between
-                           runs as synthesis picks other adder forms. The README quotes the path
-                           report.
-One-branch build           The one-branch tests use the four-branch build with one branch enabled. A
-                           NUM_BRANCHES = 1 build is not linted or simulated.
+                           wire delay by fan-out alone. Both move by up to about 300 ps between runs
+                           as synthesis picks other adder forms. make synth SYNTH_SEED=n draws the
+                           cells anew as a change of the text does, and on one RTL seeds 0, 1 and 2
+                           gave -26.3, 81.4 and -8.0 ps in the path report. The README quotes the
+                           path report.
+One-branch build           make lint and make elab cover NUM_BRANCHES = 1 with FFT_LOG2_MAX = 13, and
+                           acquire_cold_1b runs acquire_cold on that build. The other one-branch
+                           tests (mer_2k, mer_8k) still use the four-branch build with one branch
+                           enabled, and the one-branch build is not synthesized.
 CI run time                .ci/run took about 28 minutes on eight cores without its coverage step
                            (tests 21, formal proofs 2, mutants 5), against the aim of ten and of half
                            an hour once coverage is in. make coverage took another 15.5 minutes with
