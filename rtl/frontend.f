@@ -1,3 +1,4 @@
+rtl/ool_capture_train.v
 rtl/ool_capture.v
 rtl/ool_adc_bridge.v
 rtl/ool_resampler_sine_low.v

@@ -32,6 +32,7 @@ module ool_capture (
   localparam integer LEVEL_W = POWER_W + 8;
   localparam integer BAND_W = POWER_W + 5;
   localparam integer CLIP_RUN = 32;
+  localparam integer HOT_CLIPS = 8;
   localparam integer RUN_W = 6;
   localparam integer COUNT_W = 16;
   localparam integer TARGET_W = 12;
@@ -54,26 +55,23 @@ module ool_capture (
   localparam [DIR_W-1:0] DIR_DOWN = 2'd2;
   localparam [DIR_W-1:0] DIR_LOST = 2'd3;
 
-  // Impulse-train learner
-  localparam integer INTERVAL_W = 20;
-  localparam integer BURST_W = 8;
-  localparam integer GAP = 64;
-  localparam integer GAP_W = 7;
-  localparam integer TOLERANCE = 32;
-  localparam integer OLDER = 3;
-  localparam integer PERIOD_MIN = 2048;
-  localparam integer MISS_LIMIT = 3;
-  localparam integer MISS_W = 2;
-  localparam [INTERVAL_W-1:0] INTERVAL_MAX = {INTERVAL_W{1'b1}};
-  localparam [INTERVAL_W-1:0] MARGIN = 2 * TOLERANCE[INTERVAL_W-1:0];
-  localparam signed [INTERVAL_W:0] ERROR_HIGH = TOLERANCE[INTERVAL_W:0];
-  localparam signed [INTERVAL_W:0] ERROR_LOW = -ERROR_HIGH;
-  localparam signed [INTERVAL_W+1:0] SPACING_HIGH = TOLERANCE[INTERVAL_W+1:0];
-  localparam signed [INTERVAL_W+1:0] SPACING_LOW = -SPACING_HIGH;
-  localparam [LEARN_W-1:0] TRIPLE_AGREE = 2;
+  // Tracking loop: one code per LOOP_SUM windows of a unit power error, a
+  // leak of one part in 2^LEAK_LOG2 per window, and each window's error
+  // clamped at 15 TARGET^2
+  localparam integer LOOP_SUM_LOG2 = 6;
+  localparam integer LEAK_LOG2 = 10;
+  localparam integer CLAMP_LOG2 = 4;
+  localparam integer ERROR_W = POWER_W + CLAMP_LOG2 + 1;
+  localparam integer LOOP_W = POWER_W + LOOP_SUM_LOG2 + 3;
 
   // Impulse and overload classification
+  localparam integer GAP = 64;
+  localparam integer GAP_W = 7;
   localparam integer HOLD = 8;
+  localparam integer DECIDE = 16;
+  localparam integer CLIP_MIN = 4;
+  localparam integer DECIDE_W = 5;
+  localparam integer DELAY = HOLD + DECIDE;
   localparam integer IMPULSE_MAX = 1024;
   localparam integer AGE_W = 11;
   localparam integer DENSE_BURSTS = 8;
@@ -148,7 +146,7 @@ module ool_capture (
     end
   end
 
-  // Detect impulses: clipping or power above MULT^2 times the reference
+  // Detect samples: clipping or power above MULT^2 times the reference
   reg [POWER_W-1:0] power_mean_reg;
   reg [POWER_W-1:0] reference_reg;
   reg reference_valid_reg;
@@ -158,35 +156,54 @@ module ool_capture (
   reg [GAIN_W-1:0] saved_gain_reg;
   reg restore_pending_reg;
   reg [LEVEL_W-1:0] impulse_level_reg;
-  reg learned_reg;
-  reg in_window_reg;
   reg overload_reg;
-
-  // Measure burst intervals
-  reg [INTERVAL_W-1:0] since_reg;
-  reg [INTERVAL_W-1:0] interval_reg;
-  reg [BURST_W-1:0] burst_length_reg;
   reg [GAP_W-1:0] quiet_reg;
-  reg [LEARN_W-1:0] agree_reg;
-  reg [MISS_W-1:0] miss_reg;
-  reg [INTERVAL_W-1:0] window_open_reg;
-  reg [INTERVAL_W-1:0] window_close_reg;
-  reg window_end_reg;
+  reg impulse_reg;
+  reg [DECIDE-1:0] clip_history_reg;
+  reg [DECIDE_W-1:0] recent_clips_reg;
 
-  // Flag a burst from its first detected sample to HOLD samples after its last
-  // one, so that the quieter samples inside a burst are blanked as well. An
-  // overloaded input is not blanked, because its clipped samples still carry
-  // the signal.
+  wire learned;
+  wire in_window;
+
   wire level_hit = ({8'd0, square_reg} > impulse_level_reg) && (impulse_level_reg != {LEVEL_W{1'b0}});
   wire detected = level_hit || clip_reg;
-  wire predicted = learned_reg && in_window_reg;
+  wire predicted = learned && in_window;
   wire burst_open = (quiet_reg != GAP[GAP_W-1:0]);
   wire hold = (quiet_reg < HOLD[GAP_W-1:0]);
-  wire flagged = predicted || (!overload_reg && (detected || hold));
-
   wire burst_start = detected && !burst_open && !overload_reg;
-  wire burst_accepted = burst_start && (!learned_reg || in_window_reg);
-  wire in_burst = detected && burst_open && !overload_reg;
+
+  // Call a burst an impulse once a sample exceeds the level or CLIP_MIN of
+  // the last DECIDE samples clipped. The wanted signal clips on one to three
+  // samples of a peak, and its full scale stays under the level while the
+  // power is near the target, so its own clipping is never blanked.
+  wire [DECIDE_W-1:0] recent_clips = recent_clips_reg + {{(DECIDE_W - 1) {1'b0}}, clip_reg} -
+      {{(DECIDE_W - 1) {1'b0}}, clip_history_reg[DECIDE-1]};
+  wire evidence = detected && !overload_reg &&
+      (level_hit || (recent_clips >= CLIP_MIN[DECIDE_W-1:0]));
+  wire impulse_open = impulse_reg && burst_open;
+  wire impulse_start = evidence && !impulse_open;
+  wire impulse_now = impulse_open || evidence;
+  wire impulse_sample = detected && impulse_now && !overload_reg;
+  wire in_burst = detected && impulse_open && !overload_reg;
+  wire flagged = predicted || (!overload_reg && impulse_now && (detected || hold));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_reg        <= GAP[GAP_W-1:0];
+      impulse_reg      <= 1'b0;
+      clip_history_reg <= {DECIDE{1'b0}};
+      recent_clips_reg <= {DECIDE_W{1'b0}};
+    end else begin
+      if (detected) begin
+        quiet_reg <= {GAP_W{1'b0}};
+      end else if (quiet_reg != GAP[GAP_W-1:0]) begin
+        quiet_reg <= quiet_reg + 1'b1;
+      end
+      impulse_reg      <= evidence || impulse_open;
+      clip_history_reg <= {clip_history_reg[DECIDE-2:0], clip_reg};
+      recent_clips_reg <= recent_clips;
+    end
+  end
 
   // Tell an overload from an impulse: a burst whose detections go on past
   // IMPULSE_MAX samples, or DENSE_BURSTS clipped bursts outside predicted
@@ -202,7 +219,8 @@ module ool_capture (
   reg [STARTS_W-1:0] starts_reg;
   reg [SPAN_W-1:0] history_sum_reg;
 
-  // Count a burst once, at its first clipped sample outside a predicted window
+  // Count a burst once, at its first clipped sample outside a predicted
+  // window, whether or not it is an impulse
   wire clipped_burst = clip_reg && !overload_reg && !predicted &&
       (burst_start || (burst_open && !burst_counted_reg));
   wire history_full = (starts_reg == DENSE_BURSTS[STARTS_W-1:0] - 1'b1);
@@ -215,146 +233,16 @@ module ool_capture (
   wire overload_enter = !overload_reg && (long_burst || dense_burst);
   wire overload_exit = overload_reg && !detected && (release_reg == {RELEASE_W{1'b1}});
 
-  wire since_valid = since_reg != INTERVAL_MAX;
-  wire signed [INTERVAL_W:0] interval_error = $signed(
-      {1'b0, since_reg}
-  ) - $signed(
-      {1'b0, interval_reg}
+  ool_capture_train u_train (
+      .clk           (clk),
+      .rst           (rst),
+      .learn         (learn),
+      .impulse_start (impulse_start),
+      .in_burst      (in_burst),
+      .overload_enter(overload_enter),
+      .learned       (learned),
+      .in_window     (in_window)
   );
-  wire interval_agrees = since_valid &&
-      (interval_error <= ERROR_HIGH) && (interval_error >= ERROR_LOW);
-
-  // Move a learned period a quarter of the way to each agreeing interval, so
-  // that the jitter of one burst does not shift every later window
-  wire [INTERVAL_W-1:0] interval_smoothed = interval_reg + {
-    interval_error[INTERVAL_W], interval_error[INTERVAL_W:2]
-  };
-
-  // Find three evenly spaced starts among the newest and the three before it,
-  // so that a train is found between the bursts of a second source. Periods
-  // under PERIOD_MIN are left alone, because the peaks of a periodic signal
-  // just over the rails clip that often.
-  function automatic evenly_spaced;
-    input [INTERVAL_W-1:0] near;
-    input [INTERVAL_W-1:0] far;
-    reg signed [INTERVAL_W+1:0] error;
-    begin
-      error = $signed({1'b0, near, 1'b0}) - $signed({2'b00, far});
-      evenly_spaced = (near >= PERIOD_MIN[INTERVAL_W-1:0]) && (far != INTERVAL_MAX) &&
-          (error <= SPACING_HIGH) && (error >= SPACING_LOW);
-    end
-  endfunction
-
-  reg [OLDER*INTERVAL_W-1:0] older_reg;
-  integer i;
-  reg [INTERVAL_W-1:0] train_age_reg;
-
-  wire [INTERVAL_W-1:0] age_1 = older_reg[0+:INTERVAL_W];
-  wire [INTERVAL_W-1:0] age_2 = older_reg[INTERVAL_W+:INTERVAL_W];
-  wire [INTERVAL_W-1:0] age_3 = older_reg[2*INTERVAL_W+:INTERVAL_W];
-  wire spaced_01 = evenly_spaced(since_reg, age_1);
-  wire spaced_02 = evenly_spaced(since_reg, age_2);
-  wire spaced_03 = evenly_spaced(since_reg, age_3);
-  wire spaced_12 = evenly_spaced(age_1, age_2);
-  wire spaced_13 = evenly_spaced(age_1, age_3);
-  wire spaced_23 = evenly_spaced(age_2, age_3);
-  wire triple_found = spaced_01 || spaced_02 || spaced_03 || spaced_12 || spaced_13 || spaced_23;
-  wire [INTERVAL_W-1:0] triple_period = (spaced_01 || spaced_02 || spaced_03) ? since_reg :
-      (spaced_12 || spaced_13) ? age_1 : age_2;
-
-  // Follow a candidate period from its own last start, and drop it once that
-  // start plus the period has passed without a burst
-  wire candidate = (agree_reg != {LEARN_W{1'b0}});
-  wire signed [INTERVAL_W:0] train_error = $signed(
-      {1'b0, train_age_reg}
-  ) - $signed(
-      {1'b0, interval_reg}
-  );
-  wire train_hit = candidate && (train_error <= ERROR_HIGH) && (train_error >= ERROR_LOW);
-  wire train_passed = candidate && (train_error > ERROR_HIGH);
-  wire [LEARN_W-1:0] agree_next = train_hit ? agree_reg + 1'b1 : TRIPLE_AGREE;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      since_reg        <= INTERVAL_MAX;
-      interval_reg     <= {INTERVAL_W{1'b0}};
-      burst_length_reg <= {BURST_W{1'b0}};
-      quiet_reg        <= GAP[GAP_W-1:0];
-      agree_reg        <= {LEARN_W{1'b0}};
-      miss_reg         <= {MISS_W{1'b0}};
-      learned_reg      <= 1'b0;
-      older_reg        <= {OLDER{INTERVAL_MAX}};
-      train_age_reg    <= INTERVAL_MAX;
-    end else begin
-      if (detected) begin
-        quiet_reg <= {GAP_W{1'b0}};
-      end else if (quiet_reg != GAP[GAP_W-1:0]) begin
-        quiet_reg <= quiet_reg + 1'b1;
-      end
-
-      if (since_valid) begin
-        since_reg <= since_reg + 1'b1;
-      end
-      if (train_age_reg != INTERVAL_MAX) begin
-        train_age_reg <= train_age_reg + 1'b1;
-      end
-      for (i = 0; i < OLDER; i = i + 1) begin
-        if (older_reg[i*INTERVAL_W+:INTERVAL_W] != INTERVAL_MAX) begin
-          older_reg[i*INTERVAL_W+:INTERVAL_W] <= older_reg[i*INTERVAL_W+:INTERVAL_W] + 1'b1;
-        end
-      end
-
-      // Track the length of the current burst
-      if (burst_accepted) begin
-        burst_length_reg <= {BURST_W{1'b0}};
-      end else if (in_burst && (since_reg < {{(INTERVAL_W - BURST_W) {1'b0}}, {BURST_W{1'b1}}})) begin
-        burst_length_reg <= since_reg[BURST_W-1:0];
-      end
-
-      if (learned_reg) begin
-        // Follow the train and forget it after a few missed bursts
-        if (burst_start && in_window_reg) begin
-          since_reg <= {INTERVAL_W{1'b0}};
-          miss_reg  <= {MISS_W{1'b0}};
-          if (interval_agrees) begin
-            interval_reg <= interval_smoothed;
-          end
-        end else if (window_end_reg) begin
-          since_reg <= since_reg - interval_reg + 1'b1;
-          if (miss_reg == MISS_LIMIT[MISS_W-1:0] - 1'b1) begin
-            learned_reg <= 1'b0;
-            agree_reg   <= {LEARN_W{1'b0}};
-            miss_reg    <= {MISS_W{1'b0}};
-            older_reg   <= {OLDER{INTERVAL_MAX}};
-          end else begin
-            miss_reg <= miss_reg + 1'b1;
-          end
-        end
-      end else if (overload_enter) begin
-        // Restart the count, because an overload is no burst of a train
-        since_reg <= INTERVAL_MAX;
-        agree_reg <= {LEARN_W{1'b0}};
-        older_reg <= {OLDER{INTERVAL_MAX}};
-      end else if (burst_start) begin
-        // Count agreeing intervals until the train is learned
-        since_reg <= {INTERVAL_W{1'b0}};
-        older_reg <= {older_reg[(OLDER-1)*INTERVAL_W-1:0], since_reg};
-        if (train_hit || ((!candidate || train_passed) && triple_found)) begin
-          interval_reg  <= train_hit ? train_age_reg : triple_period;
-          train_age_reg <= {INTERVAL_W{1'b0}};
-          agree_reg     <= agree_next;
-          if ((learn != {LEARN_W{1'b0}}) && (agree_next >= learn)) begin
-            learned_reg <= 1'b1;
-            miss_reg    <= {MISS_W{1'b0}};
-          end
-        end else if (train_passed) begin
-          agree_reg <= {LEARN_W{1'b0}};
-        end
-      end else if (train_passed) begin
-        agree_reg <= {LEARN_W{1'b0}};
-      end
-    end
-  end
 
   // Classify the burst as impulse or overload
   always @(posedge clk) begin
@@ -417,45 +305,32 @@ module ool_capture (
     end
   end
 
-  // Place the window around the next predicted burst
-  always @(posedge clk) begin
-    if (rst) begin
-      window_open_reg  <= {INTERVAL_W{1'b0}};
-      window_close_reg <= {INTERVAL_W{1'b0}};
-      in_window_reg    <= 1'b0;
-      window_end_reg   <= 1'b0;
-    end else begin
-      window_open_reg <= (interval_reg > MARGIN) ? interval_reg - MARGIN : {INTERVAL_W{1'b0}};
-      window_close_reg <= interval_reg + {{(INTERVAL_W - BURST_W) {1'b0}}, burst_length_reg} +
-          MARGIN;
-      in_window_reg <= (since_reg + 1'b1 >= window_open_reg) &&
-          (since_reg + 1'b1 <= window_close_reg);
-      window_end_reg <= learned_reg && (since_reg + 1'b1 == window_close_reg);
-    end
-  end
+  // Delay the stream by DELAY samples. An impulse found at its DECIDE-th
+  // sample then flags every sample of the DELAY before it, and each later
+  // detection the HOLD samples ahead of it, where a burst rises.
+  reg [DELAY*SAMPLE_W-1:0] delay_samples_reg;
+  reg [DELAY-1:0] delay_flags_reg;
 
-  // Delay the stream by HOLD samples, so that a detection also flags the HOLD
-  // samples ahead of it, where a burst rises before it is detected
-  reg [HOLD*SAMPLE_W-1:0] delay_samples_reg;
-  reg [HOLD-1:0] delay_flags_reg;
-
-  wire lead_flag = detected && !overload_reg;
-  wire delayed_flag = delay_flags_reg[HOLD-1] || lead_flag;
-  wire [SAMPLE_W-1:0] delayed_sample = delay_samples_reg[HOLD*SAMPLE_W-1-:SAMPLE_W];
+  wire [DELAY-1:0] lead_flags = impulse_start ? {DELAY{1'b1}} :
+      impulse_sample ? {{(DELAY - HOLD - 1) {1'b0}}, {(HOLD + 1) {1'b1}}} : {DELAY{1'b0}};
+  wire delayed_flag = delay_flags_reg[DELAY-1];
+  wire signed [SAMPLE_W-1:0] delayed_sample = delay_samples_reg[DELAY*SAMPLE_W-1-:SAMPLE_W];
 
   always @(posedge clk) begin
     if (rst) begin
-      delay_samples_reg <= {(HOLD * SAMPLE_W) {1'b0}};
-      delay_flags_reg   <= {HOLD{1'b0}};
+      delay_samples_reg <= {(DELAY * SAMPLE_W) {1'b0}};
+      delay_flags_reg   <= {DELAY{1'b0}};
     end else begin
-      delay_samples_reg <= {delay_samples_reg[(HOLD-1)*SAMPLE_W-1:0], sample_reg};
-      delay_flags_reg   <= lead_flag ? {HOLD{1'b1}} : {delay_flags_reg[HOLD-2:0], flagged};
+      delay_samples_reg <= {delay_samples_reg[(DELAY-1)*SAMPLE_W-1:0], sample_reg};
+      delay_flags_reg   <= {delay_flags_reg[DELAY-2:0], flagged} | lead_flags;
     end
   end
 
   // Zero and flag blanked samples
   reg [SAMPLE_W-1:0] out_sample_reg;
   reg out_blank_reg;
+  reg [POWER_W-1:0] window_square_reg;
+  reg window_flag_reg;
   reg [COUNT_W-1:0] impulse_count_reg;
   reg [COUNT_W-1:0] clip_count_reg;
 
@@ -463,12 +338,16 @@ module ool_capture (
     if (rst) begin
       out_sample_reg    <= {SAMPLE_W{1'b0}};
       out_blank_reg     <= 1'b0;
+      window_square_reg <= {POWER_W{1'b0}};
+      window_flag_reg   <= 1'b0;
       impulse_count_reg <= {COUNT_W{1'b0}};
       clip_count_reg    <= {COUNT_W{1'b0}};
     end else begin
-      out_blank_reg  <= delayed_flag && blank_enable;
-      out_sample_reg <= (delayed_flag && blank_enable) ? {SAMPLE_W{1'b0}} : delayed_sample;
-      if (burst_start) begin
+      out_blank_reg     <= delayed_flag && blank_enable;
+      out_sample_reg    <= (delayed_flag && blank_enable) ? {SAMPLE_W{1'b0}} : delayed_sample;
+      window_square_reg <= delayed_sample * delayed_sample;
+      window_flag_reg   <= delayed_flag;
+      if (impulse_start) begin
         impulse_count_reg <= impulse_count_reg + 1'b1;
       end
       if (clip_reg) begin
@@ -477,7 +356,8 @@ module ool_capture (
     end
   end
 
-  // Measure power over windows of unflagged samples
+  // Measure power over windows of unflagged samples, taken at the end of the
+  // delay so that an impulse's samples ahead of its decision stay out
   wire [POWER_W-1:0] reference = reference_valid_reg ? reference_reg : target_power_reg;
   reg [POWER_ACC_W-1:0] power_acc_reg;
   reg [WINDOW_LOG2-1:0] window_count_reg;
@@ -491,14 +371,32 @@ module ool_capture (
   wire previous_live = (power_mean_reg >= loss_power_reg);
 
   wire overload_clip = clip_reg && !predicted && overload_reg;
+  wire attack_hot = !tracking || ({3'b000, power_mean_reg} > {target_power_reg, 3'b000}) ||
+      (clip_run_reg >= HOT_CLIPS[RUN_W-1:0]);
 
   // Restore the code of the overload's start when the first window after it
-  // is more than 6 dB under the target. An overloaded input ends near the
-  // target after its attacks, while an impulse longer than IMPULSE_MAX ends
-  // far under it.
-  wire restore_far = (power_mean_reg < {2'b00, target_power_reg[POWER_W-1:2]});
+  // is under the target by more than half the depth of the attacks taken. An
+  // overloaded input ends near the target after its attacks, while an impulse
+  // longer than IMPULSE_MAX ends under it by their whole depth. A lost window
+  // restores as well, because the attacks may have taken the input under
+  // LOSS^2.
+  reg [POWER_W-1:0] restore_level_reg;
+
+  wire restore_far = (power_mean_reg < restore_level_reg);
   wire restore = enable && !attack_reg && restore_pending_reg && window_done_reg &&
       restore_far && (saved_gain_reg > gain_reg);
+
+  // Lower the level by 1 dB (0.797) for every attack of 2 dB
+  always @(posedge clk) begin
+    if (rst) begin
+      restore_level_reg <= {POWER_W{1'b0}};
+    end else if (overload_enter) begin
+      restore_level_reg <= target_power_reg;
+    end else if (enable && attack_reg) begin
+      restore_level_reg <= restore_level_reg - (restore_level_reg >> 3) -
+          (restore_level_reg >> 4) - (restore_level_reg >> 6);
+    end
+  end
 
   // Note whether the window clipped during an overload since the last attack
   always @(posedge clk) begin
@@ -524,7 +422,7 @@ module ool_capture (
       attack_reg          <= 1'b0;
     end else begin
       window_done_reg <= 1'b0;
-      if (!flagged) begin
+      if (!window_flag_reg) begin
         window_count_reg <= window_count_reg + 1'b1;
         if (window_count_reg == {WINDOW_LOG2{1'b1}}) begin
           power_mean_reg <= window_mean;
@@ -535,10 +433,10 @@ module ool_capture (
             reference_reg       <= (window_mean > power_mean_reg) ? window_mean : power_mean_reg;
             reference_valid_reg <= 1'b1;
           end
-          power_acc_reg   <= {{WINDOW_LOG2{1'b0}}, square_reg};
+          power_acc_reg   <= {{WINDOW_LOG2{1'b0}}, window_square_reg};
           window_done_reg <= 1'b1;
         end else begin
-          power_acc_reg <= power_acc_reg + {{WINDOW_LOG2{1'b0}}, square_reg};
+          power_acc_reg <= power_acc_reg + {{WINDOW_LOG2{1'b0}}, window_square_reg};
         end
       end
 
@@ -552,9 +450,12 @@ module ool_capture (
       impulse_level_reg <= reference * (multiple * multiple);
 
       // Attack at the end of every window that clipped during an overload, and
-      // on every CLIP_RUN + 1 clipped samples of an overload
-      attack_reg <= window_done_reg && window_clipped_reg;
-      if (!overload_reg) begin
+      // on every CLIP_RUN + 1 clipped samples of an overload within one
+      // window. While tracking a window must also be hot (mean over +9 dB or
+      // HOT_CLIPS clipped samples), because the peaks of a fading signal clip
+      // in dense groups without any overload of the input.
+      attack_reg <= window_done_reg && window_clipped_reg && attack_hot;
+      if (!overload_reg || window_done_reg) begin
         clip_run_reg <= {RUN_W{1'b0}};
       end else if (overload_clip) begin
         if (clip_run_reg == CLIP_RUN[RUN_W-1:0]) begin
@@ -589,6 +490,32 @@ module ool_capture (
       (mean_scaled > band_high_reg) ? DIR_DOWN :
       (mean_scaled < band_low_reg) ? DIR_UP : DIR_NONE;
 
+  // Sum the power error of every live window while tracking, and step by one
+  // code whenever the sum passes LOOP_SUM TARGET^2. Fades and peaks weigh
+  // alike, so the code settles where the mean power is TARGET^2. The leak
+  // leaves errors under LOOP_SUM / 2^LEAK_LOG2 (0.26 dB) alone, so a settled
+  // code does not cycle between two values.
+  reg signed [LOOP_W-1:0] loop_sum_reg;
+
+  wire [POWER_W+CLAMP_LOG2-1:0] target_power_high = {target_power_reg, {CLAMP_LOG2{1'b0}}};
+  wire [POWER_W+CLAMP_LOG2-1:0] mean_wide = {{CLAMP_LOG2{1'b0}}, power_mean_reg};
+  wire [POWER_W+CLAMP_LOG2-1:0] mean_clamped = (mean_wide > target_power_high) ?
+      target_power_high : mean_wide;
+  wire signed [ERROR_W-1:0] power_error = $signed(
+      {1'b0, mean_clamped}
+  ) - $signed(
+      {{(CLAMP_LOG2 + 1) {1'b0}}, target_power_reg}
+  );
+  wire signed [LOOP_W-1:0] loop_limit = $signed(
+      {{(LOOP_W - POWER_W - LOOP_SUM_LOG2) {1'b0}}, target_power_reg, {LOOP_SUM_LOG2{1'b0}}}
+  );
+  wire signed [LOOP_W-1:0] loop_ceiling = loop_limit <<< 1;
+  wire signed [LOOP_W-1:0] loop_error = $signed(
+      {{(LOOP_W - ERROR_W) {power_error[ERROR_W-1]}}, power_error}
+  );
+  wire signed [LOOP_W-1:0] loop_leak = loop_sum_reg >>> LEAK_LOG2;
+  wire signed [LOOP_W-1:0] loop_added = loop_sum_reg - loop_leak + loop_error;
+
   // Step only when two windows in a row agree, so a window that straddles a
   // loss or a return of the input never moves the code
   reg [PERIOD_W-1:0] hold_reg;
@@ -597,15 +524,39 @@ module ool_capture (
   reg [RISE_W-1:0] rise_wait_reg;
   reg down_vote_reg;
 
-  // Raise the code at most once in RISE_WINDOWS windows, so that a short fade
-  // does not drive it up by the depth of the fade
+  // Raise the code at most once in RISE_WINDOWS windows outside tracking, so
+  // that a short fade does not drive it up by the depth of the fade
   wire step_allowed = !tracking || (hold_reg == {PERIOD_W{1'b0}});
   wire rise_allowed = (rise_wait_reg == {RISE_W{1'b0}});
-  wire [GAIN_W-1:0] step = (!tracking && far) ? COARSE_STEP : FINE_STEP;
+  wire [GAIN_W-1:0] step = far ? COARSE_STEP : FINE_STEP;
   wire voted_down = down_vote_reg && !power_lost;
   wire step_down = voted_down || (direction == DIR_DOWN);
   wire agreed = voted_down || ((direction == last_direction_reg) &&
       ((direction == DIR_UP) || (direction == DIR_DOWN)));
+  wire window_step = enable && window_done_reg && step_allowed;
+  wire search_step = !tracking && window_step && agreed && (step_down || rise_allowed);
+
+  wire loop_live = tracking && enable && window_done_reg && !power_lost;
+  wire loop_down = loop_live && step_allowed && (loop_added >= loop_limit);
+  wire loop_up = loop_live && step_allowed && (loop_added <= -loop_limit);
+  wire track_down = tracking && window_step && (voted_down || loop_down);
+  wire track_up = tracking && window_step && !voted_down && loop_up;
+
+  // Hold the sum within twice the limit, so at most two steps are owed
+  wire signed [LOOP_W-1:0] loop_stepped = loop_down ? loop_added - loop_limit :
+      loop_up ? loop_added + loop_limit : loop_added;
+  wire signed [LOOP_W-1:0] loop_next = (loop_stepped > loop_ceiling) ? loop_ceiling :
+      (loop_stepped < -loop_ceiling) ? -loop_ceiling : loop_stepped;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loop_sum_reg <= {LOOP_W{1'b0}};
+    end else if (!tracking || (enable && (attack_reg || restore))) begin
+      loop_sum_reg <= {LOOP_W{1'b0}};
+    end else if (loop_live) begin
+      loop_sum_reg <= loop_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -651,8 +602,14 @@ module ool_capture (
         gain_reg           <= saved_gain_reg;
         hold_reg           <= period;
         last_direction_reg <= DIR_NONE;
-      end else if (enable && window_done_reg && agreed && step_allowed &&
-                   (step_down || rise_allowed)) begin
+      end else if (track_down) begin
+        gain_reg      <= (gain_reg > FINE_STEP) ? gain_reg - FINE_STEP : {GAIN_W{1'b0}};
+        down_vote_reg <= 1'b0;
+        hold_reg      <= period;
+      end else if (track_up) begin
+        gain_reg <= (gain_reg < GAIN_MAX - FINE_STEP) ? gain_reg + FINE_STEP : GAIN_MAX;
+        hold_reg <= period;
+      end else if (search_step) begin
         if (step_down) begin
           gain_reg      <= (gain_reg > step) ? gain_reg - step : {GAIN_W{1'b0}};
           down_vote_reg <= 1'b0;
@@ -670,7 +627,7 @@ module ool_capture (
   assign tuner_gain = gain_reg;
   assign status = {
     lost_reg,
-    learned_reg,
+    learned,
     impulse_count_reg,
     clip_count_reg,
     power_mean_reg[POWER_W-1-:COUNT_W],

@@ -13,8 +13,8 @@ module ool_capture_checker (
     input logic        restore,
     input logic        window_done_reg,
     input logic        power_lost,
-    input logic        learned_reg,
-    input logic        burst_start,
+    input logic        learned,
+    input logic        impulse_start,
     input logic [15:0] impulse_count_reg,
     input logic [15:0] clip_count_reg,
     input logic        overload_reg,
@@ -70,10 +70,10 @@ module ool_capture_checker (
   ))
   else $error("restore without a rise of the code");
 
-  // A train is learned only at a burst
-  a_learn_at_burst :
-  assert property (@(posedge clk) disable iff (rst) $rose(learned_reg) |-> $past(burst_start))
-  else $error("impulse train learned without a burst");
+  // A train is learned only at an impulse
+  a_learn_at_impulse :
+  assert property (@(posedge clk) disable iff (rst) $rose(learned) |-> $past(impulse_start))
+  else $error("impulse train learned without an impulse");
 
   // Counters move by at most one a sample
   a_impulse_count :
@@ -91,11 +91,11 @@ module ool_capture_checker (
   ) + 16'd1))
   else $error("clip counter jumped");
 
-  // An overload is not blanked outside predicted windows, eight samples of
+  // An overload is not blanked outside predicted windows, 24 samples of
   // delay later
   a_overload_unblanked :
   assert property (@(posedge clk) disable iff (rst) (overload_reg && !predicted) ##1 overload_reg
-      [* 8] |=> !m_blank)
+      [* 24] |=> !m_blank)
   else $error("overloaded sample blanked");
 
   // Attacks come only from overload clipping
@@ -108,23 +108,23 @@ module ool_capture_checker (
 endmodule
 
 bind ool_capture ool_capture_checker u_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .tracking         (tracking),
-    .enable           (enable),
-    .m_sample         (m_sample),
-    .m_blank          (m_blank),
-    .gain_reg         (gain_reg),
-    .hold_reg         (hold_reg),
-    .attack_reg       (attack_reg),
-    .restore          (restore),
-    .window_done_reg  (window_done_reg),
-    .power_lost       (power_lost),
-    .learned_reg      (learned_reg),
-    .burst_start      (burst_start),
-    .impulse_count_reg(impulse_count_reg),
-    .clip_count_reg   (clip_count_reg),
-    .overload_reg     (overload_reg),
-    .predicted        (predicted),
+    .clk               (clk),
+    .rst               (rst),
+    .tracking          (tracking),
+    .enable            (enable),
+    .m_sample          (m_sample),
+    .m_blank           (m_blank),
+    .gain_reg          (gain_reg),
+    .hold_reg          (hold_reg),
+    .attack_reg        (attack_reg),
+    .restore           (restore),
+    .window_done_reg   (window_done_reg),
+    .power_lost        (power_lost),
+    .learned           (learned),
+    .impulse_start     (impulse_start),
+    .impulse_count_reg (impulse_count_reg),
+    .clip_count_reg    (clip_count_reg),
+    .overload_reg      (overload_reg),
+    .predicted         (predicted),
     .window_clipped_reg(window_clipped_reg)
 );

@@ -12,7 +12,7 @@ module tb_capture;
   localparam int Learn = 3;
   localparam int Period = 2000;
   localparam int DcOffset = 60;
-  localparam int Latency = 12;
+  localparam int Latency = 28;
   localparam int BurstLength = 20;
   localparam int TrainInterval = 3000;
   localparam int ImpulseMax = 1024;
@@ -30,7 +30,19 @@ module tb_capture;
   localparam int FadeCycles = 4;
   localparam int FadeSpanLimit = 65536;
   localparam int FadeClipLimit = 64;
-  localparam longint MaxCycles = 3_000_000;
+  localparam int LoopSum = 64;
+  localparam int LoopLeak = 1024;
+  localparam real LoopClamp = 15.0;
+  localparam int WindowLength = 256;
+  localparam int FadeCodeBand = 3;
+  localparam real FadeClipRate = 2.2e-4;
+  localparam int RayleighPaths = 16;
+  localparam int RayleighStep = 16;
+  localparam real RayleighSeconds = 0.5;
+  localparam int RayleighBand = 20;
+  localparam real RayleighClipRate = 6.0e-4;
+  localparam real ClipFreeDb = 20.0 * $log10(2047.0 / (real'(Target) * 2.0 * $sqrt(2.0)));
+  localparam longint MaxCycles = 50_000_000;
 
   string test_name;
   int seed;
@@ -69,12 +81,19 @@ module tb_capture;
   real burst_level;
   real burst_rms;
   real floor_rms;
+  real wanted_rms;
   int noise_seed;
   bit fading;
   real fade_ratio;
+  bit rayleigh;
+  real rayleigh_gain;
+  real rayleigh_freq[RayleighPaths];
+  real rayleigh_phase[RayleighPaths];
   longint sample_index;
   int clips_seen;
   bit injected[$];
+  bit clipped[$];
+  int signal_clips_flagged;
 
   wire [7:0] status_gain = status[7:0];
   wire [15:0] status_clips = status[39:24];
@@ -126,6 +145,21 @@ module tb_capture;
     return $sqrt((re * re + im * im) / (1.0 + fade_ratio * fade_ratio));
   endfunction
 
+  // Flat Rayleigh fading from a sum of sinusoids with unit mean power
+  function automatic real rayleigh_envelope(longint n);
+    real t;
+    real re;
+    real im;
+    t  = real'(n) / AdcRate;
+    re = 0.0;
+    im = 0.0;
+    for (int k = 0; k < RayleighPaths; k++) begin
+      re += $cos(2.0 * 3.14159265 * rayleigh_freq[k] * t + rayleigh_phase[k]);
+      im += $sin(2.0 * 3.14159265 * rayleigh_freq[k] * t + rayleigh_phase[k]);
+    end
+    return $sqrt((re * re + im * im) / real'(RayleighPaths));
+  endfunction
+
   // Tuner and ADC: the gain settles to the code with a first-order transient
   always @(posedge clk) begin
     real wanted_db;
@@ -138,7 +172,12 @@ module tb_capture;
       gain_db   = gain_db + (wanted_db - gain_db) * (1.0 - $exp(-1.0 / (AdcRate * SettleTime)));
     end
     value = antenna(sample_index);
+    if (wanted_rms != 0.0) value = value + wanted_rms * real'($dist_normal(noise_seed, 0, 1000000)) / 1.0e6;
     if (fading) value = value * fade(sample_index);
+    if (rayleigh) begin
+      if (sample_index % RayleighStep == 0) rayleigh_gain = rayleigh_envelope(sample_index);
+      value = value * rayleigh_gain;
+    end
     if (floor_rms != 0.0) value = value + floor_rms * real'($dist_normal(noise_seed, 0, 1000000)) / 1.0e6;
     if (burst_rms != 0.0) value = value + burst_rms * real'($dist_normal(noise_seed, 0, 1000000)) / 1.0e6;
     value = value * $pow(10.0, gain_db / 20.0) + DcOffset;
@@ -151,12 +190,16 @@ module tb_capture;
     if (code == 2047 || code == -2048) clips_seen++;
     adc_data <= 12'(code);
     injected.push_back(burst_level != 0.0 || burst_rms != 0.0);
+    clipped.push_back(code == 2047 || code == -2048);
     sample_index++;
 
     // Check that every burst sample comes out blanked, in this process so that
     // the latency does not depend on the simulator's order of processes
     if (injected.size() > Latency) begin
-      if (injected.pop_front() && !m_blank) blank_misses++;
+      bit burst_sample;
+      burst_sample = injected.pop_front();
+      if (burst_sample && !m_blank) blank_misses++;
+      if (clipped.pop_front() && !burst_sample && m_blank) signal_clips_flagged++;
     end
   end
 
@@ -193,6 +236,48 @@ module tb_capture;
     power_sum = 0.0;
     mean_sum = 0.0;
     power_count = 0;
+  endtask
+
+  // Samples that the tracking loop takes to step a power error of error_db
+  // down to within high_db above or below the target. The sum of the errors
+  // leaks by 1/LoopLeak a window and steps at LoopSum, so an error e takes
+  // -LoopLeak ln(1 - LoopSum / (LoopLeak e)) windows a step, and one PERIOD
+  // at least. A quarter is added for window noise.
+  function automatic int loop_time(real error_db, real high_db);
+    real error;
+    real step_time;
+    real total;
+    total = 0.0;
+    while (error_db > high_db || error_db < -high_db) begin
+      error = $pow(10.0, error_db / 10.0) - 1.0;
+      if (error > LoopClamp) error = LoopClamp;
+      if (error < 0.0) error = -error;
+      if (error * real'(LoopLeak) <= real'(LoopSum)) break;
+      step_time = -real'(LoopLeak * WindowLength) * $ln(
+          1.0 - real'(LoopSum) / (real'(LoopLeak) * error));
+      if (step_time < real'(Period)) step_time = real'(Period);
+      total += step_time;
+      error_db += (error_db > 0.0) ? -0.25 : 0.25;
+    end
+    return int'(1.25 * total);
+  endfunction
+
+  // The same into the dead band, with the eight good measurements of
+  // converge() on top
+  function automatic int tracking_limit(real error_db);
+    real high_db;
+    high_db = 10.0 * $log10(real'(16 + Deadband) / 16.0);
+    return loop_time(error_db, high_db) + 8 * 1024;
+  endfunction
+
+  // Let the tracking loop finish from the edge of the dead band, so that it
+  // steps no more while the input holds
+  task automatic settle_loop();
+    int wait_time;
+    wait_time = loop_time(10.0 * $log10(real'(16 + Deadband) / 16.0), 0.0);
+    run(wait_time);
+    $display("[%0t] %s: loop settled at code %0d after %0d samples", $time, test_name, tuner_gain,
+             wait_time);
   endtask
 
   // Wait until the output power sits in the dead band for several windows
@@ -356,6 +441,141 @@ module tb_capture;
     if (bad != 0) fail("clipping after a fade was learned as an impulse train");
   endtask
 
+  // Settle on a noise-like signal, track, and replay four deep fades: the code
+  // stays in its band, the signal clips no more often than the headroom
+  // allows, and none of its own clipped samples is flagged
+  task automatic fading_noise_test();
+    longint cycle_length;
+    longint samples;
+    int clips;
+    int blanked;
+    int settled;
+    int code_low;
+    int code_high;
+    logic [15:0] impulses;
+    cycle_length = longint'(AdcRate / FadeRate);
+    fade_ratio = (1.0 - $pow(10.0, -FadeDepthDb / 20.0)) / (1.0 + $pow(10.0, -FadeDepthDb / 20.0));
+    cfg = make_cfg(1'b0);
+    antenna_rms = 0.0;
+    wanted_rms = real'(Target) / $pow(10.0, gain_db / 20.0);
+    converge("noise-like signal", 60000);
+    cfg = make_cfg(1'b1);
+    run(16);
+    settled = tuner_gain;
+    code_low = settled;
+    code_high = settled;
+    clips = 0;
+    blanked = 0;
+    samples = 0;
+    impulses = status_impulses;
+    signal_clips_flagged = 0;
+    overload_seen = 1'b0;
+    watch_tracking = 1'b1;
+    allow_attack = 1'b0;
+    fading = 1'b1;
+    sample_index = 0;
+    $display("[%0t] %s: noise-like signal, %0d fades of %.0f dB at %.0f Hz, tracking from code %0d",
+             $time, test_name, FadeCycles, FadeDepthDb, FadeRate, settled);
+    for (int k = 0; k < FadeCycles; k++) begin
+      for (longint i = 0; i < cycle_length; i++) begin
+        @(posedge clk);
+        samples++;
+        if (adc_data == 12'h7ff || adc_data == 12'h800) clips++;
+        if (m_blank) blanked++;
+        if (int'(tuner_gain) < code_low) code_low = tuner_gain;
+        if (int'(tuner_gain) > code_high) code_high = tuner_gain;
+      end
+      $display("[%0t] %s: fade %0d: code %0d to %0d, %0d clipped samples so far", $time, test_name,
+               k, code_low, code_high, clips);
+    end
+    fading = 1'b0;
+    watch_tracking = 1'b0;
+    $display("[%0t] %s: code %0d to %0d against %0d +/- %0d, clip rate %.2e (limit %.1e), %0d blanked, %0d signal clips flagged",
+             $time, test_name, code_low, code_high, settled, FadeCodeBand,
+             real'(clips) / real'(samples), FadeClipRate, blanked, signal_clips_flagged);
+    if (code_low < settled - FadeCodeBand || code_high > settled + FadeCodeBand)
+      fail($sformatf("code %0d to %0d in the fades, settled at %0d", code_low, code_high, settled));
+    if (real'(clips) / real'(samples) > FadeClipRate)
+      fail($sformatf("%0d clipped samples of %0d in the fades", clips, samples));
+    if (clips == 0) fail("the signal never clipped, so its clips were not checked");
+    if (signal_clips_flagged != 0)
+      fail($sformatf("%0d clipped samples of the signal flagged", signal_clips_flagged));
+    if (blanked != 0) fail($sformatf("%0d samples blanked without an impulse", blanked));
+    if (status_impulses != impulses)
+      fail($sformatf("%0d impulses counted in the fades", status_impulses - impulses));
+    if (overload_seen) fail("fades taken as an overload");
+    if (status_learned) fail("fades learned as an impulse train");
+    wanted_rms = 0.0;
+  endtask
+
+  // Track a noise-like signal through flat Rayleigh fading at 80 Hz: no
+  // attack, the code within RayleighBand of its start, the clip rate within
+  // twice the 3e-4 that a floating-point model of the loop gives, and no
+  // clipped sample of the signal flagged
+  task automatic rayleigh_test();
+    longint samples;
+    longint length;
+    int clips;
+    int blanked;
+    int settled;
+    int code_low;
+    int code_high;
+    logic [15:0] impulses;
+    for (int k = 0; k < RayleighPaths; k++) begin
+      rayleigh_freq[k]  = FadeRate * $cos(2.0 * 3.14159265 * real'($urandom_range(9999)) / 10000.0);
+      rayleigh_phase[k] = 2.0 * 3.14159265 * real'($urandom_range(9999)) / 10000.0;
+    end
+    cfg = make_cfg(1'b0);
+    antenna_rms = 0.0;
+    wanted_rms = real'(Target) / $pow(10.0, gain_db / 20.0);
+    converge("noise-like signal before Rayleigh fading", 60000);
+    cfg = make_cfg(1'b1);
+    run(16);
+    settled = tuner_gain;
+    code_low = settled;
+    code_high = settled;
+    clips = 0;
+    blanked = 0;
+    samples = 0;
+    impulses = status_impulses;
+    signal_clips_flagged = 0;
+    watch_tracking = 1'b1;
+    allow_attack = 1'b0;
+    sample_index = 0;
+    rayleigh_gain = rayleigh_envelope(0);
+    rayleigh = 1'b1;
+    length = longint'(RayleighSeconds * AdcRate);
+    $display("[%0t] %s: Rayleigh fading at %.0f Hz for %0d samples, tracking from code %0d", $time,
+             test_name, FadeRate, length, settled);
+    for (longint i = 0; i < length; i++) begin
+      @(posedge clk);
+      samples++;
+      if (adc_data == 12'h7ff || adc_data == 12'h800) clips++;
+      if (m_blank) blanked++;
+      if (int'(tuner_gain) < code_low) code_low = tuner_gain;
+      if (int'(tuner_gain) > code_high) code_high = tuner_gain;
+      if (i % 2_000_000 == 1_999_999)
+        $display("[%0t] %s: %0d samples, code %0d to %0d, %0d clipped", $time, test_name, i + 1,
+                 code_low, code_high, clips);
+    end
+    rayleigh = 1'b0;
+    watch_tracking = 1'b0;
+    $display("[%0t] %s: Rayleigh code %0d to %0d against %0d +/- %0d, clip rate %.2e (limit %.1e), %0d blanked, %0d signal clips flagged",
+             $time, test_name, code_low, code_high, settled, RayleighBand,
+             real'(clips) / real'(samples), RayleighClipRate, blanked, signal_clips_flagged);
+    if (code_low < settled - RayleighBand || code_high > settled + RayleighBand)
+      fail($sformatf("code %0d to %0d in Rayleigh fading, settled at %0d", code_low, code_high,
+                     settled));
+    if (real'(clips) / real'(samples) > RayleighClipRate)
+      fail($sformatf("%0d clipped samples of %0d in Rayleigh fading", clips, samples));
+    if (signal_clips_flagged != 0)
+      fail($sformatf("%0d clipped samples of the signal flagged in Rayleigh fading",
+                     signal_clips_flagged));
+    if (status_impulses != impulses)
+      fail($sformatf("%0d impulses counted in Rayleigh fading", status_impulses - impulses));
+    wanted_rms = 0.0;
+  endtask
+
   task automatic burst(real level);
     burst_level = level;
     run(BurstLength);
@@ -376,9 +596,12 @@ module tb_capture;
     burst_level = 0.0;
     burst_rms = 0.0;
     floor_rms = 0.0;
+    wanted_rms = 0.0;
     noise_seed = seed;
     fading = 1'b0;
     fade_ratio = 0.0;
+    rayleigh = 1'b0;
+    rayleigh_gain = 1.0;
     blank_misses = 0;
     changes = 0;
     watch_tracking = 1'b0;
@@ -389,6 +612,14 @@ module tb_capture;
     rst = 1'b1;
     run(8);
     rst <= 1'b0;
+
+    // Flat Rayleigh fading while tracking runs as a test of its own
+    if (test_name == "capture_rayleigh") begin
+      rayleigh_test();
+      if (errors == 0) $display("PASS %s", test_name);
+      else $error("FAIL %s: %0d errors", test_name, errors);
+      $finish;
+    end
 
     // Too low, then DC
     $display("[%0t] %s: input 25 dB below target", $time, test_name);
@@ -446,10 +677,41 @@ module tb_capture;
     watch_tracking = 1'b1;
     $display("[%0t] %s: tracking, input up by 2 dB", $time, test_name);
     antenna_rms = antenna_rms * 1.26;
-    converge("tracking step", 60000);
+    converge("tracking step", tracking_limit(10.0 * $log10(1.26 * 1.26 * real'(16 + Deadband) / 16.0)));
+    settle_loop();
     changes = 0;
     run(30000);
-    if (changes != 0) fail($sformatf("code moved %0d times inside the dead band", changes));
+    if (changes != 0) fail($sformatf("code moved %0d times after the loop settled", changes));
+
+    // A loss right after a trough leaves the reference at the trough, so the
+    // return is one long burst. It must turn into an overload, which stops
+    // the flags, and the reference must follow again.
+    begin
+      real level;
+      int late_blanked;
+      $display("[%0t] %s: tracking, loss after a trough at -26 dB", $time, test_name);
+      code = tuner_gain;
+      level = antenna_rms;
+      antenna_rms = level * $pow(10.0, -26.0 / 20.0);
+      run(1024);
+      antenna_rms = 0.0;
+      run(20000);
+      overload_seen = 1'b0;
+      blanked_count = 0;
+      changes = 0;
+      antenna_rms = level;
+      run(ImpulseMax + 1024);
+      late_blanked = blanked_count;
+      run(8192);
+      late_blanked = blanked_count - late_blanked;
+      $display("[%0t] %s: %0d samples blanked after the return, %0d of them late, overload %0d, code %0d to %0d",
+               $time, test_name, blanked_count, late_blanked, overload_seen, code, tuner_gain);
+      if (!overload_seen) fail("return after a trough not taken as an overload");
+      if (blanked_count > ImpulseMax + Latency + 16)
+        fail($sformatf("%0d samples blanked after the return from a trough", blanked_count));
+      if (late_blanked != 0) fail("samples still blanked long after the return from a trough");
+      if (tuner_gain != code) fail("return after a trough moved the gain code");
+    end
 
     // Long noise bursts: every sample blanked, reference and code unmoved
     long_burst(LongBurst);
@@ -683,10 +945,11 @@ module tb_capture;
              tuner_gain, attacks);
     if (tuner_gain > code - 16) fail($sformatf("overload moved the code only from %0d to %0d", code,
                                                tuner_gain));
-    converge("overload while tracking", 100000);
+    converge("overload while tracking", tracking_limit(ClipFreeDb));
     allow_attack = 1'b0;
     antenna_rms = antenna_rms / 4.0;
-    converge("back from the overload", 150000);
+    converge("back from the overload", tracking_limit(10.0 * $log10(
+             real'(16 - Deadband) / 16.0) - 20.0 * $log10(4.0)));
 
     // Fast attack while tracking
     watch_tracking = 1'b0;
@@ -694,7 +957,7 @@ module tb_capture;
     antenna_rms = antenna_rms * 6.0;
     run(ImpulseMax + 200);
     if (tuner_gain > code - 8) fail("no fast attack while tracking");
-    converge("attack while tracking", 200000);
+    converge("attack while tracking", tracking_limit(ClipFreeDb));
 
     // Reset in mid-traffic with the input at target for the reset code: no
     // detection but a burst, which must be blanked before the first window ends
@@ -719,6 +982,9 @@ module tb_capture;
 
     // Deep fades outside tracking
     fading_test();
+
+    // Deep fades of a noise-like signal while tracking
+    fading_noise_test();
 
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);
