@@ -8,8 +8,10 @@ Later changes to the architecture were reviewed the same way, each by a reviewer
 who had only the requirements and the changed plan: the clock-offset lags of the
 guard correlator (rows AR-n), the half-band and quarter clock detectors (rows
 CR-n), the first-path lead that acquisition gives the window loop (rows WL-n),
-the folded resampler (rows FR-n) and the capture's impulse and overload rules
-(rows IS-3 to IS-6). Rows IS-1, IS-2 and HT-1 were found by the tests.
+the folded resampler (rows FR-n), the capture's impulse and overload rules
+(rows IS-3 to IS-6) and the capture's AGC while tracking with its impulse rule
+(rows AG-1 to AG-6). Rows IS-1, IS-2, HT-1, AG-7 and AG-8 were found by the
+tests.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -261,4 +263,59 @@ HT-1     high     Found by a test, not by review. An APB table The setup read's 
                   into FIR tap 0 of set 0, which shares the
                   word, and MER in 8K guard 1/32 fell to -4.79
                   dB.
+AG-1     high     Flat Rayleigh fading at 80 Hz while          While TRACKING a window-end attack also      capture_rayleigh (no attack, clip
+                  TRACKING: peaks above +6 dB clip on about    needs a window mean above 8 TARGET^2 (+9 dB) rate and no flag pass, the band of
+                  4e-3 of the samples, eight clipped bursts    or 8 clipped samples in it, and the clip-    20 codes is missed by one, listed),
+                  fall within 4,096 samples, so an overload is count attack needs 33 clipped samples within capture, doppler_fading
+                  declared and each clipped window takes an    one window. Overload windows count in the
+                  attack of 8 codes (about 25 a second, code   loop's sum. The clip-rate and band claims
+                  range -30 to +20). The stated clip rate of   are restated for Rayleigh from a model of
+                  2.2e-4 holds only for the two-ray channel,   the rules (3e-4, -14 to +16 codes in 0.5 s).
+                  against a floor of 3.2e-4 on Rayleigh.       The step sum stays at 64, because 256 broke
+                                                               the return-from-null case of the capture
+                                                               test.
+AG-2     high     The reference is held at a fade trough (-26  No lock-up: the burst becomes an overload at capture (loss after a trough at -26
+                  dB, just above LOSS) when the antenna drops  1,024 samples, an overload flags nothing, so dB: 1,048 samples blanked, none
+                  out. On its return at the mean power every   windows end again and the reference follows  after, code unmoved)
+                  sample is a level hit, the burst never       within two windows. The overload ends 4,095
+                  closes and every sample is flagged, so no    samples later. About 1,050 samples are
+                  window ends and the reference never moves.   blanked once, which can leave the branch out
+                  The branch stays excluded.                   of one symbol (listed).
+AG-3     high     A spark that clips only one to three samples Not taken. Blanking every clipped sample     Not covered
+                  is no longer blanked. At the target power    would flag the wanted signal's own clipping,
+                  MULT times the RMS (2,160) lies above full   which this change is meant to stop. A lone
+                  scale, so a clip is never a level hit, and   clipped sample still counts as an impulse
+                  the spark puts -15 to -19 dB of a 2K         once the window power is 0.5 dB under the
+                  symbol's energy into the FFT with full CSI.  target (MULT = 6). Listed as a known issue.
+AG-4     medium   An impulse 30 dB over full scale and 2,000   The restore never waited for a live window,  capture (1,500-sample burst
+                  samples long takes 15 attacks, and the first and the text now says so. The restore        restored), the lost window by
+                  window after it is under LOSS^2, which the   threshold starts at TARGET^2 at the overload reasoning only
+                  loss hold could take as a reason to hold the and falls by 1 dB with every attack of 2 dB,
+                  code. A burst of 1,025 to 1,100 samples      so the code is restored when the input ends
+                  takes two attacks (-4 dB), stays above       under the target by more than half the depth
+                  TARGET^2/4, is not restored, and the loop    taken.
+                  needs 32 ms to win the 16 codes back.
+AG-5     medium   A burst with clips at 0, 20 and 40 and a     The claim is narrowed: the 23 samples before capture (trains, jitter, two
+                  dense run at 100 to 112 is decided at 112.   the decision are flagged, and earlier        sources)
+                  The early clips leave the 24-sample delay    samples of the burst are not. The learner
+                  unflagged and reach the FFT and the power    keeps the decision sample, because bursts of
+                  windows, and the learner takes 112 as the    one source decide at one offset, and one
+                  start where a stronger burst of the same     late start only misses one window (listed).
+                  train starts at 3.
+AG-6     medium   Only the 0.25 dB step was analysed. An       Analysis added to the unit text. An attack   Reasoning only
+                  attack (2 dB) gives an estimate error of up  now answers only a hot window (over +9 dB or
+                  to -14.2 dB on three symbols and -17.8 dB of 8 clips), which spoils those symbols itself,
+                  ICI, and a restore of 6 dB or more gives     and a restore only the end of a long
+                  -2.5 dB.                                     impulse. No compensation of the step in the
+                                                               data path.
+AG-7     medium   Found by the tests. With a plain sum the     The sum leaks by 1/1,024 a window, which     capture (steady code once the loop
+                  settled code cycled between two values at a  leaves errors under 0.26 dB alone.           has settled, code unmoved through
+                  rate set by the residual error, so the                                                    bursts and trains)
+                  impulse cases of the capture test saw steps
+                  that no impulse caused.
+AG-8     medium   Found by the tests. With each window's error The clamp is 15 TARGET^2 (+12 dB), so a hot  capture (return after tracking from
+                  clamped at 3 TARGET^2 the return from a 30   input steps at every PERIOD.                 the null)
+                  dB null at the tracking code clipped on 106
+                  samples over 83,512, beyond the 64 and
+                  65,536 allowed.
 ======== ======== ============================================ ============================================ ====================================

@@ -97,9 +97,16 @@ tuner_gain is a gain code per branch, larger codes meaning more gain. The block
 assumes 0.25 dB per code step. The code resets to 96. The AGC holds its code
 while the branch's input power is below the loss threshold, so a returning
 antenna comes back at its old gain. While the receiver is in TRACK or LOCKED the
-AGC keeps the code inside a dead band and moves at most one step per symbol
-period, except on clipping. Outside TRACK and LOCKED the code rises by at most
-four codes in 1,024 samples.
+AGC follows the branch's long-term mean power and moves at most one step per
+symbol period, except on clipping. Every power window at or above LOSS^2 then
+adds min(P, 16 TARGET^2) - TARGET^2 to a sum, P being the window mean, and the
+sum leaks by 1/1,024 of itself a window. The code steps down by one when the
+sum reaches 64 TARGET^2 and up by one at -64 TARGET^2, and the sum moves back
+by that amount. The sum is held within twice that, and it is cleared outside
+TRACK and LOCKED and on every attack and restore. Through two-path fading at
+80 Hz with nulls 30 dB deep the code stays within 3 codes of its settled
+value. Outside TRACK and LOCKED the code follows
+the dead band (DEADBAND) and rises by at most four codes in 1,024 samples.
 
 A sample is detected when it clips or when its power exceeds MULT^2 times the
 detector reference. The reference is the larger of the last two 256-sample
@@ -111,11 +118,17 @@ every sample is flagged leaves the reference unchanged. A burst starts at a
 detected sample that follows at least 64 undetected samples (also the first
 detected sample after adc_rst_n) and ends after 64 undetected samples.
 
-Clipping is an impulse or an overload. A burst whose detected samples all lie
-within 1,024 samples (50 us) of its start is an impulse: it is blanked whole,
-from 8 samples before its first detected sample to 8 samples after its last,
-and it never moves the code. A burst with a detected sample 1,024 or more
-samples after its start is an overload. The channel also keeps the positions of
+A burst becomes an impulse at its first sample whose power exceeds MULT^2
+times the reference, or at which 4 of the last 16 samples have clipped. Other
+bursts are the wanted signal's own clipping. They are not flagged or blanked,
+do not count as impulses and stay in the power windows, but their clipped
+samples count in CLIPS and the bursts count as clipped bursts below. An impulse
+whose detected samples all lie within 1,024 samples (50 us) of the burst's
+start is blanked whole, from 23 samples before the sample at which it became
+an impulse to 8 samples after its last detected sample, with the 8 samples
+before every detected sample in between, and it never moves the code. The
+samples leave the capture 24 samples late for this. A burst with a detected
+sample 1,024 or more samples after its start is an overload. The channel also keeps the positions of
 the last eight clipped bursts, each taken at the burst's first clipped sample
 outside a predicted burst window of a learned train. Bursts detected by power
 alone never count. When a clipped burst is less than 4,096 samples after the
@@ -123,14 +136,17 @@ seventh clipped burst before it, the input is an overload, such as the return
 of a fade at too high a gain. An overload is not blanked, is never learned as
 an impulse train, and ends after 4,095 samples without a detected sample. While
 it lasts the AGC steps its code down by eight at once at the end of every
-256-sample power window that clipped, and at every 33rd clipped sample, in any
-receiver state, whether or not the clipped samples were flagged. Clipped
-samples inside a predicted burst window never count. When an overload ends
-and the first power window after it is more than 6 dB under the target (mean
-below TARGET^2/4), the code returns at once to its value at the overload's
-start, if that is higher, and the detector reference starts again from
-TARGET^2. This undoes the attacks of an impulse longer than 1,024 samples,
-whose samples past the first 1,024 are not blanked. When the clipped burst is
+256-sample power window that clipped, and at the 33rd clipped sample within one
+window, whether or not the clipped samples were flagged. In TRACK and LOCKED
+the window-end step also needs the window mean above 8 TARGET^2 or at least 8
+clipped samples in the window. Clipped samples inside a predicted burst window
+never count. A restore level starts at TARGET^2 with the overload and falls by
+a factor of 0.797 (1 dB) at every attack. When an overload ends and the first
+power window after it is below the restore level, lost or not, the code returns
+at once to its value at the overload's start, if that is higher, and the
+detector reference starts again from TARGET^2. This undoes the attacks of an
+impulse longer than 1,024 samples, whose samples past the first 1,024 are not
+blanked. When the clipped burst is
 less than 16,384 samples after the seventh before it, but not an overload, it
 asks for one step down at the next step that the symbol period allows. An
 overload or a step-down request empties the list, so the next one needs eight
@@ -138,6 +154,10 @@ new clipped bursts, and so does adc_rst_n. An input 30 dB over the target takes
 its first attack step within 1,224 samples, and one 12 dB over loses at least
 16 codes within 4,096 samples. Samples flagged by the impulse detector are
 excluded from the AGC's power measurement.
+
+The settled code leaves 15.1 dB between the mean power and full scale at the
+reset TARGET. A fine step can take effect at any sample, at most once per
+symbol period, and the channel estimator takes it as a change of the channel.
 
 A periodic impulse train is learned (interrupt IMPULSE) when three of the last
 four burst starts are evenly spaced, within 32 samples and with a spacing of at

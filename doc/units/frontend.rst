@@ -11,21 +11,54 @@ Capture
 
 Each channel removes DC with a leaky integrator (time constant 1,024 samples),
 flags impulses, and runs the AGC. The DC estimate is frozen on clipped samples,
-so an impulse does not pull it.
+so an impulse does not pull it. The channel's logic is split between
+rtl/ool_capture.v and the impulse-train learner, rtl/ool_capture_train.v.
 
-A sample is detected as an impulse when it clips or when its power exceeds
-MULT^2 times the reference. The reference is the larger of the last two
-256-sample window means, taken only when both are at or above LOSS^2, so that a
-window straddling a loss or a return of the input never lowers it. It starts at
-TARGET^2 after reset. A burst starts at a detected sample that follows at least
-64 undetected ones, and it stays open until 64 undetected samples have passed,
-so a group of short bursts 3 us apart is one burst. Every detected sample and the 8 samples
-on either side of it are flagged, so the rising edge of a burst and the quieter
-samples between the clipped ones of a long burst are flagged with them. The
-output is delayed by 8 samples for this. Every sample inside a predicted burst window is
-flagged as well once a train is learned. Flagged samples are zeroed and marked
-by m_blank when BLANK_EN is set, and they are left out of the AGC power window
-whether or not BLANK_EN is set, so a burst cannot raise its own threshold.
+A sample is detected when it clips or when its power exceeds MULT^2 times the
+reference. The reference is the larger of the last two 256-sample window
+means, taken only when both are at or above LOSS^2, so that a window
+straddling a loss or a return of the input never lowers it. It starts at
+TARGET^2 after reset. A burst starts at a detected sample that follows at
+least 64 undetected ones, and it stays open until 64 undetected samples have
+passed, so a group of short bursts 3 us apart is one burst.
+
+Impulses
+~~~~~~~~
+
+A burst becomes an impulse at the first sample at which either of these holds:
+
+- the sample's power exceeds MULT^2 times the reference, clipped or not;
+- at least 4 of the last 16 samples, this one included, clipped.
+
+The wanted signal clips on one to three samples at an OFDM peak, a few samples
+apart because the IF carrier swings through both rails. While its power is near
+the target, full scale (2,047) is under MULT times its RMS (2,160 at the reset
+values), so its own clipping is never an impulse. A burst that is not an
+impulse is neither flagged nor blanked, is not counted in IMPULSES and is not
+seen by the learner, and its samples stay in the power windows. Its clipped
+samples still count in CLIPS, and the burst still counts as a clipped burst in
+the overload rules below. A burst can become an impulse at any of its samples
+while it is open.
+
+The output is delayed by 24 samples. When a burst becomes an impulse, that
+sample and the 23 before it are flagged, which covers 8 samples ahead of the
+first clipped sample of the deciding 16. From then on until the burst closes,
+every detected sample is flagged with the 8 samples on either side of it, so
+the quieter samples between the clipped ones of a long burst are flagged with
+them. Every sample inside a predicted burst window is flagged as well once a
+train is learned. Flagged samples are zeroed and marked by m_blank when
+BLANK_EN is set. The power windows take their samples at the end of the delay
+with their final flags, so flagged samples are left out whether or not BLANK_EN
+is set, and an impulse cannot raise its own threshold with the samples just
+before its decision. Samples of the burst more than 23 before the decision
+(isolated clips that came first) are neither flagged nor left out.
+
+A clipping cluster of the wanted signal with 4 clipped samples in 16 needs the
+gain several dB too high. It is taken as an impulse and blanked until the
+overload rule below stops the blanking. A spark that clips only one to three
+samples while the power is at the target is not an impulse either, because the
+clip hides how far it went. It is caught only once the window power is 0.5 dB
+or more under the target (MULT = 6).
 
 Overload
 ~~~~~~~~
@@ -39,58 +72,150 @@ declares an overload in two cases:
   burst before it.
 
 A clipped burst is taken at its first clipped sample outside a predicted
-window, and bursts detected by power alone never count. The channel keeps the
-six spacings between the last seven clipped bursts and their sum, so the test
-is exact at any sample, with no counter phase.
+window, whether or not it is an impulse, and bursts detected by power alone
+never count. The channel keeps the six spacings between the last seven clipped
+bursts and their sum, so the test is exact at any sample, with no counter
+phase.
 
 The overload ends after 4,095 samples in a row without a detected sample. While
-it lasts, detected samples are not flagged and no burst starts, because a
+it lasts, detected samples are not flagged and no impulse starts, because a
 clipped sample of an overloaded input still carries most of the signal. Only
 predicted windows of a learned train are still flagged. An overload also clears
 the learner's count of agreeing intervals, so clipping is never learned as a
-train. A burst of up to 1,024 samples (a 20 us impulse is 407) is blanked whole
-and leaves the gain code alone. The price is the first attack on a strong
+train. An impulse of up to 1,024 samples (a 20 us impulse is 407) is blanked
+whole and leaves the gain code alone. The price is the first attack on a strong
 overload, which comes a little over 1,024 samples after the clipping starts.
 
 AGC
 ~~~
 
-The AGC compares each window mean with TARGET^2 scaled by (16 +/- DEADBAND)/16.
-It steps only when two windows in a row ask for the same direction, so a window
-that straddles a loss or a return of the input never moves the code. Outside
-TRACKING the step is four codes while the mean is more than a factor of two
-from the target, and one code otherwise. The code rises at most once in four
-windows, so outside TRACKING it climbs by at most four codes (1 dB) in 1,024
-samples, and a short fade does not drive it up by the whole depth of the fade.
-While
-TRACKING the step is one code and the code then holds for PERIOD ADC cycles. The
-code holds while the window mean is below LOSS^2, which sets CAPSTAT_LOSS.
+Outside TRACKING the AGC compares each window mean with TARGET^2 scaled by
+(16 +/- DEADBAND)/16. It steps only when two windows in a row ask for the same
+direction, so a window that straddles a loss or a return of the input never
+moves the code. The step is four codes while the mean is more than a factor of
+two from the target, and one code otherwise. The code rises at most once in
+four windows, so it climbs by at most four codes (1 dB) in 1,024 samples, and
+a short fade does not drive it up by the whole depth of the fade.
 
-In a Rayleigh fade the window mean is more often below the dead band than above
-it, so the code creeps up while TRACKING until the peaks clip. Sparse clipping
-therefore asks for a step down: when a clipped burst comes less than 16,384
-samples after the seventh clipped burst before it, and is not an overload, the
-next step that the hold allows goes down by one step whatever the window means,
-unless the input is lost. An attack or a step down clears the request. An
-overload or a request empties the list of clipped bursts, so the next needs
-eight new ones.
+While TRACKING, the AGC follows the long-term mean power instead. Every live
+window adds its power error e = min(P, 16 TARGET^2) - TARGET^2 to a sum S,
+where P is the window mean, and S leaks by S/1,024 a window. When S reaches
+64 TARGET^2 the code steps down by one and S drops by 64 TARGET^2, and
+likewise upwards at -64 TARGET^2. S is held within twice that, so at most two
+steps are owed, and it is cleared outside TRACKING and on every attack and
+restore. Windows below LOSS^2 leave S alone. DEADBAND is not used while
+TRACKING.
 
-The attack steps the code down by eight at once, in any state, during an
-overload: at the end of every window that held a clipped sample since the last
-attack, and at every 33rd clipped sample. Clipped samples inside a predicted
-burst window do not count. These are the only steps of more than one code while
-TRACKING. A strong overload therefore takes its first attack a little over
-1,024 samples after the clipping starts and then about one every 35 samples,
-while sparse clipping at the peaks of a returning fade takes one attack per
-window once eight clipped bursts have come within 4,096 samples.
+=================== ========================= ==================================
+Constant            Value                     Effect
+=================== ========================= ==================================
+Step sum            64 TARGET^2               One code per 64 windows of a unit
+                                              power error
+Leak                1/1,024 a window          Errors under 64/1,024 of the
+                                              target (0.26 dB) are left alone,
+                                              so a settled code stays put
+Error clamp         15 TARGET^2 (+12 dB)      Bounds one window's weight
+Hold                PERIOD after every step   At most one fine step a symbol
+=================== ========================= ==================================
 
-The code at the start of each overload is kept. When the overload ends and the
-first window after it is below TARGET^2/4, the code returns to the kept value
-if that is higher, in any state, and the detector reference restarts from
-TARGET^2. An overloaded input ends near the target after its attacks, so only
-an impulse longer than 1,024 samples, which the attacks took far under the
-target, is restored. Its samples past the first 1,024 are neither blanked nor
-flagged.
+The mean of e is zero exactly when the mean power is TARGET^2, so a fade and a
+peak of the same power difference weigh alike. One code changes the power by
+5.9 %, so for small errors the loop is first order with a time constant of
+about 1,100 windows (14 ms), longer than one cycle of an 80 Hz fade (12.5 ms).
+Through two-path fading at 80 Hz with nulls 30 dB deep the sum swings by about
+158 TARGET^2 either way, and the code stays within 3 codes (0.75 dB) of its
+settled value. The price is a slow response to a lasting change of the input
+while TRACKING: a drop of 12 dB is followed to within 1.25 dB in about 4,500
+windows (1.15 million samples, 56 ms), against 48 symbols at one step a symbol
+in 8K. A rise of more than 9 dB is caught sooner by the attack.
+
+On flat Rayleigh fading the loop also follows the part of the power that
+changes more slowly than its time constant. A floating-point model of these
+rules gives a code range of -14 to +16 codes over 0.5 s at 80 Hz. A step sum of
+256 narrows that to -10 to +6 but follows a lasting change four times slower,
+and the return from a null at the tracking code then clips on 97 samples over
+93,201, beyond the capture test's limits.
+
+The code holds while the window mean is below LOSS^2, which sets
+CAPSTAT_LOSS, in any state, so a returning antenna comes back at its old gain.
+
+Sparse clipping asks for a step down: when a clipped burst comes less than
+16,384 samples after the seventh clipped burst before it, and is not an
+overload, the next step that the hold allows goes down by one step whatever
+the window means, unless the input is lost. An attack or a step down clears
+the request. An overload or a request empties the list of clipped bursts, so
+the next needs eight new ones. The request does not touch S, so the loop moves
+the code back up if the mean power allows it.
+
+The attack steps the code down by eight at once during an overload: at the end
+of every window that held a clipped sample since the last attack, and at the
+33rd clipped sample within one window. Clipped samples inside a predicted burst
+window do not count. While TRACKING the window-end attack also needs a hot
+window, with a mean above 8 TARGET^2 (+9 dB) or at least 8 clipped samples,
+because the peaks of a fading signal at the right gain clip in groups that meet
+the overload rule without any overload of the input. These are the only steps
+of more than one code while TRACKING. A strong overload therefore takes its
+first attack a little over 1,024 samples after the clipping starts and then
+about one every 35 samples, while sparse clipping at the peaks of a returning
+fade outside TRACKING takes one attack per window once eight clipped bursts
+have come within 4,096 samples.
+
+The code at the start of each overload is kept, with a restore level that
+starts at TARGET^2 and falls by 1 dB (a factor of 0.797) at every attack. When
+the overload ends and the first window after it is below the restore level, the
+code returns to the kept value if that is higher, in any state and also when
+the window is below LOSS^2, and the detector reference restarts from TARGET^2.
+An overloaded input ends near the target after its attacks, while an impulse
+longer than 1,024 samples ends under it by the whole depth of the attacks, more
+than twice the half that the level allows. Its samples past the first 1,024 are
+neither blanked nor flagged.
+
+A loss that follows a trough leaves the detector reference at the trough, so a
+return at the old power is one long burst. It becomes an overload after 1,024
+samples, the flags stop, the reference follows within two windows, and the
+overload ends 4,095 samples later. About 1,050 samples are blanked once (1,048
+in the capture test), which can leave the branch out of one symbol.
+
+Headroom
+~~~~~~~~
+
+The settled code puts the mean power at TARGET^2, which leaves 15.1 dB between
+the RMS and full scale at TARGET = 360. An OFDM signal is close to Gaussian, so
+on a static channel a sample clips with a probability of about 1e-8. On the
+two-path fading channel the branch power rises 3 dB over its mean at the fade
+peaks, and with the code at the top of its band the headroom there is 11.4 dB
+(3.7 times the RMS). A sample then clips with a probability of 2.2e-4, and the
+clipped energy is more than 50 dB below the signal. A Rayleigh branch exceeds
+its mean by 6 dB for 1.8 % of the time, with 9.1 dB of headroom, 4e-3 clips a
+sample and clipping noise about 32 dB down. Averaged over a Rayleigh channel at
+this headroom no loop slower than the fading clips less than about 3e-4 of the
+samples, and the model of the rules gives 3e-4. Both are far below the noise of
+a fading channel (the reference model gives 14.1 dB MER in doppler_fading), and
+none of this clipping is blanked or attacked.
+
+Gain steps and the channel estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fine step is decided at the end of a window, so it can fall anywhere in a
+symbol, and the tuner settles in about 2 us. The capture does not see the
+symbol timing, and the channel estimator is not told of a step. Its time
+interpolation takes the 0.25 dB step (2.9 % in amplitude) as a change of the
+channel. With linear interpolation the estimate of each carrier is then wrong
+by up to 2.9 % (-30.7 dB) on the data symbols between the pilot nodes on either
+side of the step, at most three symbols a column. Four-pilot interpolation
+spreads it over up to seven symbols either side, with small weights on the
+outer nodes. The symbol whose FFT window holds the step sees it as
+intercarrier interference of at most -36.8 dB, and the noise estimate rises
+for the passes whose time residual spans the step. No change in the estimator
+is needed, because these errors lie far below the MER of a fading channel and a
+static channel gives the loop no reason to step once it has settled.
+
+The attack and the restore are not hidden from the estimator either. An attack
+of 2 dB gives estimate errors up to -14.2 dB on three symbols a column and
+intercarrier interference of -17.8 dB in its own symbol, and a restore of 6 dB
+or more spoils those symbols. The attack answers an input more than 9 dB too
+strong, which spoils them by clipping anyway, and the restore ends an impulse
+of over 50 us.
 
 Impulse trains
 ~~~~~~~~~~~~~~
@@ -360,8 +485,10 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     with a 3 LSB noise floor during the loss), with no
                     detection on the return and a clipping burst right
                     after it blanked, one step
-                    per PERIOD and a steady code in the dead band while
-                    TRACKING, noise bursts of 407, 600 and 1,018 samples at
+                    per PERIOD while TRACKING and a steady code once the loop
+                    has settled, a loss right after a trough at -26 dB (an
+                    overload, no flag 2,048 samples after the return, code
+                    unmoved), noise bursts of 407, 600 and 1,018 samples at
                     30 times the RMS
                     (every sample blanked, one impulse, window mean within
                     1 dB, code unmoved, no overload), a 1,500-sample
@@ -387,9 +514,15 @@ capture             DC removal, AGC convergence from 25 dB low and 30 dB high
                     TRACKING (at least 16 codes down within 4,096 samples,
                     settled within 100,000, fine steps one per PERIOD), fast
                     attack, a reset in mid-traffic followed by a clipping
-                    burst (blanked, one impulse, no overload, code 96), and
+                    burst (blanked, one impulse, no overload, code 96),
                     four 30 dB fades at 80 Hz with TRACKING set
-                    at the first null (see below)
+                    at the first null, and four more of a noise-like signal
+                    while TRACKING (see below)
+capture_rayleigh    0.5 s of flat Rayleigh fading at 80 Hz (16 sinusoids) on a
+                    noise-like signal while TRACKING: no attack, the code
+                    within 20 codes of its start, at most 6e-4 of the samples
+                    clipped (twice the model of the rules), no flag. A known
+                    failure
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build
@@ -404,15 +537,43 @@ resampler_burst     As resampler_10m, with the bridge stalling until its FIFO
 =================== ==========================================================
 
 The capture test shortens the impulse train to a 20-sample burst every 3,000
-samples, so it runs in a few seconds. Its fading envelope is a two-ray sum with
-nulls 30 dB below the peak every 12.5 ms. The AGC follows the first fade down
-outside TRACKING, and TRACKING is set at the null, so the return clips. After
-each null the test requires the clipping to span at most 65,536 samples from its
-first to its last clipped sample, to hold at most 64 clipped samples, and never
-to be learned as a train. Measured with make test TEST=capture: the first return
-clips on 31 samples over 42,585 samples (401 samples blanked before the overload
-is declared), the code falls from 228 to 132, and the three later fades, which
-TRACKING follows one code per PERIOD, do not clip. Its bound checker asserts that blanked
+samples, so it runs in a few seconds. The limits of its convergence steps while
+TRACKING are worked out from the loop's constants: an error e takes
+-1,024 ln(1 - 64 / (1,024 e)) windows a step, or one PERIOD if that is longer,
+and a quarter is added. Before the impulse cases the test lets the loop finish
+from the edge of the dead band, so that a code change there can only come from
+an impulse.
+
+The fading envelope is a two-ray sum with nulls 30 dB below the peak every
+12.5 ms. In the first fading case the AGC follows the first fade down outside
+TRACKING, and TRACKING is set at the null, so the return clips. After each null
+the test requires the clipping to span at most 65,536 samples from its first to
+its last clipped sample, to hold at most 64 clipped samples, and never to be
+learned as a train. In the second the input is Gaussian noise at the target,
+TRACKING is set once the code has settled, and four fades follow. The code must
+stay within 3 codes of its settled value, the ADC may clip on at most 2.2e-4 of
+the samples (the rate at the fade peak with the code at the top of its band),
+at least one sample must clip, and no sample may be flagged. Measured with make
+test TEST=capture,capture_rayleigh:
+
+=============================== ==============================================
+Case                            Result
+=============================== ==============================================
+Return after tracking from the  58 clipped samples over 35,938 samples, none
+null                            blanked, code from 227 down to 132. The three
+                                later fades do not clip
+Noise-like fades while TRACKING Code 139 to 143 against 140, 11 clipped
+                                samples in 1,018,424 (1.1e-5), none flagged
+Input 2 dB up while TRACKING    Dead band reached after 310,272 samples
+Input 12 dB down while TRACKING Dead band reached after 1,146,880 samples
+Loss after a trough             1,048 samples blanked after the return, none
+                                later, code unmoved
+capture_rayleigh                Code 75 to 111 against 96 (one code past the
+                                band), 4.9e-5 of the samples clipped, none
+                                flagged, no attack
+=============================== ==============================================
+
+Its bound checker asserts that blanked
 samples are zero, that the code moves only on an attack or a live window, that
 a tracking step is one code and respects the hold, that the counters move by
 at most one a sample, that an overload is not blanked outside predicted
