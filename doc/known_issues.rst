@@ -11,18 +11,29 @@ Failing tests and missed targets
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on the quarter clock
-                           detector, but the first five symbols after lock read 4.2 to -7.8 dB
-                           against the model's 14.1 dB, two of them with IMPULSE on every cell, and
-                           two of eight Doppler readings fall outside their limits. While TRACKING
-                           the AGC code creeps up in the fades (81 to 92 against 65 after start-up),
-                           so fade peaks clip, and each isolated clipped sample is blanked as an
-                           impulse with 8 samples on either side.
+doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and chooses four-pilot
+                           interpolation on all eight measured symbols, four-pilot gains 1.45 dB
+                           against the model's 2.39 dB (1 dB allowed), and no cell carries IMPULSE.
+                           Three of eight Doppler readings fall outside their limits (D 161, 190 and
+                           230 against truths of 54.5, 71.7 and 155.8, each +/-72.3), and the own
+                           choice reads 9.99 dB MER against the model's 14.06 dB (make test
+                           TEST=doppler_fading). A version without the tracking attack gate missed
+                           two (137 and 187). Gain steps do not explain them, because a one-code step
+                           between the two nodes adds 0.2 to D. The truth weighs each branch by its
+                           true channel power and adds AWGN only, while the receiver weighs the
+                           branches by their AGC gains, and the acquisition loop follows the fades
+                           (branch 0 rose from 66 to 92 before TRACKING). Whether that is the cause
+                           was not checked.
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
                            The first path is found while the echo is at most about 5 dB stronger at
                            0.9 G and 4.4 dB at 0.5 G (review row WL-2).
+capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
+                           to 111 against 96, one code past its band of 20 codes, which comes from a
+                           floating-point model of the loop's rules (-14 to +16). No attack, clip rate
+                           4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
+                           of 256 gave 83 to 102 but broke the return-from-null case of capture.
 360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
                            negative slack 99 ps), while the tool's own layout estimate meets the
                            clock with 177 ps to spare. 422,393 cells. This is the best of ten
@@ -120,11 +131,36 @@ Impulse trains             The train tolerance (32 samples) and window margin (6
                            register fields. Trains spaced under 2,048 samples (100 us) are never
                            learned, and a train is found only while three of its starts are among the
                            last four bursts.
-AGC in fades               While TRACKING the code creeps up in Rayleigh fades, because the window
-                           mean sits below the dead band more often than above, and the
-                           sparse-clipping step-down moves one code per period. Isolated clips, fewer
-                           than eight bursts in 4,096 samples, are blanked as impulses, so a branch
-                           can pass BLANK_LIMIT (doppler_fading).
+AGC in fades               While TRACKING the code follows the power averaged over about 14 ms.
+                           Through two-ray fading at 80 Hz it stays within 3 codes (capture), but on
+                           flat Rayleigh fading it follows the slower part of the power: 75 to 111
+                           against 96 in 0.5 s (capture_rayleigh). Outside TRACKING the dead-band
+                           loop still follows a fade down by up to 1 dB in 1,024 samples, so the code
+                           can enter TRACKING several dB hot (66 to 92 during acquisition in
+                           doppler_fading), and the tracking loop then removes it at one code a
+                           symbol at most (review rows AG-1, AG-7).
+Slow tracking response     A lasting drop of 12 dB while TRACKING takes 1,146,880 samples (56 ms) to
+                           reach the dead band (capture), and a rise under 9 dB is only stepped down
+                           one code a symbol at most.
+Sparks                     A spark that clips one to three samples while the power is at the target
+                           is not blanked, because the clip hides its amplitude and the wanted signal
+                           clips the same way. It puts up to -15 dB of a 2K symbol's energy into the
+                           FFT with full CSI (review row AG-3).
+Signal clipping clusters   Four clipped samples of the wanted signal within 16 are taken as an
+                           impulse and blanked, until the clipped-burst count declares an overload.
+Return after a trough      A loss right after a trough leaves the detector reference at the trough,
+                           and the return is blanked for about 1,050 samples until it becomes an
+                           overload (1,048 in capture), which can leave the branch out of one symbol
+                           (review row AG-2).
+Impulse start              The learner takes the sample at which a burst becomes an impulse as its
+                           start. A burst whose first clips are sparse decides later than a dense
+                           burst of the same train, and isolated clips more than 23 samples ahead of
+                           the decision are neither blanked nor kept out of the power windows (review
+                           row AG-5).
+Gain steps                 A tracking step, an attack or a restore can fall anywhere in a symbol and
+                           is not passed to the channel estimator, which takes it as a channel change
+                           (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
+                           review row AG-6).
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
                            GO or COMMIT. An immediate COMMIT during an integer search can mix old and
                            new continual-pilot entries for that long, and a read that meets a copy

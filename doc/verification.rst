@@ -435,8 +435,11 @@ Unit tests also cover the following: the guard correlator's five 8K lags at
 truth for every guard's set, static and at 20 Hz (chan_est_g32, chan_est_g16,
 chan_est_g4, the faded variants and chan_est_g4_snr2), readmission from passing
 nodes (chan_est, supervisor), the AGC overload attacks, a 20 us noise burst
-blanked whole with the reference unmoved, a loss over a noise floor, sparse
-clipping while tracking and four 30 dB fades at 80 Hz (capture), the drain pass
+blanked whole with the reference unmoved, a loss over a noise floor, a loss
+right after a trough, sparse clipping while tracking, four 30 dB fades at 80 Hz
+from a null and four more of a noise-like signal with the code's band, the clip
+rate and no flag on the signal's own clipping (capture), flat Rayleigh fading
+at 80 Hz while tracking (capture_rayleigh), the drain pass
 timeout and a lock held by the cascade alone (supervisor), the 2K clock loop on
 a fading two-path channel, the restart input, the first 8K quarter
 measurements at +/-200 ppm and at 210 ppm with one quarter turned, and no
