@@ -212,5 +212,6 @@ Reference model            The model does not model the AGC, DC removal, TPS dem
                            forward sums. It finds a mode switch through the loss rule, not the
                            background mode monitor. It measures the 8K drift from the halves, applies
                            no carrier-angle correction, and its impulse flags follow the earlier
-                           capture rules.
+                           capture rules, which flag every clipped sample where the capture now
+                           flags only bursts with a level hit or 4 clipped samples in 16.
 ========================== ==========================================================================
