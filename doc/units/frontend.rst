@@ -33,9 +33,9 @@ A burst becomes an impulse at the first sample at which either of these holds:
 The wanted signal clips on one to three samples at an OFDM peak, a few samples
 apart because the IF carrier swings through both rails. While its power is near
 the target, full scale (2,047) is under MULT times its RMS (2,160 at the reset
-values), so its own clipping is never an impulse. A burst that is not an
-impulse is neither flagged nor blanked, is not counted in IMPULSES and is not
-seen by the learner, and its samples stay in the power windows. Its clipped
+values), so a few clipped samples of its own are not an impulse. A burst that is
+not an impulse is neither flagged nor blanked, is not counted in IMPULSES and is
+not seen by the learner, and its samples stay in the power windows. Its clipped
 samples still count in CLIPS, and the burst still counts as a clipped burst in
 the overload rules below. A burst can become an impulse at any of its samples
 while it is open.
