@@ -17,13 +17,11 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and 
                            Three of eight Doppler readings fall outside their limits (D 161, 190 and
                            230 against truths of 54.5, 71.7 and 155.8, each +/-72.3), and the own
                            choice reads 9.99 dB MER against the model's 14.06 dB (make test
-                           TEST=doppler_fading). A version without the tracking attack gate missed
-                           two (137 and 187). Gain steps do not explain them, because a one-code step
-                           between the two nodes adds 0.2 to D. The truth weighs each branch by its
-                           true channel power and adds AWGN only, while the receiver weighs the
-                           branches by their AGC gains, and the acquisition loop follows the fades
-                           (branch 0 rose from 66 to 92 before TRACKING). Whether that is the cause
-                           was not checked.
+                           TEST=doppler_fading). The capture does not cause the misses at symbols 25
+                           and 26. Two local variants that were not kept, one with the tracking loop
+                           frozen and one with both tuner codes held at 72 through TRACKING, still
+                           read 163 and 187, and 148 and 183, with 9.87 and 9.78 dB MER. The truth
+                           adds AWGN only, and the estimator's side of the gap was not examined.
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
