@@ -559,7 +559,7 @@ test TEST=capture,capture_rayleigh:
 =============================== ==============================================
 Case                            Result
 =============================== ==============================================
-Return after tracking from the  58 clipped samples over 35,938 samples, none
+Return after tracking from the  56 clipped samples over 58,459 samples, none
 null                            blanked, code from 227 down to 132. The three
                                 later fades do not clip
 Noise-like fades while TRACKING Code 139 to 143 against 140, 11 clipped
