@@ -38,6 +38,7 @@ class Test:
         self.file_list = file_list
         self.plusargs = []
         self.timeout = DEFAULT_TIMEOUT
+        self.timed = False
         self.random_init = []
         self.prepare = []
         self.folder = folder
@@ -46,6 +47,7 @@ class Test:
                 self.prepare = word.split("=", 1)[1].split(",")
             elif word.startswith("+timeout="):
                 self.timeout = float(word.split("=", 1)[1])
+                self.timed = True
             elif word.startswith("+random_init="):
                 self.random_init += word.split("=", 1)[1].split(",")
             else:
@@ -343,6 +345,9 @@ def main():
     if args.build_cache:
         # Start the top-level tests first, because their build of the whole design is the longest
         tests.sort(key=lambda test: not test.folder.is_relative_to(ROOT / "dv" / "top"))
+    else:
+        # Start the longest tests first, by their own time limits, so none starts last
+        tests.sort(key=lambda test: -test.timeout if test.timed else 0)
 
     # Run tests in parallel and report each as it ends
     print(f"running {len(tests)} tests with {args.sim}, seed {args.seed}, {args.jobs} at a time",
