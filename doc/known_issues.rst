@@ -12,16 +12,33 @@ Failing tests and missed targets
 Item                       Reason
 ========================== ==========================================================================
 doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and chooses four-pilot
-                           interpolation on all eight measured symbols, four-pilot gains 1.45 dB
-                           against the model's 2.39 dB (1 dB allowed), and no cell carries IMPULSE.
-                           Three of eight Doppler readings fall outside their limits (D 161, 190 and
-                           230 against truths of 54.5, 71.7 and 155.8, each +/-72.3), and the own
-                           choice reads 9.99 dB MER against the model's 14.06 dB (make test
-                           TEST=doppler_fading). The capture does not cause the misses at symbols 25
-                           and 26. Two local variants that were not kept, one with the tracking loop
-                           frozen and one with both tuner codes held at 72 through TRACKING, still
-                           read 163 and 187, and 148 and 183, with 9.87 and 9.78 dB MER. The truth
-                           adds AWGN only, and the estimator's side of the gap was not examined.
+                           interpolation on all eight measured symbols with no IMPULSE flag, and
+                           four-pilot gains 1.45 dB against the model's 2.39 dB (1 dB allowed). Three
+                           of eight Doppler readings fall outside their limits (D 161, 190 and 230
+                           against truths of 54.5, 71.7 and 155.8, each +/-72.3), and the own choice
+                           reads 9.99 dB MER against the model's 14.06 dB (make test
+                           TEST=doppler_fading). The estimator is not at fault. Its D equals the
+                           value formed from the nodes it read, and each branch's own correlation is
+                           within 19 of the channel's. The misses come from the carrier loops'
+                           pull-in gears (integral shifts 2, 4 and 6), which follow each branch's
+                           fading. The loop words swing by up to 59 Hz, in opposite directions on the
+                           two branches, so at symbol 25 the products of the branches turn by +1.2
+                           and -0.8 rad over four symbols and their sum across branches loses its
+                           coherence. A local variant of the test with the register's integral shift
+                           from the first update read D within 14 of the channel on every symbol and
+                           11.56 dB MER, but it still fails against the test's reference on two
+                           counts (symbol 24 outside its limit, four-pilot on 7 of 8 symbols). The
+                           truth takes the channel at the start of each symbol's guard, 0.55 symbol
+                           before the centre of the FFT window, which moves it by up to 73 (symbol 24
+                           reads 171.1 where the channel averaged over the window gives 97.9, and
+                           that variant read 93). Over the window the channel also falls to D 41.5 at
+                           symbol 25, below the threshold back to linear (48), so a right estimate
+                           turns pass 26 to linear. The truth should use the channel averaged over
+                           each FFT window, and the choice should be checked against the thresholds
+                           applied to that truth. The capture does not cause the misses. With the
+                           AGC's tracking loop frozen, or with both tuner codes held at 72 through
+                           TRACKING, the readings at symbols 25 and 26 were 163 and 187, and 148 and
+                           183.
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
@@ -109,6 +126,13 @@ Carrier loops in pull-in   A symbol gives no carrier update while its residual d
                            sample (49 ppm at 8K guard 1/4), and the first closed symbol gives none,
                            because the continual pilots across the band no longer add coherently
                            (review row CR-7).
+Carrier gears in fading    While a carrier loop steps through its integral shifts of 2, 4 and 6 (48
+                           updates) it follows its branch's fading. In doppler_fading the loop words
+                           swing by up to 59 Hz in opposite directions on the two branches, which
+                           turns each branch's pilots apart, raises the Doppler estimate and costs
+                           MER (9.99 dB, where a local variant with the register's shift from the
+                           first update gave 11.56 dB, make test TEST=doppler_fading). The reference
+                           model has no gears.
 Detector constants         The quarter and half-band gains and the carrier-angle correction use the
                            project's continual-pilot table. Another table changes the loop gain and
                            leaves a carrier bias of the mean-carrier difference times the residual
