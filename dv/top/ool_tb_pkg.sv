@@ -312,6 +312,8 @@ package ool_tb_pkg;
     int burst_adc[$];
     int burst_width[$];
     int burst_mask[$];
+    int burst_symbol[$];
+    bit burst_straddle[$];
 
     // Branches that die in mid-symbol: branch, symbol and fraction, symbol lengths (-1 to the end)
     int die_branch[$];
@@ -442,11 +444,16 @@ package ool_tb_pkg;
         impulse_width_us = width;
         impulse_count = count;
       end else if (kind == "impulse_burst" &&
-                   $sscanf(line, "event impulse_burst adc %d width %d mask %h", first, c, mask) == 3) begin
+                   $sscanf(line, "event impulse_burst adc %d width %d mask %h symbol %d straddle %d",
+                           first, c, mask, f, b) == 5) begin
         if (impulse_first < 0) impulse_first = first;
         burst_adc.push_back(first);
         burst_width.push_back(c);
         burst_mask.push_back(mask);
+        burst_symbol.push_back(f);
+        burst_straddle.push_back(b != 0);
+      end else if (kind == "impulse_burst") begin
+        tb_error($sformatf("cannot parse the burst event '%s'", line));
       end else if (kind == "switch_mode" && $sscanf(line, "event switch_mode %d", f) == 1) begin
         switch_at = f;
       end

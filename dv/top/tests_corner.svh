@@ -86,6 +86,7 @@
       tb_error($sformatf("only %0d of %0d symbols measured", measured, count));
     check_branch_events(branch, first, back);
     check_complete("dropout");
+    check_impulse_truth("dropout");
     expect_events('{EventLock, EventExcluded, EventRecovering, EventReadmitted}, "dropout");
     if (count_events(EventLoss) != 0) tb_error("LOSS during the dropout");
 
@@ -235,6 +236,38 @@
       tb_error($sformatf("symbol %0d (tx %0d): IMPULSE with no burst near its window",
                          sb.done_index[d], t));
     return cls;
+  endfunction
+
+  // Whether the generator placed a burst in transmitted symbol t, by the symbol it names for
+  // the burst, the next one when the burst straddles, or a blanked span that reaches t's window
+  function automatic bit impulse_placed(int t);
+    foreach (tc.burst_symbol[i])
+      if (t == tc.burst_symbol[i] || (tc.burst_straddle[i] && t == tc.burst_symbol[i] + 1))
+        return 1;
+    return impulse_class(t) != 0;
+  endfunction
+
+  // IMPULSE only on output symbols whose transmitted symbol the generator hit. Call it after
+  // measure(), which aligns the output index to the transmitted symbols.
+  function automatic void check_impulse_truth(string what);
+    int t;
+    int flagged = 0;
+    int wrong = 0;
+    if (sb.segment_shift.size() == 0) begin
+      tb_error($sformatf("%s: no aligned output symbol to check the IMPULSE flags on", what));
+      return;
+    end
+    foreach (sb.done_index[d]) begin
+      if (sb.done_impulse[d] == 0) continue;
+      flagged++;
+      t = sb.to_tx(sb.done_index[d]);
+      if (t >= 0 && t < tc.n_symbols && impulse_placed(t)) continue;
+      wrong++;
+      tb_error($sformatf("%s: symbol %0d (tx %0d) has IMPULSE on %0d of %0d cells, but the generator placed no burst there",
+                         what, sb.done_index[d], t, sb.done_impulse[d], sb.done_count[d]));
+    end
+    $display("%s: IMPULSE on %0d of %0d symbols, %0d of them without a burst (%0d bursts in the case)",
+             what, flagged, sb.done_index.size(), wrong, tc.burst_adc.size());
   endfunction
 
   // Ignition-like impulse train while locked in 8K
