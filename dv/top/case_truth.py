@@ -14,7 +14,7 @@ sys.path.insert(0, str(ROOT / "model"))
 import ool_model  # noqa: E402
 import ool_tables as tb  # noqa: E402
 
-FIGURE_SETS = ("snr", "doppler", "interp", "fixed", "mrc")
+FIGURE_SETS = ("snr", "doppler", "interp", "fixed", "mrc", "symbols")
 
 
 def load(folder):
@@ -99,6 +99,21 @@ def model_figures(folder, figures, fixed, genie, interp, key):
     print(f"truth: model {key} {mer['combined']:.2f} dB over {mer['symbols']} symbols", flush=True)
 
 
+def symbol_figures(folder, figures):
+    """Combined MER of every symbol that the fixed-point model sends, by transmitted symbol."""
+    result = ool_model.run_model(str(folder), fixed=True, log=lambda *a: None)
+    run = ool_model.load_run(str(folder))
+    tables = tb.load_tables()
+    plans = {mode: tb.CarrierPlan(mode, tables) for mode in ("2k", "8k")}
+    sent = 0
+    for output in result["outputs"]:
+        if output["tx"] < 0:
+            continue
+        figures[f"model_symbol_{output['tx']}"] = ool_model.symbol_mer(run, output, plans)
+        sent += 1
+    print(f"truth: fixed-point model MER of {sent} symbols", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("test")
@@ -134,6 +149,8 @@ def main():
             for line in (folder / "model_branch_mer.txt").read_text().splitlines():
                 key, value = line.split()
                 figures[{"ideal": "model_ideal_mrc", "combined": "model_combined"}.get(key, f"model_{key}")] = float(value)
+        elif name == "symbols":
+            symbol_figures(folder, figures)
         elif name == "fixed":
             model_figures(folder, figures, True, True, "linear", "model_fixed_genie")
             model_figures(folder, figures, True, False, "linear", "model_fixed")

@@ -137,6 +137,38 @@
       tb_error($sformatf("%0d of %0d Doppler readings outside their limits", wrong, compared));
   endtask
 
+  // Every symbol sent, erased ones included, against the fixed-point model's MER of the same
+  // transmitted symbol (case figure model_symbol_<tx>). A symbol more than tolerance dB below
+  // it fails, and so does one that the model never sent.
+  function automatic void check_symbol_mer(string what, real tolerance);
+    int measured;
+    int compared = 0;
+    int below = 0;
+    real model;
+    string key;
+    void'(sb.measure(0, 0, 0, measured, 1));
+    foreach (sb.mer_value[i]) begin
+      key = $sformatf("model_symbol_%0d", sb.mer_tx[i]);
+      if (!tc.has_figure(key)) begin
+        tb_error($sformatf("%s: symbol %0d (tx %0d) has no model MER to compare with", what,
+                           sb.done_index[sb.mer_done[i]], sb.mer_tx[i]));
+        continue;
+      end
+      model = tc.figure(key);
+      compared++;
+      if (model - sb.mer_value[i] > tolerance) below++;
+      $display("%s: symbol %0d (tx %0d) %6.2f dB, model %6.2f dB%s", what,
+               sb.done_index[sb.mer_done[i]], sb.mer_tx[i], sb.mer_value[i], model,
+               model - sb.mer_value[i] > tolerance ? $sformatf(", %.2f dB below", model - sb.mer_value[i]) : "");
+    end
+    $display("%s: %0d symbols compared with the model, %0d more than %.1f dB below", what,
+             compared, below, tolerance);
+    if (compared == 0) tb_error($sformatf("%s: no symbol to compare with the model", what));
+    if (below != 0)
+      tb_error($sformatf("%s: %0d of %0d symbols more than %.1f dB below the model", what, below,
+                         compared, tolerance));
+  endfunction
+
   // A static channel keeps linear interpolation
   task automatic test_doppler_static();
     bit ok;
@@ -168,8 +200,10 @@
     real gain;
     real model_gain;
     real tolerance = 1.0;
+    real symbol_tolerance = 1.5;
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
+    void'($value$plusargs("symbol_tolerance=%f", symbol_tolerance));
 
     // Run 1: the block's own choice
     bring_up((1 << tc.branches) - 1);
@@ -182,8 +216,10 @@
     if (samples == 0 || cubic_count != samples)
       tb_error($sformatf("four-pilot interpolation on %0d of %0d symbols of an 80 Hz channel",
                          cubic_count, samples));
+    check_symbol_mer("doppler_fading", symbol_tolerance);
     mer[0] = sb.measure(skip, count, 1, measured[0]);
     check_doppler_estimate();
+    check_impulse_truth("doppler_fading");
     $display("doppler_fading: own choice MER %.2f dB over %0d symbols", mer[0], measured[0]);
 
     // Run 2: the same case with linear interpolation forced
@@ -197,6 +233,7 @@
     observe_doppler(count, cubic_count, samples);
     if (cubic_count != 0) tb_error("four-pilot interpolation while linear is forced");
     mer[1] = sb.measure(skip, count, 1, measured[1]);
+    check_impulse_truth("doppler_fading, linear");
     $display("doppler_fading: forced linear MER %.2f dB over %0d symbols", mer[1], measured[1]);
 
     // Gain of four-pilot interpolation against the model's
