@@ -91,10 +91,18 @@ def main():
 
     args_file = ROOT / "dv" / "tests" / "cases" / f"{args.test}.args"
     options = shlex.split(args_file.read_text().strip())
+
+    # A seed in the args file is the case's own base, so that a test can run a second seed
+    # of another test's case; the run's seed counts on from it
+    generator_seed = args.seed
+    if "--seed" in options:
+        at = options.index("--seed")
+        generator_seed = int(options[at + 1]) + args.seed - 1
+        del options[at:at + 2]
     # Seeds other than 1 get their own folder, so that seeds of one test can run at once
     folder = ROOT / "build" / "cases" / (args.test if args.seed == 1 else f"{args.test}_s{args.seed}")
     generate = [sys.executable, str(ROOT / "model" / "ool_gen.py"), *options,
-                "--seed", str(args.seed), "-o", str(folder)]
+                "--seed", str(generator_seed), "-o", str(folder)]
     command = shlex.join(generate[1:]) + (" --model" if args.model else "") + (" --fixed" if args.fixed else "")
     command += f" sources {source_digest()}"
 
