@@ -468,6 +468,7 @@ module tb_top;
   `include "tests_firmware.svh"
   `include "tests_tables.svh"
   `include "tests_soak.svh"
+  `include "tests_highway.svh"
 
   // Test selection
   initial begin
@@ -529,6 +530,7 @@ module tb_top;
       "secded_multi": test_secded_multi();
       "tps_overflow": test_tps_overflow();
       "table_commit": test_table_commit();
+      "highway", "highway_s2": test_highway();
       "soak_random", "soak_pinned": test_soak_random();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
