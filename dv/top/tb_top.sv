@@ -530,6 +530,7 @@ module tb_top;
       "secded_multi": test_secded_multi();
       "tps_overflow": test_tps_overflow();
       "table_commit": test_table_commit();
+      "commit_search": test_commit_search();
       "highway", "highway_s2": test_highway();
       "soak_random", "soak_pinned": test_soak_random();
       default: tb_error($sformatf("unknown test '%s'", test_name));

@@ -153,3 +153,150 @@
     $display("table_commit: MER %.2f dB over the last %0d symbols", mer, measured);
     if (mer < 15.0) tb_error($sformatf("MER %.2f dB after the built-in sets came back", mer));
   endtask
+
+  // Reset every domain and replay the case from its first sample into a new dump
+  task automatic restart_case(string dump);
+    rst_n = 0;
+    sb.core_reset();
+    sb.close();
+    sb = new(tc, dump);
+    sink.sb = sb;
+    history_event.delete();
+    history_symbol.delete();
+    history_branch.delete();
+    history_cycle.delete();
+    history_adc.delete();
+    irq_seen = 0;
+    adc_model.restart({tc.folder, "/adc.hex"});
+    reset_all();
+  endtask
+
+  task automatic write_table_count(int cp_2k_count);
+    host.write(RegTableCount, cp_2k_count | (tc.cp_8k.size() << 8) | (tc.tps_2k.size() << 16) |
+               (tc.tps_8k.size() << 24));
+  endtask
+
+  // Bring up on the old continual-pilot list, put the case's own list in the shadow bank, and
+  // poll DETECT until its integer offset first changes. With commit_at at or above zero,
+  // COMMIT once the ADC model reaches that sample.
+  task automatic search_run(int old_list[$], real commit_at, output real decided_adc,
+                            output int decided, output real commit_adc);
+    int own_list[$] = tc.cp_2k;
+    int start_value;
+    logic [31:0] value;
+    longint limit = cycle + 30 * tc.symbol_clk();
+    tc.cp_2k = old_list;
+    bring_up((1 << tc.branches) - 1);
+    tc.cp_2k = own_list;
+
+    // Own list into the shadow bank
+    foreach (tc.cp_2k[i]) host.write(RegCp2k + 4 * i, tc.cp_2k[i]);
+    write_table_count(tc.cp_2k.size());
+    host.read(RegDetect, value);
+    start_value = int'($signed(value[10:0]));
+    $display("commit_search: own list in the shadow bank at ADC sample %0d, DETECT %0d",
+             adc_model.sample_count, start_value);
+
+    decided_adc = -1.0;
+    commit_adc = -1.0;
+    decided = start_value;
+    while (cycle < limit) begin
+      if (commit_at >= 0.0 && commit_adc < 0.0 && adc_model.sample_count >= commit_at) begin
+        host.read(RegStatus, value);
+        host.write(RegCtrl, CtrlCommit);
+        commit_adc = adc_model.sample_count;
+        $display("commit_search: COMMIT at ADC sample %0d, cycle %0d, state %0d", adc_model.sample_count,
+                 cycle, value[2:0]);
+        if (value[2:0] != StateAcquire)
+          tb_error($sformatf("COMMIT in state %0d, not ACQUIRE", value[2:0]));
+      end
+      host.read(RegDetect, value);
+      if (int'($signed(value[10:0])) != start_value) begin
+        decided = int'($signed(value[10:0]));
+        decided_adc = adc_model.sample_count;
+        $display("commit_search: DETECT %0d at ADC sample %0d, cycle %0d", decided, decided_adc,
+                 cycle);
+        break;
+      end
+    end
+
+    // Log every later change for four symbol periods, such as a search run again
+    limit = cycle + 4 * tc.symbol_clk();
+    start_value = decided;
+    while (decided_adc >= 0.0 && cycle < limit) begin
+      host.read(RegDetect, value);
+      if (int'($signed(value[10:0])) != start_value) begin
+        start_value = int'($signed(value[10:0]));
+        $display("commit_search: DETECT changes to %0d at ADC sample %0d, cycle %0d", start_value,
+                 adc_model.sample_count, cycle);
+      end
+    end
+  endtask
+
+  // New continual-pilot list committed while the integer search runs
+  task automatic test_commit_search();
+    bit ok;
+    int shift = 7;
+    int expected_offset;
+    int decided;
+    int measured;
+    int old_list[$];
+    real decided_adc;
+    real commit_adc;
+    real calibrated;
+    real mer;
+    real lead[2] = '{90.0, 160.0};
+    string names[2] = '{"mid-search", "search start"};
+    logic [31:0] detect;
+    logic [31:0] status;
+    expected_offset = $rtoi(tc.cfo_hz / tc.carrier_spacing() + (tc.cfo_hz >= 0 ? 0.5 : -0.5));
+    foreach (tc.cp_2k[i]) if (tc.cp_2k[i] + shift < tc.k_active) old_list.push_back(tc.cp_2k[i] + shift);
+    $display("commit_search: integer offset %0d, old list the own one moved up by %0d carriers (%0d of %0d entries)",
+             expected_offset, shift, old_list.size(), tc.cp_2k.size());
+
+    // Calibration on the old list alone, which finds the offset less the shift
+    $display("commit_search: calibration run on the old list");
+    search_run(old_list, -1.0, decided_adc, decided, commit_adc);
+    if (decided_adc < 0.0) begin
+      tb_error("no integer decision on the old list");
+      return;
+    end
+    if (decided != expected_offset - shift)
+      tb_error($sformatf("the old list gives DETECT %0d, expected %0d", decided,
+                         expected_offset - shift));
+    calibrated = decided_adc;
+
+    // The search of 2,931 cycles spans about 166 ADC samples before the decision
+    for (int run = 0; run < 2; run++) begin
+      $display("commit_search: %s run, COMMIT %.0f ADC samples before the calibrated decision",
+               names[run], lead[run]);
+      restart_case($sformatf("out_cells_%0d.txt", run + 1));
+      search_run(old_list, calibrated - lead[run], decided_adc, decided, commit_adc);
+      if (commit_adc < 0.0) begin
+        tb_error($sformatf("%s: no COMMIT before the search decided", names[run]));
+        continue;
+      end
+      if (decided_adc < 0.0) tb_error($sformatf("%s: no integer decision", names[run]));
+      else if (decided != expected_offset)
+        tb_error($sformatf("%s: DETECT %0d after the COMMIT, expected %0d from the new list",
+                           names[run], decided, expected_offset));
+
+      // Lock on the new list and send every cell
+      wait_lock(40, ok);
+      if (!ok) continue;
+      host.read(RegDetect, detect);
+      $display("commit_search: %s DETECT %0d at lock", names[run], $signed(detect[10:0]));
+      if (int'($signed(detect[10:0])) != expected_offset)
+        tb_error($sformatf("%s: locked with DETECT %0d, expected %0d", names[run],
+                           $signed(detect[10:0]), expected_offset));
+      wait_symbols(6, ok);
+      if (!ok) continue;
+      mer = sb.measure(1, 0, 1, measured);
+      $display("commit_search: %s MER %.2f dB over %0d symbols", names[run], mer, measured);
+      if (mer < 10.0) tb_error($sformatf("%s: MER %.2f dB after lock", names[run], mer));
+      check_complete(names[run]);
+      service_irq(status);
+      read_history();
+      if (count_events(EventLoss) != 0) tb_error($sformatf("%s: LOSS", names[run]));
+    end
+  endtask
