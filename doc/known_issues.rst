@@ -18,6 +18,24 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on t
                            the AGC code creeps up in the fades (81 to 92 against 65 after start-up),
                            so fade peaks clip, and each isolated clipped sample is blanked as an
                            impulse with 8 samples on either side.
+dropout                    Six output symbols (20, 22 to 25 and 28) carry IMPULSE in a case without
+                           bursts, so the check of the flags against the generator fails. The MER and
+                           branch checks pass (15.17 dB against the fixed-point model's 15.44 dB).
+highway                    Every branch's AGC code leaves 12 codes around its value at LOCK (codes
+                           65 to 88, settled at 66, 71, 78 and 85, where the case's mean power asks
+                           for 75.5), and output symbol 54, the first after branch 2 is readmitted,
+                           carries IMPULSE with no burst near it. The branch, cell, loss and MER
+                           checks pass (15.58 dB against the fixed-point model's 15.57 dB).
+highway_s2                 The AGC codes of branches 1, 2 and 3 leave their band (branch 1 from 61 to
+                           96 against 88 at LOCK), and nine symbols without a burst (31 to 33, 74 to
+                           77, 79 and 80) carry IMPULSE. The branch, cell, loss and MER checks pass
+                           (14.76 dB against 14.60 dB).
+commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
+                           search's list reads, gives DETECT 5, which neither list gives (15 on the
+                           old, 22 on the new). DETECT turns to 22 about three symbols later and the
+                           receiver locks on time. A COMMIT at the start of the reads gives 22. The
+                           interface specification does not yet state that a COMMIT switches the
+                           lists at once for every reader (see List copy below).
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
@@ -128,7 +146,15 @@ AGC in fades               While TRACKING the code creeps up in Rayleigh fades, 
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
                            GO or COMMIT. An immediate COMMIT during an integer search can mix old and
                            new continual-pilot entries for that long, and a read that meets a copy
-                           write returns the previous word.
+                           write returns the previous word. commit_search shows it.
+AGC band                   The front-end note states no band for the gain code while tracking, so
+                           highway checks each code against its own value at LOCK, plus or minus 12
+                           codes. The code at LOCK depends on the fade at that moment, so the band
+                           is a weak reference.
+Impulse reach              The fading tests allow IMPULSE on a symbol when a burst starts in it,
+                           straddles into it or comes within the blanking reach of its window. The
+                           reach takes the window at BACKOFF samples ahead of the useful part and
+                           does not follow the window loop.
 FIR set change             No unit test changes the FIR set between two passes. Every chan_est case
                            runs one guard, because its testbench checks H against a model built for a
                            single guard. table_commit changes the sets at the top level.

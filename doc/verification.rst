@@ -167,7 +167,9 @@ dropout              Four branches, 2K guard 1/4,       Target 3, DR-11,      Br
                      for symbols 26 to 35 (the                                missing or repeated cell, no LOSS,
                      requirements' command case, make                         combined MER over 24 symbols after
                      test TEST=dropout SEED=3)                                two skipped no more than 1.0 dB below
-                                                                              the fixed-point model's own run
+                                                                              the fixed-point model's own run,
+                                                                              IMPULSE only where the generator
+                                                                              placed a burst (none)
 acquire_8k           One branch, 8K guard 1/32, mode    Target 4 in 8K,       STATUS mode and guard right and
                      unknown, +280 kHz, +200 ppm, 10    integer offset at     DETECT = +251 when the first cells
                      dB AWGN                            its search limit,     leave, LOCK, no LOSS, MER above 4 dB
@@ -198,7 +200,11 @@ doppler_static       One branch, 2K guard 1/8, static   Interpolation choice  Li
 doppler_fading       Two branches, 8K guard 1/8,        Interpolation choice  Four-pilot on every symbol,
                      two-path at 80 Hz, 25 dB, then                           DOPPLER_EST within tolerance,
                      the same case with linear forced                         four-pilot MER gain no more than 1 dB
-                                                                              below the model's, no LOSS
+                                                                              below the model's, no LOSS, every
+                                                                              symbol of the first run no more than
+                                                                              1.5 dB below the fixed-point model's
+                                                                              same symbol, IMPULSE only where the
+                                                                              generator placed a burst (none)
 firmware             Four branches, 2K guard 1/8, 20    Status registers,     Per-branch MER within its stated
                      dB, +150 kHz, +100 ppm, the        lock history, TPS     tolerance, carrier offset within 0.02
                      requirements' bring-up order       FIFO                  carrier spacings, clock offset within
@@ -244,10 +250,73 @@ soak_random          Three 2K runs drawn from the seed  Invariants, target    Fi
 soak_pinned          Two fixed soak runs, the second    Noise estimate after  As soak_random
                      (guard 1/4, BRANCH_EN = 1001)      ABORT and GO
                      after ABORT and GO
+highway              Four branches, 2K guard 1/4,       Target 3 with         No LOSS, no missing or repeated cell,
+                     two-path fading at 80 Hz, 12 dB,   impulses and fading,  branch 2 excluded from the first or
+                     +250 kHz, +150 ppm, 1 us bursts    AGC while tracking    second dead symbol and readmitted
+                     at 16 times the RMS every 10 ms                          within eight symbols of its return,
+                     with 50 us of jitter on every                            IMPULSE only where the generator
+                     branch, branch 2 zero for symbols                        placed a burst, every BRANCHn_AGC
+                     40 to 49, 60 symbols after two                           code within 12 codes of its value at
+                     skipped                                                  LOCK, combined MER no more than 1.0
+                                                                              dB below the fixed-point model's own
+                                                                              run
+highway_s2           As highway, generator seed 2       As highway            As highway
+commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT First integer decision after each
+                     15 dB, +98 kHz (integer offset     during the integer    COMMIT on the new list (DETECT 22),
+                     22). Bring-up on the case's list   search                LOCK with DETECT 22, MER above 10 dB
+                     moved up by seven carriers, the                          over five symbols, no missing or
+                     case's own list in the shadow                            repeated cell, no LOSS
+                     bank, COMMIT in ACQUIRE in the
+                     middle and at the start of the
+                     search's list reads
 ==================== ================================== ===================== ======================================
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
+
+Every test whose case has fading (dropout, doppler_fading, highway and
+highway_s2) also checks the IMPULSE flags against the generator. The case's
+``meta.txt`` gives each burst's first ADC sample, width and symbol, and whether
+it straddles into the next symbol. An output symbol is mapped to its
+transmitted symbol as for MER, and it may carry IMPULSE only when a burst
+starts in that symbol, straddles into it, or reaches its FFT window. The reach
+is taken as in the impulse test: the window starts BACKOFF samples ahead of
+the useful part, give or take 60 ADC samples, and a burst's blanking spreads
+by 80 ADC samples on either side. In a case without bursts no symbol may carry
+the flag.
+
+doppler_fading also compares every symbol sent in its first run, erased
+symbols included, with the fixed-point model's MER of the same transmitted
+symbol (``case_truth.py --figures symbols`` writes them as ``model_symbol_<tx>``
+figures). A symbol more than 1.5 dB below the model fails, and so does one that
+the model did not send. The model runs its own loops, so the tolerance leaves
+room for the two loops to settle differently in the first symbols after lock.
+
+highway runs the requirements' command conditions for 100 symbols with an
+ignition-like impulse train (``--impulse 10000:1:16:50``) and branch 2 zero for
+symbols 40 to 49. After LOCK it reads every BRANCHn_AGC once per output symbol.
+The front-end note states no band for the gain code while tracking, so each
+code must stay within 12 codes (3 dB) of its own value at LOCK. That keeps at
+least 12 dB between the RMS target of 360 and full scale. The log also gives
+the code that the case's mean power asks for (75.5), which is not checked. The
+combined MER limit is the one of dropout. highway_s2 reads the same options
+with ``--seed 2`` in its args file. ``make_case.py`` takes a seed in an args
+file as the base from which the run's ``SEED`` counts on, so ``make test
+TEST=highway_s2 SEED=3`` generates with seed 4.
+
+commit_search finds the moment of the integer search at the ports. A
+calibration run brings the receiver up on the old list (the case's own list
+with every carrier moved up by seven, on which the search decides 15) and polls
+DETECT until the decision appears. The case is then replayed twice after a
+reset of every domain, which repeats the decision at the same ADC sample. In
+each replay the case's own list goes to the shadow bank after GO, and COMMIT is
+written 90 and 160 ADC samples ahead of the calibrated decision. The search
+reads the list for 2,931 clk cycles (about 166 ADC samples), so the first
+COMMIT meets the middle of its reads and the second their start. The test
+expects the list to switch at once for every reader, so that the search sees
+the old or the new list and never a mix, and then decides on the new list or
+searches again. The first DETECT value after each COMMIT must therefore be 22.
+The test logs every later change of DETECT for four symbol periods.
 
 dropout compares the combined MER of the symbols it measures (two skipped after
 lock, then 24) with the fixed-point model's own run on the same case and
@@ -371,7 +440,13 @@ table_commit        56           6,500,000           94 s
 tps_overflow        112          9,500,000           137 s
 soak_random         3 x 52       20,000,000          232 s
 soak_pinned         2 x 44       9,000,000           133 s
+highway             100          11,500,000          known failure, 186 s two at a time
+highway_s2          100          11,500,000          known failure, 234 s two at a time
+commit_search       3 x 40       12,000,000          known failure, 205 s two at a time
 =================== ============ =================== ===============================
+
+The last three were not yet run in CI. Their times come from ``make test
+TEST=... JOBS=2`` with two tests at a time, case and model included.
 
 Coverage
 --------
@@ -429,6 +504,10 @@ Not yet tested
   cascade_faults at seed 2.
 * Every top-level test but apb_regs in Verilator; they run in the simulator
   named in tools/README.rst only.
+* A COMMIT during the integer search in 8K, and a COMMIT of TPS lists or FIR
+  sets during acquisition.
+* The AGC band of the front-end note, which is not stated yet. highway checks
+  its own band around each code at LOCK instead.
 
 Unit tests also cover the following: the guard correlator's five 8K lags at
 -200, 0 and +200 ppm and at the lag boundaries (acq), the MER estimate against
