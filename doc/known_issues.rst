@@ -8,16 +8,20 @@ in ``make test`` and are reported as known failures (dv/known_failures.txt).
 Failing tests and missed targets
 --------------------------------
 
+The figures of a failing test come from ``make test TEST=<test>`` with seed 1.
+
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
 doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on the quarter clock
-                           detector, but the first five symbols after lock read 4.2 to -7.8 dB
-                           against the model's 14.1 dB, two of them with IMPULSE on every cell, and
-                           two of eight Doppler readings fall outside their limits. While TRACKING
-                           the AGC code creeps up in the fades (81 to 92 against 65 after start-up),
-                           so fade peaks clip, and each isolated clipped sample is blanked as an
-                           impulse with 8 samples on either side.
+                           detector. The ten symbols sent in the first run read 5.3 to 10.4 dB (8.20
+                           dB over the eight measured), and nine of them fall 2.0 to 8.0 dB below the
+                           fixed-point model's MER of the same symbol, against a limit of 1.5 dB.
+                           Four of them (21 to 24) carry IMPULSE in a case without bursts, and two in
+                           the run with linear interpolation forced (-0.23 dB). Two of eight Doppler
+                           readings fall outside their limits. While TRACKING the AGC code creeps up
+                           in the fades, so fade peaks clip, and each isolated clipped sample is
+                           blanked as an impulse with 8 samples on either side.
 dropout                    Six output symbols (20, 22 to 25 and 28) carry IMPULSE in a case without
                            bursts, so the check of the flags against the generator fails. The MER and
                            branch checks pass (15.17 dB against the fixed-point model's 15.44 dB).

@@ -267,8 +267,8 @@ commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT Fi
                      moved up by seven carriers, the                          over five symbols, no missing or
                      case's own list in the shadow                            repeated cell, no LOSS
                      bank, COMMIT in ACQUIRE in the
-                     middle and at the start of the
-                     search's list reads
+                     middle, at the start and at the
+                     end of the search's list reads
 ==================== ================================== ===================== ======================================
 
 In each reset test an APB read and a cascade sync word start in the first
@@ -307,12 +307,12 @@ TEST=highway_s2 SEED=3`` generates with seed 4.
 commit_search finds the moment of the integer search at the ports. A
 calibration run brings the receiver up on the old list (the case's own list
 with every carrier moved up by seven, on which the search decides 15) and polls
-DETECT until the decision appears. The case is then replayed twice after a
+DETECT until the decision appears. The case is then replayed three times after a
 reset of every domain, which repeats the decision at the same ADC sample. In
 each replay the case's own list goes to the shadow bank after GO, and COMMIT is
-written 90 and 160 ADC samples ahead of the calibrated decision. The search
-reads the list for 2,931 clk cycles (about 166 ADC samples), so the first
-COMMIT meets the middle of its reads and the second their start. The test
+written 90, 160 and 20 ADC samples ahead of the calibrated decision. The search
+reads the list for 2,931 clk cycles (about 166 ADC samples), so the COMMITs
+meet the middle of its reads, their start and their end. The test
 expects the list to switch at once for every reader, so that the search sees
 the old or the new list and never a mix, and then decides on the new list or
 searches again. The first DETECT value after each COMMIT must therefore be 22.
@@ -421,7 +421,7 @@ echo_guard_edge     56           6,500,000           113 s
 impulse             76           28,500,000          374 s
 impulse_straddle    44           5,000,000           89 s
 doppler_static      40           4,500,000           76 s
-doppler_fading      40           30,000,000          known failure, not timed
+doppler_fading      40           30,000,000          known failure, 575 s two at a time
 firmware            116          11,500,000          208 s
 secded              50           5,500,000           117 s
 mrc_unequal         44           4,500,000           92 s
@@ -442,11 +442,11 @@ soak_random         3 x 52       20,000,000          232 s
 soak_pinned         2 x 44       9,000,000           133 s
 highway             100          11,500,000          known failure, 186 s two at a time
 highway_s2          100          11,500,000          known failure, 234 s two at a time
-commit_search       3 x 40       12,000,000          known failure, 205 s two at a time
+commit_search       4 x 40       14,000,000          known failure, 205 s two at a time
 =================== ============ =================== ===============================
 
-The last three were not yet run in CI. Their times come from ``make test
-TEST=... JOBS=2`` with two tests at a time, case and model included.
+The times given as two at a time were not measured in CI. They come from
+``make test TEST=... JOBS=2``, case and model included.
 
 Coverage
 --------

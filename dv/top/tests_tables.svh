@@ -245,8 +245,8 @@
     real commit_adc;
     real calibrated;
     real mer;
-    real lead[2] = '{90.0, 160.0};
-    string names[2] = '{"mid-search", "search start"};
+    real lead[3] = '{90.0, 160.0, 20.0};
+    string names[3] = '{"mid-search", "search start", "search end"};
     logic [31:0] detect;
     logic [31:0] status;
     expected_offset = $rtoi(tc.cfo_hz / tc.carrier_spacing() + (tc.cfo_hz >= 0 ? 0.5 : -0.5));
@@ -267,7 +267,7 @@
     calibrated = decided_adc;
 
     // The search of 2,931 cycles spans about 166 ADC samples before the decision
-    for (int run = 0; run < 2; run++) begin
+    for (int run = 0; run < 3; run++) begin
       $display("commit_search: %s run, COMMIT %.0f ADC samples before the calibrated decision",
                names[run], lead[run]);
       restart_case($sformatf("out_cells_%0d.txt", run + 1));
