@@ -37,10 +37,11 @@ highway_s2                 The AGC codes of branches 1, 2 and 3 leave their band
 commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
                            search's list reads, gives DETECT 5, which neither list gives (15 on the
                            old, 22 on the new). DETECT turns to 22 about three symbols later and the
-                           receiver locks on time. A COMMIT at the start of the reads gives 22, and
-                           one 20 ADC samples ahead of the decision gives 22 one symbol later. The
-                           interface specification does not yet state that a COMMIT switches the
-                           lists at once for every reader (see List copy below).
+                           receiver locks on time. A COMMIT at the start of the reads gives 22. One
+                           20 ADC samples ahead of the decision gives 22 one symbol later (5,706
+                           samples), where a repeated pass allows 215. The interface specification
+                           on this branch does not yet state the list switch rule that the test
+                           follows (see List copy below).
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).

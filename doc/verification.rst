@@ -262,10 +262,12 @@ highway              Four branches, 2K guard 1/4,       Target 3 with         No
                                                                               run
 highway_s2           As highway, generator seed 2       As highway            As highway
 commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT First integer decision after each
-                     15 dB, +98 kHz (integer offset     during the integer    COMMIT on the new list (DETECT 22),
-                     22). Bring-up on the case's list   search                LOCK with DETECT 22, MER above 10 dB
-                     moved up by seven carriers, the                          over five symbols, no missing or
-                     case's own list in the shadow                            repeated cell, no LOSS
+                     15 dB, +98 kHz (integer offset     during the integer    COMMIT on the new list (DETECT 22)
+                     22). Bring-up on the case's list   search                within one copy and one pass of the
+                     moved up by seven carriers, the                          decision without a COMMIT, LOCK with
+                     case's own list in the shadow                            DETECT 22, MER above 10 dB over five
+                                                                              symbols, no missing or repeated
+                                                                              cell, no LOSS
                      bank, COMMIT in ACQUIRE in the
                      middle, at the start and at the
                      end of the search's list reads
@@ -313,10 +315,14 @@ each replay the case's own list goes to the shadow bank after GO, and COMMIT is
 written 90, 160 and 20 ADC samples ahead of the calibrated decision. The search
 reads the list for 2,931 clk cycles (about 166 ADC samples), so the COMMITs
 meet the middle of its reads, their start and their end. The test
-expects the list to switch at once for every reader, so that the search sees
-the old or the new list and never a mix, and then decides on the new list or
-searches again. The first DETECT value after each COMMIT must therefore be 22.
-The test logs every later change of DETECT for four symbol periods.
+follows the list switch rule for the integer search: every pass reads exactly
+one list, and a pass that meets the copy of a GO or COMMIT starts again from its
+first shift after the copy, with the new list and the transforms it has. Each
+COMMIT lands at least 350 clk cycles before the calibrated decision, so the
+first DETECT value after it must be 22, no later than the calibrated decision
+plus the longest copy (800 clk cycles), one pass and 64 cycles of polling
+(215 ADC samples). The test logs every later change of DETECT for four symbol
+periods.
 
 dropout compares the combined MER of the symbols it measures (two skipped after
 lock, then 24) with the fixed-point model's own run on the same case and

@@ -245,6 +245,7 @@
     real commit_adc;
     real calibrated;
     real mer;
+    real bound;
     real lead[3] = '{90.0, 160.0, 20.0};
     string names[3] = '{"mid-search", "search start", "search end"};
     logic [31:0] detect;
@@ -266,6 +267,13 @@
                          expected_offset - shift));
     calibrated = decided_adc;
 
+    // A pass that meets the copy starts again after it, so the decision may come later by
+    // the longest copy (800 cycles), one pass of 65 shifts over the list and 64 cycles of
+    // polling
+    bound = (800.0 + 65.0 * tc.cp_2k.size() + 30.0 + 64.0) * tc.fs_adc / ClkHz;
+    $display("commit_search: decision at ADC sample %.0f, a COMMIT may delay it by %.0f samples",
+             calibrated, bound);
+
     // The search of 2,931 cycles spans about 166 ADC samples before the decision
     for (int run = 0; run < 3; run++) begin
       $display("commit_search: %s run, COMMIT %.0f ADC samples before the calibrated decision",
@@ -280,6 +288,9 @@
       else if (decided != expected_offset)
         tb_error($sformatf("%s: DETECT %0d after the COMMIT, expected %0d from the new list",
                            names[run], decided, expected_offset));
+      else if (decided_adc > calibrated + bound)
+        tb_error($sformatf("%s: decision %.0f ADC samples after the calibrated one, limit %.0f",
+                           names[run], decided_adc - calibrated, bound));
 
       // Lock on the new list and send every cell
       wait_lock(40, ok);
