@@ -25,10 +25,11 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on t
 dropout                    Six output symbols (20, 22 to 25 and 28) carry IMPULSE in a case without
                            bursts, so the check of the flags against the generator fails. The MER and
                            branch checks pass (15.17 dB against the fixed-point model's 15.44 dB).
-highway                    Every branch's AGC code leaves 12 codes around its value at LOCK (codes
-                           65 to 88, settled at 66, 71, 78 and 85, where the case's mean power asks
-                           for 75.5), and output symbol 54, the first after branch 2 is readmitted,
-                           carries IMPULSE with no burst near it. The branch, cell, loss and MER
+highway                    The AGC codes of branches 0, 1 and 3 leave 12 codes around their value at
+                           LOCK (every branch reads 65 to 88 over the run, from 66, 71, 78 and 85 at
+                           LOCK, where the case's mean power asks for 75.5), and output symbol 54,
+                           the first after branch 2 is readmitted, carries IMPULSE with no burst
+                           near it. The branch, cell, loss and MER
                            checks pass (15.58 dB against the fixed-point model's 15.57 dB).
 highway_s2                 The AGC codes of branches 1, 2 and 3 leave their band (branch 1 from 61 to
                            96 against 88 at LOCK), and nine symbols without a burst (31 to 33, 74 to
