@@ -40,7 +40,7 @@ commit_search              A COMMIT 90 ADC samples ahead of the decision, in the
                            old, 22 on the new). DETECT turns to 22 about three symbols later and the
                            receiver locks on time. A COMMIT at the start of the reads gives 22. One
                            20 ADC samples ahead of the decision gives 22 one symbol later (5,706
-                           samples), where a repeated pass allows 215. The interface specification
+                           samples), where a repeated pass allows 216. The interface specification
                            on this branch does not yet state the list switch rule that the test
                            follows (see List copy below).
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the

@@ -296,7 +296,10 @@ room for the two loops to settle differently in the first symbols after lock.
 
 highway runs the requirements' command conditions for 100 symbols with an
 ignition-like impulse train (``--impulse 10000:1:16:50``) and branch 2 zero for
-symbols 40 to 49. After LOCK it reads every BRANCHn_AGC once per output symbol.
+symbols 40 to 49. The train puts bursts in symbols 11, 47 and 83, so one comes
+before lock and one during the dropout. The test runs until the output has
+passed 62 symbols, the readmission limit and two symbols after the last burst.
+After LOCK it reads every BRANCHn_AGC once per output symbol.
 The front-end note states no band for the gain code while tracking, so each
 code must stay within 12 codes (3 dB) of its own value at LOCK. That keeps at
 least 12 dB between the RMS target of 360 and full scale. The log also gives
@@ -321,7 +324,7 @@ first shift after the copy, with the new list and the transforms it has. Each
 COMMIT lands at least 350 clk cycles before the calibrated decision, so the
 first DETECT value after it must be 22, no later than the calibrated decision
 plus the longest copy (800 clk cycles), one pass and 64 cycles of polling
-(215 ADC samples). The test logs every later change of DETECT for four symbol
+(216 ADC samples). The test logs every later change of DETECT for four symbol
 periods.
 
 dropout compares the combined MER of the symbols it measures (two skipped after

@@ -16,6 +16,7 @@
     int back;
     int measured;
     int code;
+    int last;
     int skip = 2;
     int count = 60;
     int agc_band = 12;
@@ -69,10 +70,16 @@
     end
     $display("highway: the case's RMS asks for code %.1f", ideal_code);
 
-    // Run past the measured symbols and the readmission limit, checking the codes each symbol
+    // Run past the measured symbols, the readmission limit and the last burst that the case
+    // leaves room for, checking the codes each symbol
+    last = back + 10;
+    foreach (tc.burst_symbol[i])
+      if (tc.burst_symbol[i] + 2 > last && tc.burst_symbol[i] + 12 < tc.n_symbols)
+        last = tc.burst_symbol[i] + 2;
+    $display("highway: running until the output passes symbol %0d", last);
     ok = 1;
     while (ok && (sb.symbols_done < skip + count ||
-                  adc_model.sample_count < tc.start_adc[back + 10] + 9 * tc.symbol_adc())) begin
+                  adc_model.sample_count < tc.start_adc[last] + 9 * tc.symbol_adc())) begin
       wait_symbols(1, ok);
       read_history();
       for (int b = 0; b < NumBranches; b++) begin
