@@ -32,8 +32,8 @@ highway                    The AGC codes of branches 0, 1 and 3 leave 12 codes a
                            near it. The branch, cell, loss and MER
                            checks pass (15.58 dB against the fixed-point model's 15.57 dB).
 highway_s2                 The AGC codes of branches 1, 2 and 3 leave their band (branch 1 from 61 to
-                           96 against 88 at LOCK), and nine symbols without a burst (31 to 33, 74 to
-                           77, 79 and 80) carry IMPULSE. The branch, cell, loss and MER checks pass
+                           96 against 88 at LOCK), and ten symbols without a burst (31 to 33, 74 to
+                           77, 79, 80 and 82) carry IMPULSE. The branch, cell, loss and MER checks pass
                            (14.76 dB against 14.60 dB).
 commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
                            search's list reads, gives DETECT 5, which neither list gives (15 on the
