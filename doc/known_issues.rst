@@ -184,10 +184,10 @@ List copy                  Lists, counts and FIR sets take effect 256 to about 8
                            GO or COMMIT. An immediate COMMIT during an integer search can mix old and
                            new continual-pilot entries for that long, and a read that meets a copy
                            write returns the previous word. commit_search shows it.
-AGC band                   The front-end note states no band for the gain code while tracking, so
-                           highway checks each code against its own value at LOCK, plus or minus 12
-                           codes. The code at LOCK depends on the fade at that moment, so the band
-                           is a weak reference.
+AGC band                   highway takes the band of the gain code from the front-end note's model
+                           figure for flat Rayleigh fading, while the generator fades two paths. The
+                           note's stated band of 3 codes is for two-ray fading, which no top-level
+                           case generates.
 Impulse reach              The fading tests allow IMPULSE on a symbol when a burst starts in it,
                            straddles into it or comes within the blanking reach of its window. The
                            reach takes the window at BACKOFF samples ahead of the useful part and

@@ -256,10 +256,10 @@ highway              Four branches, 2K guard 1/4,       Target 3 with         No
                      at 16 times the RMS every 10 ms                          within eight symbols of its return,
                      with 50 us of jitter on every                            IMPULSE only where the generator
                      branch, branch 2 zero for symbols                        placed a burst, every BRANCHn_AGC
-                     40 to 49, 60 symbols after two                           code within 12 codes of its value at
-                     skipped                                                  LOCK, combined MER no more than 1.0
-                                                                              dB below the fixed-point model's own
-                                                                              run
+                     40 to 49, 60 symbols after two                           code from 14 below to 16 above the
+                     skipped                                                  settled code, combined MER no more
+                                                                              than 1.0 dB below the fixed-point
+                                                                              model's own run
 highway_s2           As highway, generator seed 2       As highway            As highway
 commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT First integer decision after each
                      15 dB, +98 kHz (integer offset     during the integer    COMMIT on the new list (DETECT 22)
@@ -300,10 +300,10 @@ symbols 40 to 49. The train puts bursts in symbols 11, 47 and 83, so one comes
 before lock and one during the dropout. The test runs until the output has
 passed 62 symbols, the readmission limit and two symbols after the last burst.
 After LOCK it reads every BRANCHn_AGC once per output symbol.
-The front-end note states no band for the gain code while tracking, so each
-code must stay within 12 codes (3 dB) of its own value at LOCK. That keeps at
-least 12 dB between the RMS target of 360 and full scale. The log also gives
-the code that the case's mean power asks for (75.5), which is not checked. The
+The generator fades both paths as Rayleigh, so the codes must stay in the range
+that the front-end note gives for flat Rayleigh fading at 80 Hz, 14 codes below
+to 16 codes above the settled code. The settled code is the one that brings the
+case's RMS of 4096 to the target of 360 through the tuner model, 75.5. The
 combined MER limit is the one of dropout. highway_s2 reads the same options
 with ``--seed 2`` in its args file. ``make_case.py`` takes a seed in an args
 file as the base from which the run's ``SEED`` counts on, so ``make test
@@ -515,8 +515,6 @@ Not yet tested
   named in tools/README.rst only.
 * A COMMIT during the integer search in 8K, and a COMMIT of TPS lists or FIR
   sets during acquisition.
-* The AGC band of the front-end note, which is not stated yet. highway checks
-  its own band around each code at LOCK instead.
 
 Unit tests also cover the following: the guard correlator's five 8K lags at
 -200, 0 and +200 ppm and at the lag boundaries (acq), the MER estimate against

@@ -19,9 +19,9 @@
     int last;
     int skip = 2;
     int count = 60;
-    int agc_band = 12;
+    int agc_below = 14;
+    int agc_above = 16;
     int outside[NumBranches];
-    int settled[NumBranches];
     int lowest[NumBranches];
     int highest[NumBranches];
     real mer;
@@ -30,7 +30,8 @@
     void'($value$plusargs("mer_skip=%d", skip));
     void'($value$plusargs("mer_symbols=%d", count));
     void'($value$plusargs("model_margin=%f", limit_db));
-    void'($value$plusargs("agc_band=%d", agc_band));
+    void'($value$plusargs("agc_below=%d", agc_below));
+    void'($value$plusargs("agc_above=%d", agc_above));
     if (tc.dropout_branch.size() == 0 || tc.burst_adc.size() == 0) begin
       tb_error("the highway case needs a dropout and an impulse train");
       return;
@@ -44,7 +45,8 @@
       return;
     end
 
-    // Code that brings the generator's RMS of 4096 to the AGC target of 360, for the log
+    // Settled code: the one that brings the generator's RMS of 4096 to the AGC target of 360
+    // through the tuner model
     ideal_code = 160.0 + 4.0 * 20.0 * $log10(360.0 / 4096.0);
     $display("highway: branch %0d zero for symbols %0d to %0d, %0d bursts of %.1f us every %.0f us",
              branch, first, back - 1, tc.burst_adc.size(), tc.impulse_width_us,
@@ -60,15 +62,16 @@
                          tc.start_adc[first]));
     read_history();
 
-    // Settled AGC codes
+    // AGC codes at lock
+    $display("highway: settled AGC code %.1f, band %.1f to %.1f", ideal_code,
+             ideal_code - agc_below, ideal_code + agc_above);
     for (int b = 0; b < NumBranches; b++) begin
-      read_agc_code(b, settled[b]);
-      lowest[b] = settled[b];
-      highest[b] = settled[b];
+      read_agc_code(b, code);
+      lowest[b] = code;
+      highest[b] = code;
       outside[b] = 0;
-      $display("highway: branch %0d AGC code %0d at lock, band +/- %0d", b, settled[b], agc_band);
+      $display("highway: branch %0d AGC code %0d at lock", b, code);
     end
-    $display("highway: the case's RMS asks for code %.1f", ideal_code);
 
     // Run past the measured symbols, the readmission limit and the last burst that the case
     // leaves room for, checking the codes each symbol
@@ -86,20 +89,21 @@
         read_agc_code(b, code);
         if (code < lowest[b]) lowest[b] = code;
         if (code > highest[b]) highest[b] = code;
-        if (code > settled[b] + agc_band || code < settled[b] - agc_band) begin
+        if (code > ideal_code + agc_above || code < ideal_code - agc_below) begin
           if (outside[b] == 0)
-            $display("highway: branch %0d AGC code %0d at output symbol %0d, outside %0d +/- %0d",
-                     b, code, sb.last_index, settled[b], agc_band);
+            $display("highway: branch %0d AGC code %0d at output symbol %0d, outside its band",
+                     b, code, sb.last_index);
           outside[b]++;
         end
       end
     end
     for (int b = 0; b < NumBranches; b++) begin
-      $display("highway: branch %0d AGC code from %0d to %0d, settled at %0d, %0d readings outside",
-               b, lowest[b], highest[b], settled[b], outside[b]);
+      $display("highway: branch %0d AGC code from %0d to %0d, %0d readings outside", b,
+               lowest[b], highest[b], outside[b]);
       if (outside[b] != 0)
-        tb_error($sformatf("branch %0d AGC code from %0d to %0d, outside %0d +/- %0d in %0d readings",
-                           b, lowest[b], highest[b], settled[b], agc_band, outside[b]));
+        tb_error($sformatf("branch %0d AGC code from %0d to %0d, outside %.1f to %.1f in %0d readings",
+                           b, lowest[b], highest[b], ideal_code - agc_below,
+                           ideal_code + agc_above, outside[b]));
     end
     if (!ok) return;
 
