@@ -25,16 +25,6 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on t
 dropout                    Six output symbols (20, 22 to 25 and 28) carry IMPULSE in a case without
                            bursts, so the check of the flags against the generator fails. The MER and
                            branch checks pass (15.17 dB against the fixed-point model's 15.44 dB).
-highway                    The AGC codes of branches 0, 1 and 3 leave 12 codes around their value at
-                           LOCK (every branch reads 65 to 88 over the run, from 66, 71, 78 and 85 at
-                           LOCK, where the case's mean power asks for 75.5), and output symbol 54,
-                           the first after branch 2 is readmitted, carries IMPULSE with no burst
-                           near it. The branch, cell, loss and MER checks pass (15.58 dB against the
-                           fixed-point model's 15.57 dB).
-highway_s2                 The AGC codes of branches 1, 2 and 3 leave their band (branch 1 from 61 to
-                           96 against 88 at LOCK), and ten symbols without a burst (31 to 33, 74 to
-                           77, 79, 80 and 82) carry IMPULSE. The branch, cell, loss and MER checks pass
-                           (14.76 dB against 14.60 dB).
 commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
                            search's list reads, gives DETECT 5, which neither list gives (15 on the
                            old, 22 on the new). DETECT turns to 22 about three symbols later and the
