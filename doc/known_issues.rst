@@ -22,9 +22,6 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on t
                            readings fall outside their limits. While TRACKING the AGC code creeps up
                            in the fades, so fade peaks clip, and each isolated clipped sample is
                            blanked as an impulse with 8 samples on either side.
-dropout                    Six output symbols (20, 22 to 25 and 28) carry IMPULSE in a case without
-                           bursts, so the check of the flags against the generator fails. The MER and
-                           branch checks pass (15.17 dB against the fixed-point model's 15.44 dB).
 commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
                            search's list reads, gives DETECT 5, which neither list gives (15 on the
                            old, 22 on the new). DETECT turns to 22 about three symbols later and the
