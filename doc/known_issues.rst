@@ -13,15 +13,19 @@ The figures of a failing test come from ``make test TEST=<test>`` with seed 1.
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on the quarter clock
-                           detector. The ten symbols sent in the first run read 5.3 to 10.4 dB (8.20
-                           dB over the eight measured), and nine of them fall 2.0 to 8.0 dB below the
-                           fixed-point model's MER of the same symbol, against a limit of 1.5 dB.
-                           Four of them (21 to 24) carry IMPULSE in a case without bursts, and two in
-                           the run with linear interpolation forced (-0.23 dB). Two of eight Doppler
-                           readings fall outside their limits. While TRACKING the AGC code creeps up
-                           in the fades, so fade peaks clip, and each isolated clipped sample is
-                           blanked as an impulse with 8 samples on either side.
+doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and chooses four-pilot
+                           interpolation on all eight measured symbols, and no cell carries IMPULSE.
+                           The ten symbols sent in the first run read 6.9 to 12.3 dB, and nine of
+                           them fall 2.3 to 4.8 dB below the fixed-point model's MER of the same
+                           symbol, against a limit of 1.5 dB. Three of eight Doppler readings fall
+                           outside their limits (D 161, 190 and 230 against truths of 54.5, 71.7 and
+                           155.8, each +/-72.3). The own choice reads 9.99 dB over the eight measured
+                           symbols against the float model's 14.06 dB with genie timing, and
+                           four-pilot gains 1.45 dB against the model's 2.39 dB (1 dB allowed).
+                           The truth weighs each branch by its true channel power and adds AWGN
+                           only, while the receiver weighs the branches by their AGC gains, and the
+                           acquisition loop follows the fades (branch 0 rose from 66 to 92 before
+                           TRACKING). Whether that is the cause was not checked.
 commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
                            search's list reads, gives DETECT 5, which neither list gives (15 on the
                            old, 22 on the new). DETECT turns to 22 about three symbols later and the

@@ -430,7 +430,7 @@ echo_guard_edge     56           6,500,000           113 s
 impulse             76           28,500,000          374 s
 impulse_straddle    44           5,000,000           89 s
 doppler_static      40           4,500,000           76 s
-doppler_fading      40           30,000,000          known failure, 575 s two at a time
+doppler_fading      40           30,000,000          known failure, 580 s two at a time
 firmware            116          11,500,000          208 s
 secded              50           5,500,000           117 s
 mrc_unequal         44           4,500,000           92 s
