@@ -27,7 +27,7 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and 
                            acquisition loop follows the fades (branch 0 rose from 66 to 92 before
                            TRACKING). Whether that is the cause was not checked.
 commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
-                           search's list reads, gives DETECT 5, which neither list gives (15 on the
+                           search's list reads, gives DETECT -2, which neither list gives (15 on the
                            old, 22 on the new). DETECT turns to 22 about three symbols later and the
                            receiver locks on time. A COMMIT at the start of the reads gives 22. One
                            20 ADC samples ahead of the decision gives 22 one symbol later (5,706

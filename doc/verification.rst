@@ -451,7 +451,7 @@ soak_random         3 x 52       20,000,000          232 s
 soak_pinned         2 x 44       9,000,000           133 s
 highway             100          11,500,000          278 s two at a time
 highway_s2          100          11,500,000          298 s two at a time
-commit_search       4 x 40       14,000,000          known failure, 295 s two at a time
+commit_search       4 x 40       14,000,000          known failure, 300 s two at a time
 =================== ============ =================== ===============================
 
 The times given as two at a time were not measured in CI. They come from
