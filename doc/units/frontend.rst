@@ -33,9 +33,9 @@ A burst becomes an impulse at the first sample at which either of these holds:
 The wanted signal clips on one to three samples at an OFDM peak, a few samples
 apart because the IF carrier swings through both rails. While its power is near
 the target, full scale (2,047) is under MULT times its RMS (2,160 at the reset
-values), so its own clipping is never an impulse. A burst that is not an
-impulse is neither flagged nor blanked, is not counted in IMPULSES and is not
-seen by the learner, and its samples stay in the power windows. Its clipped
+values), so a few clipped samples of its own are not an impulse. A burst that is
+not an impulse is neither flagged nor blanked, is not counted in IMPULSES and is
+not seen by the learner, and its samples stay in the power windows. Its clipped
 samples still count in CLIPS, and the burst still counts as a clipped burst in
 the overload rules below. A burst can become an impulse at any of its samples
 while it is open.
@@ -342,9 +342,11 @@ Total             16           Against 60 in a pipeline that takes one branch
 ================= ============ ================================================
 
 Each Farrow product is built from two partial products, of the pair with the
-high and the low half of the coefficient, and each Horner step from two, of the
-accumulator with the halves of mu, as in the unfolded pipeline. Synthesis
-therefore sees 26 multiplier instances for the 16 multipliers of the table. All
+high and the low half of the coefficient. Each Horner step takes three part
+products of the accumulator, with the low, middle and high six bits of mu, in
+its second stage, and adds them to the next lower term with its rounding half
+in its third. Synthesis therefore sees 28 multiplier instances for the 16
+multipliers of the table. All
 sums are exact at the widths of the unfolded pipeline, and rounding happens at
 the same points (mixer output, each power's sum, each Horner step, the
 half-band output), so every output equals the unfolded pipeline's bit for bit.
@@ -354,8 +356,11 @@ branch-sample leaves 32 cycles after its slot starts. The Farrow and the
 half-band each keep a local copy of the slot grid, to hold the fan-out of the
 grid counter down. Each coefficient bit of each multiplier also has its own
 copy of the flag or piece number that picks it, loaded from a replica of the
-grid per multiplier, and each bit of the half-band accumulator has its own copy
-of the first-half flag. The coefficients are constants, so registered
+grid per multiplier, each byte of a Farrow term accumulator and each bit of the
+half-band accumulator has its own copy of the first-piece or first-half flag.
+The half-band accumulator holds its rail sum as a sum word and a carry word,
+which are added only where the sum is read, so no carry ripples inside the
+accumulation. The coefficients are constants, so registered
 coefficients would be merged by synthesis into a few registers with about a
 hundred loads each.
 
@@ -559,7 +564,7 @@ test TEST=capture,capture_rayleigh:
 =============================== ==============================================
 Case                            Result
 =============================== ==============================================
-Return after tracking from the  58 clipped samples over 35,938 samples, none
+Return after tracking from the  56 clipped samples over 58,459 samples, none
 null                            blanked, code from 227 down to 132. The three
                                 later fades do not clip
 Noise-like fades while TRACKING Code 139 to 143 against 140, 11 clipped
