@@ -434,7 +434,7 @@ echo_guard_edge     56           6,500,000           113 s
 impulse             76           28,500,000          374 s
 impulse_straddle    44           5,000,000           89 s
 doppler_static      40           4,500,000           76 s
-doppler_fading      40           30,000,000          known failure, 580 s two at a time
+doppler_fading      40           30,000,000          known failure, 703 s two at a time
 firmware            116          11,500,000          208 s
 secded              50           5,500,000           117 s
 mrc_unequal         44           4,500,000           92 s
@@ -453,9 +453,9 @@ table_commit        56           6,500,000           94 s
 tps_overflow        112          9,500,000           137 s
 soak_random         3 x 52       20,000,000          232 s
 soak_pinned         2 x 44       9,000,000           133 s
-highway             100          11,500,000          278 s two at a time
-highway_s2          100          11,500,000          298 s two at a time
-commit_search       4 x 40       14,000,000          known failure, 300 s two at a time
+highway             100          11,500,000          348 s two at a time
+highway_s2          100          11,500,000          338 s two at a time
+commit_search       4 x 40       14,000,000          known failure, 374 s two at a time
 =================== ============ =================== ===============================
 
 The times given as two at a time were not measured in CI. They come from
