@@ -8,6 +8,8 @@ in ``make test`` and are reported as known failures (dv/known_failures.txt).
 Failing tests and missed targets
 --------------------------------
 
+The figures of a failing test come from ``make test TEST=<test>`` with seed 1.
+
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
@@ -39,6 +41,17 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and 
                            AGC's tracking loop frozen, or with both tuner codes held at 72 through
                            TRACKING, the readings at symbols 25 and 26 were 163 and 187, and 148 and
                            183.
+                           In the first run nine of the ten symbols sent fall 2.3 to 4.8 dB below
+                           the fixed-point model's MER of the same symbol, against a limit of 1.5
+                           dB.
+commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
+                           search's list reads, gives DETECT -2, which neither list gives (15 on the
+                           old, 22 on the new). DETECT turns to 22 about three symbols later and the
+                           receiver locks on time. A COMMIT at the start of the reads gives 22. One
+                           20 ADC samples ahead of the decision gives 22 one symbol later (5,706
+                           samples), where a repeated pass allows 216. The interface specification
+                           on this branch does not yet state the list switch rule that the test
+                           follows (see List copy below).
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
@@ -202,7 +215,15 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
                            GO or COMMIT. An immediate COMMIT during an integer search can mix old and
                            new continual-pilot entries for that long, and a read that meets a copy
-                           write returns the previous word.
+                           write returns the previous word. commit_search shows it.
+AGC band                   highway takes the band of the gain code from the front-end note's model
+                           figure for flat Rayleigh fading, while the generator fades two paths. The
+                           note's stated band of 3 codes is for two-ray fading, which no top-level
+                           case generates.
+Impulse reach              The fading tests allow IMPULSE on a symbol when a burst starts in it,
+                           straddles into it or comes within the blanking reach of its window. The
+                           reach takes the window at BACKOFF samples ahead of the useful part and
+                           does not follow the window loop.
 FIR set change             No unit test changes the FIR set between two passes. Every chan_est case
                            runs one guard, because its testbench checks H against a model built for a
                            single guard. table_commit changes the sets at the top level.
