@@ -9,7 +9,8 @@ who had only the requirements and the changed plan: the clock-offset lags of the
 guard correlator (rows AR-n), the half-band and quarter clock detectors (rows
 CR-n), the first-path lead that acquisition gives the window loop (rows WL-n),
 the folded resampler (rows FR-n) and the capture's impulse and overload rules
-(rows IS-3 to IS-6). Rows IS-1, IS-2 and HT-1 were found by the tests.
+(rows IS-3 to IS-6). Rows IS-1, IS-2 and HT-1 were found by the tests, and
+row HT-2 from the known issues.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -261,4 +262,13 @@ HT-1     high     Found by a test, not by review. An APB table The setup read's 
                   into FIR tap 0 of set 0, which shares the
                   word, and MER in 8K guard 1/32 fell to -4.79
                   dB.
+HT-2     medium   A COMMIT in ACQUIRE during an integer search The host raises cp_busy from the activation acq_2k_table_swap (copy 1,360
+                  takes effect at once. The copy rewrites the  until the counts switch. A correlation pass  cycles into the pass, list moved up
+                  list one word a cycle while the search reads that meets it is dropped and run again from by three carriers)
+                  it, so one pass scores some shifts on old    its first shift after the copy, on the
+                  and some on new pilot positions, and the     summed transforms already held. The rule is
+                  count switches only at the end. With a copy  stated in the interface specification.
+                  1,360 cycles into the pass the search failed
+                  its margin and decided on the old list at
+                  the retry.
 ======== ======== ============================================ ============================================ ====================================

@@ -126,9 +126,10 @@ AGC in fades               While TRACKING the code creeps up in Rayleigh fades, 
                            than eight bursts in 4,096 samples, are blanked as impulses, so a branch
                            can pass BLANK_LIMIT (doppler_fading).
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
-                           GO or COMMIT. An immediate COMMIT during an integer search can mix old and
-                           new continual-pilot entries for that long, and a read that meets a copy
-                           write returns the previous word.
+                           GO or COMMIT. An integer search whose correlation meets the copy runs
+                           it again, which costs up to one pass (2,931 clk cycles in 2K, 44,787 in
+                           8K), and a GO or COMMIT repeated during the copy delays the search by
+                           another copy each time, without a bound (review row HT-2).
 FIR set change             No unit test changes the FIR set between two passes. Every chan_est case
                            runs one guard, because its testbench checks H against a model built for a
                            single guard. table_commit changes the sets at the top level.

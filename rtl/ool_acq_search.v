@@ -25,6 +25,7 @@ module ool_acq_search #(
     cp_rd_carrier,
     cp_count_2k,
     cp_count_8k,
+    cp_busy,
     search_start,
     int_valid,
     int_fail,
@@ -66,15 +67,16 @@ module ool_acq_search #(
   localparam [LOG2N_W-1:0] SIZE_8K = LOG2N_8K[LOG2N_W-1:0];
   localparam [0:0] HAS_8K = FFT_LOG2_MAX > LOG2N_2K;
 
-  localparam integer STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_ACCUM = 3'd1;
-  localparam [STATE_W-1:0] ST_DRAIN = 3'd2;
-  localparam [STATE_W-1:0] ST_CORR = 3'd3;
-  localparam [STATE_W-1:0] ST_SCORE = 3'd4;
-  localparam [STATE_W-1:0] ST_SCALE = 3'd5;
-  localparam [STATE_W-1:0] ST_SUM = 3'd6;
-  localparam [STATE_W-1:0] ST_DECIDE = 3'd7;
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_ACCUM = 4'd1;
+  localparam [STATE_W-1:0] ST_DRAIN = 4'd2;
+  localparam [STATE_W-1:0] ST_CORR = 4'd3;
+  localparam [STATE_W-1:0] ST_SCORE = 4'd4;
+  localparam [STATE_W-1:0] ST_SCALE = 4'd5;
+  localparam [STATE_W-1:0] ST_SUM = 4'd6;
+  localparam [STATE_W-1:0] ST_DECIDE = 4'd7;
+  localparam [STATE_W-1:0] ST_WAIT = 4'd8;
 
   input wire clk;
   input wire rst;
@@ -101,6 +103,7 @@ module ool_acq_search #(
   input wire [CARRIER_W-1:0] cp_rd_carrier;
   input wire [CP_INDEX_W-1:0] cp_count_2k;
   input wire [CP_INDEX_W-1:0] cp_count_8k;
+  input wire cp_busy;
 
   input wire search_start;
   output reg int_valid;
@@ -108,6 +111,10 @@ module ool_acq_search #(
   output reg [RANGE_W-1:0] int_offset;
 
   reg [STATE_W-1:0] state_reg;
+
+  // A list copy while the correlation runs makes it start again once the
+  // copy has ended, so that every pass reads one list and its count
+  wire restart_pass = cp_busy && (state_reg == ST_DRAIN || state_reg == ST_CORR);
 
   // Pick two forward transforms of every enabled branch
   wire [MAX_BRANCHES-1:0] branch_en_wide = {{(MAX_BRANCHES - NUM_BRANCHES) {1'b0}}, branch_en};
@@ -362,7 +369,7 @@ module ool_acq_search #(
   endgenerate
 
   always @(posedge clk) begin
-    if (rst || search_start) begin
+    if (rst || search_start || restart_pass) begin
       c1_valid_reg <= 1'b0;
       w_valid_reg  <= 1'b0;
       c2_valid_reg <= 1'b0;
@@ -414,7 +421,7 @@ module ool_acq_search #(
   wire pair_done = c3_valid_reg && c3_last_reg;
 
   always @(posedge clk) begin
-    if (rst || search_start) begin
+    if (rst || search_start || restart_pass) begin
       corr_acc_reg <= {CORR_W{1'b0}};
       corr_next_acc_reg <= {CORR_W{1'b0}};
       score_valid_reg <= 1'b0;
@@ -458,7 +465,7 @@ module ool_acq_search #(
   ) u_score (
       .clk    (clk),
       .rst    (rst),
-      .clear  (search_start),
+      .clear  (search_start || restart_pass),
       .margin (int_margin),
       .s_valid(score_valid_reg),
       .s_final(score_final_reg),
@@ -496,6 +503,11 @@ module ool_acq_search #(
       int_offset <= {RANGE_W{1'b0}};
     end else if (search_start) begin
       state_reg <= ST_ACCUM;
+      issue_reg <= 1'b0;
+      int_valid <= 1'b0;
+      int_fail  <= 1'b0;
+    end else if (restart_pass) begin
+      state_reg <= ST_WAIT;
       issue_reg <= 1'b0;
       int_valid <= 1'b0;
       int_fail  <= 1'b0;
@@ -552,6 +564,12 @@ module ool_acq_search #(
         end
         ST_SUM: begin
           state_reg <= ST_DECIDE;
+        end
+        ST_WAIT: begin
+          if (!cp_busy) begin
+            state_reg <= ST_DRAIN;
+            drain_reg <= DRAIN_CYCLES[3:0];
+          end
         end
         ST_DECIDE: begin
           state_reg  <= ST_IDLE;

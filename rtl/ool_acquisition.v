@@ -37,6 +37,7 @@ module ool_acquisition #(
     cp_rd_carrier,
     cp_count_2k,
     cp_count_8k,
+    cp_busy,
     start,
     det_valid,
     det_mode,
@@ -107,6 +108,7 @@ module ool_acquisition #(
   input wire [CARRIER_W-1:0] cp_rd_carrier;
   input wire [CP_INDEX_W-1:0] cp_count_2k;
   input wire [CP_INDEX_W-1:0] cp_count_8k;
+  input wire cp_busy;
 
   // Guard correlation
   input wire start;
@@ -239,6 +241,7 @@ module ool_acquisition #(
       .cp_rd_carrier  (cp_rd_carrier),
       .cp_count_2k    (cp_count_2k),
       .cp_count_8k    (cp_count_8k),
+      .cp_busy        (cp_busy),
       .search_start   (search_start),
       .int_valid      (int_valid),
       .int_fail       (int_fail),

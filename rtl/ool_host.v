@@ -71,6 +71,7 @@ module ool_host #(
     output wire [                              12:0] cp_rd_carrier,
     output wire [                               7:0] cp_count_2k,
     output wire [                               7:0] cp_count_8k,
+    output wire                                      cp_busy,
     // Carrier map
     input  wire                                      map_mode,
     output wire                                      map_ready,
@@ -340,6 +341,7 @@ module ool_host #(
       .cp_rd_carrier   (cp_rd_carrier),
       .cp_count_2k     (cp_count_2k),
       .cp_count_8k     (cp_count_8k),
+      .cp_busy         (cp_busy),
       .map_mode        (map_mode),
       .map_ready       (map_ready),
       .cmap_router_addr(cmap_router_addr),

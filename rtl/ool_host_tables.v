@@ -35,6 +35,7 @@ module ool_host_tables #(
     output wire [         12:0] cp_rd_carrier,
     output wire [          7:0] cp_count_2k,
     output wire [          7:0] cp_count_8k,
+    output wire                 cp_busy,
     // Carrier map
     input  wire                 map_mode,
     output wire                 map_ready,
@@ -425,6 +426,7 @@ module ool_host_tables #(
   end
 
   assign cp_count_2k = count_active_reg[7:0];
+  assign cp_busy = copy_active_reg | copy_done_reg;
   assign cp_count_8k = count_active_reg[15:8];
 
   // Continual-pilot copy for acquisition, read by index. A read that meets a

@@ -115,6 +115,7 @@ module ool_top #(
   wire [     CARRIER_W-1:0] cp_rd_carrier;
   wire [               7:0] cp_count_2k;
   wire [               7:0] cp_count_8k;
+  wire                      cp_busy;
   wire                      map_mode;
   wire                      map_ready;
   wire [     CARRIER_W-1:0] cmap_router_addr;
@@ -543,6 +544,7 @@ module ool_top #(
       .cp_rd_carrier    (cp_rd_carrier),
       .cp_count_2k      (cp_count_2k),
       .cp_count_8k      (cp_count_8k),
+      .cp_busy          (cp_busy),
       .start            (acq_start),
       .det_valid        (acq_det_valid),
       .det_mode         (acq_det_mode),
@@ -1089,6 +1091,7 @@ module ool_top #(
       .cp_rd_carrier      (cp_rd_carrier),
       .cp_count_2k        (cp_count_2k),
       .cp_count_8k        (cp_count_8k),
+      .cp_busy            (cp_busy),
       .map_mode           (map_mode),
       .map_ready          (map_ready),
       .cmap_router_addr   (cmap_router_addr),

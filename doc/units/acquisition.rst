@@ -43,6 +43,8 @@ search_start         in    Pulse. Run the integer search on the next two
 int_valid, int_fail  out   One of them pulses when the search ends
 int_offset           out   Integer offset in carriers, signed, positive when the
                            signal sits above nominal. Valid with int_valid
+cp_busy              in    High while the host copies the lists, until the
+                           counts have switched
 phase_start          in    Pulse. Find the pilot phase in the next forward
                            transform of each enabled branch
 phase_valid, phase   out   phase = (p - symbol index of that transform) mod 4,
@@ -212,6 +214,20 @@ pilot list shorter than two gives int_fail.
 
 The search takes (S + 2) times the pilot count cycles plus about 30 after the
 last point: 2,931 cycles in 2K with S = 63 and 44,787 in 8K with S = 251.
+
+The host copies the continual-pilot list into its active bank one word a cycle
+after a GO or COMMIT, and switches the counts at the end, so a pass that ran
+across the copy would read old and new entries. The host therefore raises
+cp_busy from the activation until the counts have switched. While cp_busy is
+high in the drain before the pass or during the pass, the search drops the
+scores in flight, waits in ST_WAIT, and once cp_busy falls runs the drain and
+the pass again from the first shift with the count read anew. The
+accumulator is not touched, so no transform is taken again. A pass that has
+ended decides on the list it read. The rule seen at the ports is stated in the
+interface specification (Tables and their banks). acq_2k_table_swap starts a
+copy 1,360 cycles into the pass, with a list moved up by three carriers, and
+requires the offset of the moved list. Without the restart the same case failed
+its margin on a mixed list and decided on the old list at the retry.
 
 Pilot phase
 -----------

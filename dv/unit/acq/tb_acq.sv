@@ -24,6 +24,7 @@ module tb_acq;
   int restart_at;
   bit search_restart;
   bit first_attempt;
+  bit table_swap;
   int seed;
   int errors;
   longint cycle;
@@ -71,6 +72,7 @@ module tb_acq;
   logic [12:0] cp_rd_carrier;
   logic [7:0] cp_count_2k;
   logic [7:0] cp_count_8k;
+  logic cp_busy = 1'b0;
   logic start;
   logic det_valid;
   logic det_mode;
@@ -124,6 +126,7 @@ module tb_acq;
       .cp_rd_carrier  (cp_rd_carrier),
       .cp_count_2k    (cp_count_2k),
       .cp_count_8k    (cp_count_8k),
+      .cp_busy        (cp_busy),
       .start          (start),
       .det_valid      (det_valid),
       .det_mode       (det_mode),
@@ -291,6 +294,31 @@ module tb_acq;
     return int'($signed(cfo - expect_value));
   endfunction
 
+  // A list copy as the host makes it: busy from the activation, one entry a
+  // cycle from the third cycle over all 256 words (2K entries first), and one
+  // more cycle while the counts switch. The new list is the old one moved up
+  // by SwapShift carriers, so a search that reads only the new list finds the
+  // offset less SwapShift.
+  localparam int SwapShift = 3;
+  logic [12:0] cp_saved[2][MaxPilots];
+
+  task automatic copy_moved_list(int delay);
+    cp_saved = cp_table;
+    wait (u_dut.u_search.state_reg == 3);
+    repeat (delay) @(posedge clk);
+    $display("[%0d] %s: list copy starts %0d cycles into the correlation", cycle, test_name, delay);
+    cp_busy <= 1'b1;
+    repeat (2) @(posedge clk);
+    for (int word = 0; word < 256; word++) begin
+      if (word < 64) cp_table[0][word] = cp_saved[0][word] + 13'(SwapShift);
+      else cp_table[1][word-64] = cp_saved[1][word-64] + 13'(SwapShift);
+      @(posedge clk);
+    end
+    @(posedge clk);
+    cp_busy <= 1'b0;
+    $display("[%0d] %s: list copy ends", cycle, test_name);
+  endtask
+
   // Wait for int_valid or int_fail
   task automatic wait_int_result(output int cycles);
     cycles = 0;
@@ -310,6 +338,7 @@ module tb_acq;
 
   // Run one case: generate its vectors, acquire, search and find the phase
   task automatic run_case(int number, string case_args, bit first);
+    bit swapped = 0;
     string command;
     int status;
     longint samples;
@@ -491,10 +520,20 @@ module tb_acq;
         @(posedge clk);
         search_start <= 1'b0;
       end
+      if (table_swap && attempt == 0 && number == 1) begin
+        fork
+          copy_moved_list(1360);
+        join_none
+      end
       feed_bins(int'(get($sformatf("words_%0d", position))), int'(get(
                 $sformatf("words_%0d", position + needed))));
       position += needed;
       wait_int_result(wait_cycles);
+      if (table_swap && attempt == 0 && number == 1) begin
+        wait (!cp_busy);
+        cp_table = cp_saved;
+        swapped = 1;
+      end
       if (int_pulses != 1) begin
         fail($sformatf("integer search gave %0d results", int_pulses));
         break;
@@ -505,7 +544,8 @@ module tb_acq;
           $signed(int_offset_seen), get("int_expect"), wait_cycles);
       if (int_valid_seen) begin
         $display("[%0d] %s: integer search took %0d symbols", cycle, test_name, position);
-        if ($signed(int_offset_seen) != get("int_expect")) fail("wrong integer offset");
+        if ($signed(int_offset_seen) != get("int_expect") - (swapped ? SwapShift : 0))
+          fail($sformatf("wrong integer offset%s", swapped ? " after the list copy" : ""));
         if (first_attempt && attempt != 0) fail("integer search needed a retry");
         break;
       end
@@ -547,6 +587,7 @@ module tb_acq;
     if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
     search_restart = $test$plusargs("search_restart");
     first_attempt = $test$plusargs("first_attempt");
+    table_swap = $test$plusargs("table_swap");
     read_pilots(0, {root, "/dv/tests/cases/tables/cp_2k.txt"});
     read_pilots(1, {root, "/dv/tests/cases/tables/cp_8k.txt"});
 

@@ -129,6 +129,7 @@ module tb_host;
   logic [12:0] cp_rd_carrier;
   logic [7:0] cp_count_2k;
   logic [7:0] cp_count_8k;
+  logic cp_busy;
   logic map_mode = 1'b0;
   logic map_ready;
   logic [12:0] cmap_router_addr = '0;
@@ -226,6 +227,7 @@ module tb_host;
       .cp_rd_carrier   (cp_rd_carrier),
       .cp_count_2k     (cp_count_2k),
       .cp_count_8k     (cp_count_8k),
+      .cp_busy         (cp_busy),
       .map_mode        (map_mode),
       .map_ready       (map_ready),
       .cmap_router_addr(cmap_router_addr),
@@ -273,6 +275,27 @@ module tb_host;
   task automatic note(string message);
     $display("[%0d] %s", cycle, message);
   endtask
+
+  // The search restarts on cp_busy, so the counts it reads may change only
+  // in a cycle that follows one with cp_busy high, and cp_busy must cover
+  // the whole copy
+  logic cp_busy_q = 1'b0;
+  logic rst_q = 1'b1;
+  logic [15:0] cp_count_q = '0;
+  int busy_cycles = 0;
+
+  always @(posedge clk) begin
+    rst_q <= rst;
+    cp_busy_q <= cp_busy;
+    cp_count_q <= {cp_count_8k, cp_count_2k};
+    if (cp_busy) busy_cycles <= busy_cycles + 1;
+    if (!rst && !rst_q && !cp_busy_q && {cp_count_8k, cp_count_2k} !== cp_count_q)
+      fail($sformatf("cp_count changed from %h to %h with cp_busy low", cp_count_q,
+                     {cp_count_8k, cp_count_2k}));
+    if (!rst && !rst_q && cp_busy_q && !cp_busy && busy_cycles < 258)
+      fail($sformatf("cp_busy high for only %0d cycles of a copy", busy_cycles));
+    if (!cp_busy) busy_cycles <= 0;
+  end
 
   // Cycle count and watchdog
   always @(posedge clk) begin
