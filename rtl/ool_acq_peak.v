@@ -22,6 +22,7 @@ module ool_acq_peak (
     det_cfo,
     det_lag,
     det_lead,
+    det_tail,
     mode_mismatch
 );
 
@@ -83,6 +84,7 @@ module ool_acq_peak (
   output reg [ANGLE_W-1:0] det_cfo;
   output reg [LAG_W-1:0] det_lag;
   output reg [LEAD_W-1:0] det_lead;
+  output reg [LEAD_W-1:0] det_tail;
   output reg mode_mismatch;
 
   // Symbol period N + G of a slot
@@ -129,6 +131,13 @@ module ool_acq_peak (
   reg [SAMPLE_CNT_W-1:0] best_edge_reg[0:SLOTS_N-1];
   reg [LEAD_W-1:0] prev_lead_reg[0:SLOTS_N-1];
 
+  // Trailing edge per slot: the first sample below the reference after the
+  // candidate
+  reg fall_seen_reg[0:SLOTS_N-1];
+  reg [SAMPLE_CNT_W-1:0] fall_count_reg[0:SLOTS_N-1];
+  reg prev_tail_known_reg[0:SLOTS_N-1];
+  reg [LEAD_W-1:0] prev_tail_reg[0:SLOTS_N-1];
+
   // Repetition state per slot
   reg [RUN_W-1:0] run_reg[0:SLOTS_N-1];
   reg [SAMPLE_CNT_W-1:0] last_count_reg[0:SLOTS_N-1];
@@ -160,6 +169,8 @@ module ool_acq_peak (
   reg [METRIC_W-1:0] p1_ref_den_reg;
   reg [SAMPLE_CNT_W-1:0] p1_below_count_reg;
   reg [SAMPLE_CNT_W-1:0] p1_best_edge_reg;
+  reg p1_fall_seen_reg;
+  reg [SAMPLE_CNT_W-1:0] p1_fall_count_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -192,6 +203,8 @@ module ool_acq_peak (
       p1_ref_den_reg <= ref_den_reg[s_metric_slot];
       p1_below_count_reg <= below_count_reg[s_metric_slot];
       p1_best_edge_reg <= best_edge_reg[s_metric_slot];
+      p1_fall_seen_reg <= fall_seen_reg[s_metric_slot];
+      p1_fall_count_reg <= fall_count_reg[s_metric_slot];
     end
   end
 
@@ -221,6 +234,8 @@ module ool_acq_peak (
   reg [METRIC_W-1:0] q_ref_den_reg;
   reg [SAMPLE_CNT_W-1:0] q_below_count_reg;
   reg [SAMPLE_CNT_W-1:0] q_best_edge_reg;
+  reg q_fall_seen_reg;
+  reg [SAMPLE_CNT_W-1:0] q_fall_count_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -254,6 +269,8 @@ module ool_acq_peak (
       q_ref_den_reg <= p1_ref_den_reg;
       q_below_count_reg <= p1_below_count_reg;
       q_best_edge_reg <= p1_best_edge_reg;
+      q_fall_seen_reg <= p1_fall_seen_reg;
+      q_fall_count_reg <= p1_fall_count_reg;
     end
   end
 
@@ -361,6 +378,25 @@ module ool_acq_peak (
     end
   end
 
+  // Track the trailing edge of the candidate
+  always @(posedge clk) begin
+    if (rst || start) begin
+      for (slot = 0; slot < SLOTS_N; slot = slot + 1) begin
+        fall_seen_reg[slot] <= 1'b0;
+      end
+    end else if (r_valid_reg && r_replace_reg) begin
+      fall_seen_reg[r_slot_reg] <= 1'b0;
+    end else if (r_valid_reg && below && !fall_seen_reg[r_slot_reg]) begin
+      fall_seen_reg[r_slot_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_valid_reg && !r_replace_reg && below && !fall_seen_reg[r_slot_reg]) begin
+      fall_count_reg[r_slot_reg] <= r_count_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (q_valid_reg && replace) begin
       best_num_reg[q_slot_reg] <= q_num_reg;
@@ -381,6 +417,8 @@ module ool_acq_peak (
   reg signed [METRIC_W-1:0] p2_q_reg;
   reg [LAG_W-1:0] p2_lag_reg;
   reg [SAMPLE_CNT_W-1:0] p2_edge_reg;
+  reg p2_fall_seen_reg;
+  reg [SAMPLE_CNT_W-1:0] p2_fall_count_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -400,6 +438,8 @@ module ool_acq_peak (
       p2_q_reg <= q_best_q_reg;
       p2_lag_reg <= q_best_lag_reg;
       p2_edge_reg <= q_best_edge_reg;
+      p2_fall_seen_reg <= q_fall_seen_reg;
+      p2_fall_count_reg <= q_fall_count_reg;
     end
   end
 
@@ -416,6 +456,8 @@ module ool_acq_peak (
   reg signed [PHASE_SUM_W-1:0] p3_phase_i_reg;
   reg signed [PHASE_SUM_W-1:0] p3_phase_q_reg;
   reg [SAMPLE_CNT_W-1:0] p3_rise_reg;
+  reg p3_fall_seen_reg;
+  reg [SAMPLE_CNT_W-1:0] p3_fall_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -438,6 +480,8 @@ module ool_acq_peak (
       p3_phase_i_reg <= phase_i_reg[p2_slot_reg];
       p3_phase_q_reg <= phase_q_reg[p2_slot_reg];
       p3_rise_reg <= p2_count_reg - p2_edge_reg;
+      p3_fall_seen_reg <= p2_fall_seen_reg;
+      p3_fall_reg <= p2_fall_count_reg - p2_count_reg;
     end
   end
 
@@ -476,9 +520,20 @@ module ool_acq_peak (
     end
   end
 
+  // Tail of the last path behind the peak, from the fall, within 0 to L. A
+  // peak released before its metric fell, as the early release does, has
+  // no tail of its own.
+  wire [RISE_W-1:0] fall = (p3_fall_reg[SAMPLE_CNT_W-1:RISE_W] != 0) ? {RISE_W{1'b1}}
+      : p3_fall_reg[RISE_W-1:0];
+  wire [RISE_W:0] fall_excess = {1'b0, fall} - {3'd0, p3_guard - (p3_guard >> 3)};
+  wire [LEAD_W-1:0] tail_now = fall_excess[RISE_W] ? {LEAD_W{1'b0}}
+      : (fall_excess > {3'd0, p3_guard}) ? p3_guard : fall_excess[LEAD_W-1:0];
+
   always @(posedge clk) begin
     if (p3_emit_reg) begin
       prev_lead_reg[p3_slot_reg] <= lead_now;
+      prev_tail_reg[p3_slot_reg] <= tail_now;
+      prev_tail_known_reg[p3_slot_reg] <= p3_fall_seen_reg;
     end
   end
 
@@ -503,6 +558,11 @@ module ool_acq_peak (
   reg signed [PHASE_SUM_W-1:0] p4_phase_q_reg;
   reg [LEAD_W-1:0] p4_lead_reg;
   reg [LEAD_W-1:0] p4_prev_lead_reg;
+  reg p4_tail_known_reg;
+  reg [LEAD_W-1:0] p4_tail_reg;
+  reg p4_prev_tail_known_reg;
+  reg [LEAD_W-1:0] p4_prev_tail_reg;
+  reg [LEAD_W-1:0] p4_guard_reg;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -516,6 +576,11 @@ module ool_acq_peak (
     if (p3_emit_reg) begin
       p4_lead_reg <= lead_now;
       p4_prev_lead_reg <= prev_lead_reg[p3_slot_reg];
+      p4_tail_known_reg <= p3_fall_seen_reg;
+      p4_tail_reg <= tail_now;
+      p4_prev_tail_known_reg <= prev_tail_known_reg[p3_slot_reg];
+      p4_prev_tail_reg <= prev_tail_reg[p3_slot_reg];
+      p4_guard_reg <= p3_guard;
     end
   end
 
@@ -568,6 +633,29 @@ module ool_acq_peak (
       det_lead <= {LEAD_W{1'b0}};
     end else if (p4_declare_reg && state_reg == ST_SEARCH) begin
       det_lead <= lead_pair[LEAD_W:1];
+    end
+  end
+
+  // Tail: the mean of the same two peaks, or the one whose metric fell.
+  // Without either it is L, which leaves every tap of the window loop on its
+  // own side.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LEAD_W:0] tail_pair = {1'b0, p4_tail_reg} + {1'b0, p4_prev_tail_reg};
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      det_tail <= {LEAD_W{1'b0}};
+    end else if (p4_declare_reg && state_reg == ST_SEARCH) begin
+      if (p4_tail_known_reg && p4_prev_tail_known_reg) begin
+        det_tail <= tail_pair[LEAD_W:1];
+      end else if (p4_tail_known_reg) begin
+        det_tail <= p4_tail_reg;
+      end else if (p4_prev_tail_known_reg) begin
+        det_tail <= p4_prev_tail_reg;
+      end else begin
+        det_tail <= p4_guard_reg;
+      end
     end
   end
 

@@ -46,6 +46,7 @@ module ool_acquisition #(
     det_cfo,
     det_lag,
     det_lead,
+    det_tail,
     search_start,
     int_valid,
     int_fail,
@@ -119,6 +120,7 @@ module ool_acquisition #(
   output wire [CFO_W-1:0] det_cfo;
   output wire [2:0] det_lag;
   output wire [11:0] det_lead;
+  output wire [11:0] det_tail;
 
   // Integer search
   input wire search_start;
@@ -212,6 +214,7 @@ module ool_acquisition #(
       .det_cfo       (det_cfo),
       .det_lag       (det_lag),
       .det_lead      (det_lead),
+      .det_tail      (det_tail),
       .mode_mismatch (mode_mismatch)
   );
 

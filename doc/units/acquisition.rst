@@ -37,6 +37,10 @@ det_lag              out   Lag of the declared guard peak, 0 to 4 for N - 2 to
 det_lead             out   Samples by which the first path lies ahead of
                            det_start, from the leading edge of the correlation,
                            0 to L. Set with det_valid, zero after start
+det_tail             out   Samples by which the last path lies behind
+                           det_start, from the trailing edge of the
+                           correlation, 0 to L. Set with det_valid, zero after
+                           start
 search_start         in    Pulse. Run the integer search on the next two
                            forward transforms of each enabled branch (four in
                            8K when the declared lag is not N)
@@ -148,10 +152,11 @@ a lead measured from there does not apply to det_start.
 A first path whose triangle stays below 1/8 of the peak is not seen. Because
 the threshold follows the peak, the edge is found late by (L/8)(V/p1 - 1),
 where V is the peak and p1 the first path's triangle, both in ``|S|``. The
-window loop allows 9L/32 for this (see the tracking unit), so the first path
-is found when the stronger path is at most 2.25 + d/L times as strong as the
-first path at delay d: 5.0 dB at d = 0.9 L and 4.4 dB at d = 0.5 L, less the
-noise of the edge.
+window loop's early range allows 9L/32 for this, up to a stronger path about
+2.25 + d/L times as strong as the first path at delay d. Beyond that the
+window loop finds the first path at its late image by checking it against both
+edges (see the tracking unit in the control note, where the measured limits
+are given).
 
 The lead reads the first path late by the part of its rise hidden under the
 threshold and by noise. A numpy evaluation of the correlation (2K, guard 1/4,
@@ -169,6 +174,29 @@ One path, 10 dB                              -1             -45 to +40
 
 In echo_guard_edge the unit declared a lead of 398 for the true 461, and the
 later peaks read 380 to 453.
+
+Trailing edge
+-------------
+
+The same compare gives the fall of each candidate: the count of the first
+sample after it whose metric lies below the reference. For a released peak the
+fall less 7L/8, limited to 0 to L, is its tail, the distance by which the last
+path lies behind the peak. A path behind it that is V/p weaker reads
+(L/8)(V/p - 1) short, as the lead does. det_tail is the mean tail of the same
+two peaks as det_lead. The third peak of a run is often released at the end of
+its spacing window, before its metric has fallen, and then has no tail of its
+own, so det_tail is the other peak's tail, or L when neither fell. The window
+loop uses det_tail to tell a late path from the image of an early one (see the
+tracking unit).
+
+The noise of the correlation keeps the metric above the threshold for longer,
+so the tail reads late, which is the safe side for the window loop. In
+acq_2k_g4_late_echo (2K, guard 1/4, an echo 3 dB below the first path at 0.9
+L, and 2 dB below at 0.5 L) the tails were 512 and 494 for an expected 397 and
+255 for 219. The test allows L/4 late and L/8 early. With the default channel
+(an echo 6 dB down at L/4) the tail reads 3 to 81 on guards of 256 samples and
+more, and up to L on shorter guards with one or two branches, where the metric
+does not fall below 1/64 of the peak between symbols.
 
 Integer search
 --------------
@@ -428,7 +456,10 @@ spacings of the offset measured over the chosen lag (the whole offset times
 the chosen 8K lag within 0.75 of 2 + N e and lag 2
 in 2K, the exact integer offset and
 pilot phase, one det_valid per start, and mode_mismatch exactly when the guard
-changes. Results of seed 1 (make test TEST=<name> SEED=1):
+changes. gen_acq.py takes the echo's delay and power as options
+(--echo-delay, --echo-db), and for an echo weaker than the first path det_tail
+must lie within L/4 late and L/8 early of the delay less (L/8)(first / echo -
+1). Results of seed 1 (make test TEST=<name> SEED=1):
 
 ====================== ==== ===== ======== ========== ==== ======= =========== ========= === ======
 Test                   Mode Guard Branches Offset     ppm  Symbols Start error CFO error Lag Search

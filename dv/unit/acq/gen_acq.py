@@ -45,6 +45,10 @@ def parse_args():
     parser.add_argument("--force-mode", action="store_true")
     parser.add_argument("--force-guard", action="store_true")
     parser.add_argument("--monitor-symbols", type=int, default=2)
+    parser.add_argument("--echo-delay", type=float, default=0.25,
+                        help="delay of the second path as a fraction of the guard")
+    parser.add_argument("--echo-db", type=float, default=None,
+                        help="power of the second path against the first, -6 dB by default")
     parser.add_argument("-o", "--output", required=True)
     return parser.parse_args()
 
@@ -106,18 +110,24 @@ def main():
     lead = float(rng.uniform(0.2, 0.9) * (n_fft + guards[0]))
     n_rx = int((len(baseband) - lead) / ratio) - 64
     tx_pos = lead + np.arange(n_rx) * ratio
-    delay = guards[0] / 4
+    delay = guards[0] * args.echo_delay
     first_path = ool_gen.interpolate(baseband, tx_pos)
     second_path = ool_gen.interpolate(baseband, tx_pos - delay)
     times = np.arange(n_rx) / FS_EL
     rotor = np.exp(2j * np.pi * cfo * times)
 
-    # Branches: two static paths at 0 and -6 dB with their own phases, noise in band
+    # Branches: two static paths, by default at 0 and -6 dB, with their own
+    # phases, noise in band
+    if args.echo_db is None:
+        powers = [0.8, 0.2]
+    else:
+        ratio_echo = 10 ** (args.echo_db / 10)
+        powers = [1 / (1 + ratio_echo), ratio_echo / (1 + ratio_echo)]
     sigma = np.sqrt(tx_power * n_fft / (k_active * 10 ** (args.snr / 10)))
     samples = np.zeros((TAP_BRANCHES, n_rx), dtype=np.int64)
     for branch in range(TAP_BRANCHES):
         if mask >> branch & 1:
-            gains = np.sqrt([0.8, 0.2]) * np.exp(2j * np.pi * rng.uniform(0, 1, 2))
+            gains = np.sqrt(powers) * np.exp(2j * np.pi * rng.uniform(0, 1, 2))
             signal = (gains[0] * first_path + gains[1] * second_path) * rotor
         else:
             signal = np.zeros(n_rx, dtype=np.complex128)
@@ -208,6 +218,13 @@ def main():
 
     count_base = (1 << 32) - int(rng.integers(1000, 30000))
     guard_code = GUARD_CODES[args.guard]
+    # A weaker late path moves the trailing edge of the correlation by its
+    # delay less (G/8)(first / echo - 1), as the acquisition note states
+    tail_expect = -1
+    if args.echo_db is not None and args.echo_db <= 0:
+        tail_expect = int(round(delay - guards[0] / 8 * (10 ** (-args.echo_db / 10) - 1)))
+        tail_expect = min(max(tail_expect, 0), guards[0])
+
     case = {
         "mode": int(args.mode == "8k"),
         "guard": guard_code,
@@ -223,6 +240,7 @@ def main():
         "n_fft": n_fft,
         "cfo_tolerance": int(0.03 * 65536),
         "int_expect": integer,
+        "tail_expect": tail_expect,
         "range_2k": SEARCH_RANGE["2k"],
         "range_8k": SEARCH_RANGE["8k"],
         "margin": args.margin,

@@ -202,6 +202,7 @@ module tb_acq;
   logic [1:0] phase_value_seen;
   logic [2:0] det_lag_seen;
   logic [11:0] det_lead_seen;
+  logic [11:0] det_tail_seen;
 
   always @(posedge clk) begin
     if (det_valid) begin
@@ -214,6 +215,7 @@ module tb_acq;
       det_cfo_seen <= det_cfo;
       det_lag_seen <= u_dut.u_peak.det_lag;
       det_lead_seen <= u_dut.det_lead;
+      det_tail_seen <= u_dut.det_tail;
     end
     if (mode_mismatch) mismatch_count <= mismatch_count + 1;
     if (int_valid || int_fail) begin
@@ -494,6 +496,17 @@ module tb_acq;
       if (det_lead_seen > get("n_fft") / 32 &&
           det_lead_seen >= (get("n_fft") >> (5 - det_guard_seen)) * 3 / 4 - 16)
         fail("lead of a first path ahead of the strongest");
+      // The default echo, 6 dB down at G/4, leaves no tail above the noise of
+      // the edge, which reaches L on short guards. A case with a stronger
+      // late echo states its tail. The noise of the correlation keeps the
+      // metric above the threshold longer, so the tail may read up to G/4
+      // late and G/8 early.
+      $display("[%0d] %s: tail %0d at detection, expected %0d", cycle, test_name, det_tail_seen,
+               get("tail_expect"));
+      if (get("tail_expect") >= 0 && (det_tail_seen > get("tail_expect") +
+          (get("n_fft") >> (7 - det_guard_seen)) || det_tail_seen + (get("n_fft") >> (8 -
+          det_guard_seen)) < get("tail_expect")))
+        fail("tail of the late echo out of tolerance");
     end
     if (get("expect_mismatch") != 0 && mismatch_count == 0) fail("no mode mismatch reported");
     if (get("expect_mismatch") == 0 && mismatch_count != 0)
