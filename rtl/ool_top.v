@@ -212,6 +212,7 @@ module ool_top #(
   wire [              15:0] acq_det_cfo;
   wire [               2:0] acq_det_lag;
   wire [              11:0] acq_det_lead;
+  wire [              11:0] acq_det_tail;
   wire                      acq_search_start;
   wire                      acq_int_valid;
   wire                      acq_int_fail;
@@ -553,6 +554,7 @@ module ool_top #(
       .det_cfo          (acq_det_cfo),
       .det_lag          (acq_det_lag),
       .det_lead         (acq_det_lead),
+      .det_tail         (acq_det_tail),
       .search_start     (acq_search_start),
       .int_valid        (acq_int_valid),
       .int_fail         (acq_int_fail),
@@ -586,6 +588,7 @@ module ool_top #(
       .det_cfo         (acq_det_cfo),
       .det_lag         (acq_det_lag),
       .det_lead        (acq_det_lead),
+      .det_tail        (acq_det_tail),
       .int_valid       (acq_int_valid),
       .int_offset      (acq_int_offset),
       .meta_table      (meta_table),

@@ -11,6 +11,7 @@ module ool_tracking_window #(
     input  wire                    mode,
     input  wire [             1:0] guard,
     input  wire [            11:0] det_lead,
+    input  wire [            11:0] det_tail,
     input  wire [             7:0] window_backoff,
     input  wire [             7:0] path_fraction,
     input  wire [META_TABLE_W-1:0] meta_table,
@@ -43,6 +44,13 @@ module ool_tracking_window #(
   localparam [11:0] LEAD_FLOOR_2K = 12'd64;
   localparam [11:0] LEAD_FLOOR_8K = 12'd256;
   localparam integer SLICES = (POWER_W + 7) / 8;
+
+  // Image spacing N/3, rounded
+  localparam [DELAY_W-1:0] SPACING_2K = 16'd683;
+  localparam [DELAY_W-1:0] SPACING_8K = 16'd2731;
+  localparam integer RATIO_W = POWER_W + 6;
+  localparam integer BINS = 10;
+  localparam [DELAY_W-1:0] NEAR_TAPS = 16'd3;
   localparam integer PEAK_PAD_W = 8 * SLICES;
 
   // Profile pipeline
@@ -67,6 +75,72 @@ module ool_tracking_window #(
   reg     [     POWER_W-1:0] p3_power_reg;
   reg     [     DELAY_W-1:0] p3_delay_reg;
   reg                        p3_in_range_reg;
+  reg                        p3_early_reg;
+  reg                        p3_above_reg;
+  reg     [     DELAY_W-1:0] p3_origin_reg;
+  reg     [     POWER_W-1:0] p3_level_reg;
+
+  // Path check pipeline
+  reg     [             5:0] c_valid_reg;
+  reg     [             5:0] c_last_reg;
+  reg     [     POWER_W-1:0] c_power_reg       [             1:6];
+  reg     [     DELAY_W-1:0] c_delay_reg       [             1:6];
+  reg     [             6:1] c_in_range_reg;
+  reg     [             5:1] c_early_reg;
+  reg     [             6:1] c_above_reg;
+  reg     [             5:2] c_visible_reg;
+  reg     [     DELAY_W-1:0] c1_peak_at_reg;
+  reg     [     DELAY_W-1:0] c2_peak_at_reg;
+  reg     [     DELAY_W-1:0] c3_gap_reg;
+  reg                        c4_near_reg;
+  reg                        c5_near_reg;
+  reg     [     DELAY_W-1:0] c4_late_at_reg;
+  reg     [     DELAY_W-1:0] c5_late_at_reg;
+  reg     [     DELAY_W-1:0] c6_late_at_reg;
+  reg     [     DELAY_W-1:0] p3_peak_at_reg;
+  reg     [     DELAY_W-1:0] peak_at_cur_reg;
+  reg     [     DELAY_W-1:0] peak_at_reg;
+  reg     [     POWER_W-1:0] range_peak_reg;
+  reg     [     DELAY_W-1:0] done_peak_at_reg;
+  reg     [     DELAY_W-1:0] scale_peak_at_reg;
+  reg     [     DELAY_W-1:0] carry_peak_at_reg;
+  reg     [     DELAY_W-1:0] sum_peak_at_reg;
+  reg     [     DELAY_W-1:0] c1_position_reg;
+  reg     [     RATIO_W-1:0] c1_multiple_reg   [        0:BINS-1];
+  reg     [     RATIO_W-1:0] c1_level_reg;
+  reg     [             5:0] c2_step_reg;
+  reg     [     DELAY_W-1:0] c2_early_at_reg;
+  reg     [     DELAY_W-1:0] c2_late_at_reg;
+  reg     [     DELAY_W-1:0] c2_window_early_reg;
+  reg     [     DELAY_W-1:0] c3_bias_reg;
+  reg     [     DELAY_W-1:0] c3_early_at_reg;
+  reg     [     DELAY_W-1:0] c3_late_at_reg;
+  reg     [     DELAY_W-1:0] c3_window_early_reg;
+  reg     [     DELAY_W-1:0] c4_lead_reach_reg;
+  reg     [     DELAY_W-1:0] c4_lead_over_reg;
+  reg     [     DELAY_W-1:0] c4_tail_reach_reg;
+  reg     [     DELAY_W-1:0] c4_tail_over_reg;
+  reg     [     DELAY_W-1:0] c4_window_early_reg;
+  reg                        c5_lead_fit_reg;
+  reg                        c5_tail_fit_reg;
+  reg                        c5_reachable_reg;
+  reg                        lead_big_reg;
+  reg                        tail_big_reg;
+  reg     [     DELAY_W-1:0] c5_window_early_reg;
+  reg     [     DELAY_W-1:0] lead_value_reg;
+  reg     [     DELAY_W-1:0] tail_value_reg;
+  reg     [     DELAY_W-1:0] edge_margin_reg;
+  reg     [     DELAY_W-1:0] spacing_reg;
+  reg     [             3:0] bias_shift_reg;
+  reg     [     POWER_W-1:0] level_reg;
+  reg     [     DELAY_W-1:0] origin_reg;
+  reg     [        BINS-1:0] bin_hit;
+  reg     [             5:0] step_next;
+  wire                       visible_next;
+  wire                       lead_fit;
+  wire                       tail_fit;
+  wire                       read_early;
+  wire                       drop_early;
 
   // Tap ranges of the transform
   reg     [     DELAY_W-1:0] lead_bias_reg     [             0:1];
@@ -98,6 +172,8 @@ module ool_tracking_window #(
 
   // Per branch history
   reg     [     POWER_W-1:0] ref_reg           [          0:NB-1];
+  reg     [     POWER_W-1:0] ref_peak_reg      [          0:NB-1];
+  reg     [     DELAY_W-1:0] ref_peak_at_reg   [          0:NB-1];
   reg     [       EXP_W-1:0] ref_exp_reg       [          0:NB-1];
   reg     [          NB-1:0] ref_have_reg;
   reg     [     DELAY_W-1:0] position_reg      [          0:NB-1];
@@ -120,6 +196,7 @@ module ool_tracking_window #(
   reg     [       DELAY_W:0] first_path_reg;
   reg     [     DELAY_W-1:0] move_reg;
   reg                        move_have_reg;
+  reg                        fresh_reg;
   reg     [             2:0] stage_reg;
   reg     [             1:0] scale_branch_reg;
   reg     [       EXP_W-1:0] scale_exp_reg;
@@ -130,6 +207,9 @@ module ool_tracking_window #(
   reg     [            23:0] carry_mid_reg;
   reg     [            12:0] carry_high_reg;
   reg     [             1:0] sum_branch_reg;
+  reg     [     POWER_W-1:0] scale_peak_reg;
+  reg     [     POWER_W-1:0] carry_peak_reg;
+  reg     [     POWER_W-1:0] sum_peak_reg;
   reg     [       EXP_W-1:0] sum_exp_reg;
   // verilator lint_off UNUSEDSIGNAL
   reg     [     POWER_W+7:0] scale_product_reg;
@@ -158,6 +238,7 @@ module ool_tracking_window #(
   wire    [       EXP_W-1:0] exp_diff;
   wire    [  PEAK_PAD_W-1:0] peak_padded;
   wire    [     POWER_W-1:0] threshold_next;
+  wire    [     POWER_W-1:0] level_next;
   wire    [             3:0] done_entry;
   // verilator lint_off UNUSEDSIGNAL
   wire    [      META_W-1:0] done_meta;
@@ -215,6 +296,7 @@ module ool_tracking_window #(
     if (rst) begin
       reach_reg      <= {DELAY_W{1'b0}};
       reach_on_reg   <= 1'b0;
+      origin_reg     <= {DELAY_W{1'b0}};
       early_next_reg <= 16'd64;
       early_reg      <= 16'd64;
       late_reg       <= 16'd576;
@@ -223,6 +305,7 @@ module ool_tracking_window #(
       if (inverse && s_bin_first) begin
         reach_reg    <= input_offset + lead_bias_reg[s_bin_log2n == LOG2N_8K[3:0]];
         reach_on_reg <= lead_on_reg[s_bin_log2n == LOG2N_8K[3:0]];
+        origin_reg   <= input_offset;
       end
       if (p0_valid_reg && p0_first_reg) begin
         if (!reach_on_reg || $signed(reach_reg) < $signed(early_floor)) begin
@@ -300,7 +383,161 @@ module ool_tracking_window #(
     p3_power_reg    <= p2_power_reg;
     p3_delay_reg    <= delay_next;
     p3_in_range_reg <= late_range || early_range;
+    p3_early_reg    <= early_range;
+    p3_above_reg    <= p2_power_reg > threshold_reg;
+    p3_origin_reg   <= origin_reg;
+    p3_level_reg    <= level_reg;
+    p3_peak_at_reg  <= peak_at_cur_reg;
   end
+
+  // Check each tap against the acquisition's edges. The response repeats
+  // every N/3 taps, so a tap seen late may be a first path N/3 earlier, and
+  // a tap in the early range may be the image of a late path. A path that
+  // lies x samples from det_start and is V/p weaker than the peak moves an
+  // edge in by up to (G/8)(V/p - 1). Ahead of det_start it leaves a lead
+  // between -x less that bias and -x, behind it a tail between x less that
+  // bias and x. The tap powers bound V/p from above only, because the
+  // frequency filter attenuates taps near the edges of its passband. An edge
+  // counts from G/4 on. A late tap is read as early when its early reading
+  // fits the lead and its late reading does not fit the tail, and a tap in
+  // the early range is dropped in the opposite case.
+  always @(posedge clk) begin
+    if (rst) begin
+      lead_value_reg  <= {DELAY_W{1'b0}};
+      tail_value_reg  <= {DELAY_W{1'b0}};
+      lead_big_reg    <= 1'b0;
+      tail_big_reg    <= 1'b0;
+      edge_margin_reg <= {DELAY_W{1'b0}};
+      spacing_reg     <= SPACING_2K;
+      bias_shift_reg  <= 4'd0;
+    end else begin
+      lead_value_reg  <= {4'd0, det_lead};
+      tail_value_reg  <= {4'd0, det_tail};
+      lead_big_reg    <= {4'd0, det_lead} >= (guard_len >> 2);
+      tail_big_reg    <= {4'd0, det_tail} >= (guard_len >> 2);
+      edge_margin_reg <= guard_len >> 3;
+      spacing_reg     <= (cur_log2n_reg == LOG2N_8K[3:0]) ? SPACING_8K : SPACING_2K;
+      bias_shift_reg  <= cur_log2n_reg + {2'd0, guard} - 4'd11;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c_valid_reg <= 6'd0;
+    end else begin
+      c_valid_reg <= {c_valid_reg[4:0], p3_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    c_last_reg        <= {c_last_reg[4:0], p3_last_reg};
+    c_power_reg[1]    <= p3_power_reg;
+    c_delay_reg[1]    <= p3_delay_reg;
+    c_in_range_reg[1] <= p3_in_range_reg;
+    c_early_reg[1]    <= p3_early_reg;
+    c_above_reg[1]    <= p3_above_reg;
+    for (b = 2; b <= 5; b = b + 1) begin
+      c_power_reg[b]    <= c_power_reg[b-1];
+      c_delay_reg[b]    <= c_delay_reg[b-1];
+      c_in_range_reg[b] <= c_in_range_reg[b-1];
+      c_early_reg[b]    <= c_early_reg[b-1];
+      c_above_reg[b]    <= c_above_reg[b-1];
+    end
+    c_power_reg[6]    <= c_power_reg[5];
+    c_above_reg[6]    <= c_above_reg[5];
+    c_delay_reg[6]    <= read_early ? c5_window_early_reg : c_delay_reg[5];
+    c6_late_at_reg    <= c5_late_at_reg;
+    c_in_range_reg[6] <= c_in_range_reg[5] && !drop_early;
+    c_visible_reg     <= {c_visible_reg[4:2], visible_next};
+  end
+
+  // Multiples of the power for the ratio bins
+  wire [RATIO_W-1:0] power_wide = {{(RATIO_W - POWER_W) {1'b0}}, p3_power_reg};
+
+  always @(posedge clk) begin
+    c1_peak_at_reg     <= p3_peak_at_reg;
+    c1_position_reg    <= p3_delay_reg + p3_origin_reg;
+    c1_level_reg       <= {{(RATIO_W - POWER_W - 2) {1'b0}}, p3_level_reg, 2'b00};
+    c1_multiple_reg[0] <= (power_wide << 2) + power_wide;
+    c1_multiple_reg[1] <= (power_wide << 2) + (power_wide << 1);
+    c1_multiple_reg[2] <= power_wide << 3;
+    c1_multiple_reg[3] <= (power_wide << 3) + (power_wide << 1);
+    c1_multiple_reg[4] <= (power_wide << 3) + (power_wide << 2);
+    c1_multiple_reg[5] <= power_wide << 4;
+    c1_multiple_reg[6] <= (power_wide << 4) + (power_wide << 2);
+    c1_multiple_reg[7] <= (power_wide << 4) + (power_wide << 3);
+    c1_multiple_reg[8] <= (power_wide << 5) - (power_wide << 2);
+    c1_multiple_reg[9] <= power_wide << 5;
+  end
+
+  assign visible_next = bin_hit[BINS-1] && c1_level_reg != {RATIO_W{1'b0}};
+
+  // Bin of V/p with bounds 1.25, 1.5, 2, 2.5, 3, 4, 5, 6, 7 and 8, and the
+  // bias at the bin's upper bound in units of G/64
+  always @(*) begin
+    for (b = 0; b < BINS; b = b + 1) begin
+      bin_hit[b] = c1_level_reg < c1_multiple_reg[b];
+    end
+    casez (bin_hit)
+      10'b?????????1: step_next = 6'd2;
+      10'b????????10: step_next = 6'd4;
+      10'b???????100: step_next = 6'd8;
+      10'b??????1000: step_next = 6'd12;
+      10'b?????10000: step_next = 6'd16;
+      10'b????100000: step_next = 6'd24;
+      10'b???1000000: step_next = 6'd32;
+      10'b??10000000: step_next = 6'd40;
+      10'b?100000000: step_next = 6'd48;
+      default:        step_next = 6'd56;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    c2_step_reg         <= step_next;
+    c2_early_at_reg     <= c_early_reg[1] ? c1_position_reg : c1_position_reg - spacing_reg;
+    c2_late_at_reg      <= c_early_reg[1] ? c1_position_reg + spacing_reg : c1_position_reg;
+    c2_peak_at_reg      <= c1_peak_at_reg;
+    c2_window_early_reg <= c_early_reg[1] ? c_delay_reg[1] : c_delay_reg[1] - spacing_reg;
+  end
+
+  // Edges each reading would leave. A path between two taps spreads into its
+  // neighbour, whose power alone gives the bias of a much weaker path, so
+  // taps within NEAR_TAPS of the previous response's strongest keep their
+  // range.
+  always @(posedge clk) begin
+    c3_bias_reg         <= {10'd0, c2_step_reg} << bias_shift_reg;
+    c3_early_at_reg     <= c2_early_at_reg;
+    c3_late_at_reg      <= c2_late_at_reg;
+    c3_gap_reg          <= c2_late_at_reg - c2_peak_at_reg + NEAR_TAPS;
+    c3_window_early_reg <= c2_window_early_reg;
+  end
+
+  always @(posedge clk) begin
+    c4_lead_reach_reg   <= lead_value_reg + c3_bias_reg + edge_margin_reg + c3_early_at_reg;
+    c4_lead_over_reg    <= edge_margin_reg - lead_value_reg - c3_early_at_reg;
+    c4_tail_reach_reg   <= tail_value_reg + c3_bias_reg + edge_margin_reg - c3_late_at_reg;
+    c4_tail_over_reg    <= c3_late_at_reg + edge_margin_reg - tail_value_reg;
+    c4_window_early_reg <= c3_window_early_reg;
+    c4_late_at_reg      <= c3_late_at_reg;
+    c4_near_reg         <= c3_gap_reg <= 2 * NEAR_TAPS;
+  end
+
+  always @(posedge clk) begin
+    c5_lead_fit_reg     <= lead_big_reg && !c4_lead_reach_reg[DELAY_W-1]
+        && !c4_lead_over_reg[DELAY_W-1];
+    c5_tail_fit_reg     <= tail_big_reg && !c4_tail_reach_reg[DELAY_W-1]
+        && !c4_tail_over_reg[DELAY_W-1];
+    c5_reachable_reg <= $signed(c4_window_early_reg + early_ceiling) >= 0;
+    c5_window_early_reg <= c4_window_early_reg;
+    c5_late_at_reg <= c4_late_at_reg;
+    c5_near_reg <= c4_near_reg;
+  end
+
+  assign lead_fit = c5_lead_fit_reg;
+  assign tail_fit = c5_tail_fit_reg;
+  assign read_early = c_visible_reg[5] && !c5_near_reg && c_in_range_reg[5] && !c_early_reg[5]
+      && lead_fit && !tail_fit && c5_reachable_reg;
+  assign drop_early = c_visible_reg[5] && !c5_near_reg && c_early_reg[5] && tail_fit && !lead_fit;
 
   function [META_W-1:0] meta_entry;
     input [META_TABLE_W-1:0] table_bits;
@@ -321,6 +558,9 @@ module ool_tracking_window #(
   assign threshold_next = align_left_reg ? shift_up(
       ref_reg[cur_branch_reg], align_reg
   ) : (ref_reg[cur_branch_reg] >> align_reg);
+  assign level_next = align_left_reg ? shift_up(
+      ref_peak_reg[cur_branch_reg], align_reg
+  ) : (ref_peak_reg[cur_branch_reg] >> align_reg);
 
   function [POWER_W-1:0] shift_up;
     input [POWER_W-1:0] value;
@@ -346,6 +586,8 @@ module ool_tracking_window #(
       align_reg      <= 7'd0;
       align_left_reg <= 1'b0;
       threshold_reg  <= {POWER_W{1'b1}};
+      level_reg      <= {POWER_W{1'b0}};
+      peak_at_cur_reg <= {DELAY_W{1'b0}};
     end else begin
       if (inverse && s_bin_first) begin
         cur_branch_reg <= s_bin_tag[TAG_BRANCH_LSB+:2];
@@ -360,6 +602,8 @@ module ool_tracking_window #(
       end
       if (p1_valid_reg && p1_first_reg) begin
         threshold_reg <= threshold_next;
+        level_reg     <= cur_have_reg ? level_next : {POWER_W{1'b0}};
+        peak_at_cur_reg <= ref_peak_at_reg[cur_branch_reg];
       end
     end
   end
@@ -378,26 +622,33 @@ module ool_tracking_window #(
   always @(posedge clk) begin
     if (rst) begin
       peak_reg     <= {POWER_W{1'b0}};
+      peak_at_reg  <= {DELAY_W{1'b0}};
+      range_peak_reg <= {POWER_W{1'b0}};
       earliest_reg <= {DELAY_W{1'b0}};
       found_reg    <= 1'b0;
       done_reg     <= 1'b0;
     end else begin
       done_reg <= 1'b0;
-      if (p3_valid_reg) begin
-        if (p3_power_reg > peak_reg) begin
-          peak_reg <= p3_power_reg;
+      if (c_valid_reg[5]) begin
+        if (c_power_reg[6] > peak_reg) begin
+          peak_reg <= c_power_reg[6];
         end
-        if (p3_in_range_reg && p3_power_reg > threshold_reg && (!found_reg || $signed(
-                p3_delay_reg
+        if (c_in_range_reg[6] && c_power_reg[6] > range_peak_reg) begin
+          range_peak_reg <= c_power_reg[6];
+          peak_at_reg    <= c6_late_at_reg;
+        end
+        if (c_in_range_reg[6] && c_above_reg[6] && (!found_reg || $signed(
+                c_delay_reg[6]
             ) < $signed(
                 earliest_reg
             ))) begin
-          earliest_reg <= p3_delay_reg;
+          earliest_reg <= c_delay_reg[6];
           found_reg    <= 1'b1;
         end
-        if (p3_last_reg) begin
+        if (c_last_reg[5]) begin
           done_reg  <= 1'b1;
           peak_reg  <= {POWER_W{1'b0}};
+          range_peak_reg <= {POWER_W{1'b0}};
           found_reg <= 1'b0;
         end
       end
@@ -405,18 +656,20 @@ module ool_tracking_window #(
   end
 
   always @(posedge clk) begin
-    if (p3_valid_reg && p3_last_reg) begin
+    if (c_valid_reg[5] && c_last_reg[5]) begin
       done_branch_reg <= last_branch_reg;
       done_symbol_reg <= last_symbol_reg;
       done_exp_reg <= last_exp_reg;
-      done_peak_reg <= (p3_power_reg > peak_reg) ? p3_power_reg : peak_reg;
-      done_found_reg    <= last_have_reg && (found_reg || (p3_in_range_reg && p3_power_reg > threshold_reg));
-      done_earliest_reg <= (p3_in_range_reg && p3_power_reg > threshold_reg
+      done_peak_reg <= (c_power_reg[6] > peak_reg) ? c_power_reg[6] : peak_reg;
+      done_peak_at_reg <= (c_in_range_reg[6] && c_power_reg[6] > range_peak_reg) ? c6_late_at_reg
+          : peak_at_reg;
+      done_found_reg    <= last_have_reg && (found_reg || (c_in_range_reg[6] && c_above_reg[6]));
+      done_earliest_reg <= (c_in_range_reg[6] && c_above_reg[6]
           && (!found_reg || $signed(
-          p3_delay_reg
+          c_delay_reg[6]
       ) < $signed(
           earliest_reg
-      ))) ? p3_delay_reg : earliest_reg;
+      ))) ? c_delay_reg[6] : earliest_reg;
     end
   end
 
@@ -449,6 +702,8 @@ module ool_tracking_window #(
     if (done_reg) begin
       scale_branch_reg <= done_branch_reg;
       scale_exp_reg    <= done_exp_reg;
+      scale_peak_reg   <= done_peak_reg;
+      scale_peak_at_reg <= done_peak_at_reg;
       for (b = 0; b < SLICES; b = b + 1) begin
         scale_part_reg[b] <= peak_padded[8*b+:8] * fraction_reg[b];
       end
@@ -459,6 +714,8 @@ module ool_tracking_window #(
     if (scale_reg) begin
       carry_branch_reg <= scale_branch_reg;
       carry_exp_reg    <= scale_exp_reg;
+      carry_peak_reg   <= scale_peak_reg;
+      carry_peak_at_reg <= scale_peak_at_reg;
       carry_low_reg    <= {8'd0, scale_part_reg[0]} + {scale_part_reg[1], 8'd0};
       carry_mid_reg    <= {8'd0, scale_part_reg[2]} + {scale_part_reg[3], 8'd0};
       carry_high_reg   <= scale_part_reg[SLICES-1][12:0];
@@ -469,6 +726,8 @@ module ool_tracking_window #(
     if (carry_reg) begin
       sum_branch_reg <= carry_branch_reg;
       sum_exp_reg <= carry_exp_reg;
+      sum_peak_reg <= carry_peak_reg;
+      sum_peak_at_reg <= carry_peak_at_reg;
       scale_product_reg <= {
         {carry_high_reg, 16'd0} + {5'd0, carry_mid_reg} + {21'd0, carry_low_reg[23:16]},
         carry_low_reg[15:0]
@@ -480,10 +739,14 @@ module ool_tracking_window #(
     if (rst || load) begin
       ref_have_reg <= {NB{1'b0}};
       for (b = 0; b < NB; b = b + 1) begin
-        ref_reg[b]     <= {POWER_W{1'b0}};
-        ref_exp_reg[b] <= {EXP_W{1'b0}};
+        ref_reg[b]         <= {POWER_W{1'b0}};
+        ref_peak_reg[b]    <= {POWER_W{1'b0}};
+        ref_peak_at_reg[b] <= {DELAY_W{1'b0}};
+        ref_exp_reg[b]     <= {EXP_W{1'b0}};
       end
     end else if (sum_reg) begin
+      ref_peak_reg[sum_branch_reg] <= sum_peak_reg;
+      ref_peak_at_reg[sum_branch_reg] <= sum_peak_at_reg;
       ref_reg[sum_branch_reg]      <= scale_product_reg[POWER_W+7:8];
       ref_exp_reg[sum_branch_reg]  <= sum_exp_reg;
       ref_have_reg[sum_branch_reg] <= 1'b1;
@@ -565,6 +828,19 @@ module ool_tracking_window #(
     move_have_reg    <= first_path_reg[DELAY_W];
   end
 
+  // Move later only on a response taken at the current offset. Responses
+  // arrive seven symbols late, and one taken before the last moves can miss
+  // a weak first path that a later one showed, which would pull the window
+  // back to the echo for several symbols. An earlier window is the safe
+  // side, so moves earlier take every response.
+  always @(posedge clk) begin
+    if (rst || load) begin
+      fresh_reg <= 1'b0;
+    end else if (done_reg) begin
+      fresh_reg <= done_offset == offset_reg;
+    end
+  end
+
   // Move to the acquisition's first path as the loop is enabled. Impulse
   // responses reach the loop only several symbols after TRACK begins, and
   // before LOCK no cell is sent, so the window is moved there at once
@@ -592,7 +868,8 @@ module ool_tracking_window #(
           win_adj       <= lead_move_reg;
           offset_reg    <= offset_reg + lead_move_reg;
         end
-      end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND) begin
+      end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND
+          && (fresh_reg || move_reg[DELAY_W-1])) begin
         win_adj_valid <= 1'b1;
         win_adj       <= move_clamped;
         offset_reg    <= offset_reg + move_clamped;

@@ -447,6 +447,41 @@ range grows back. The ranges are set from the symbol's metadata entry at the fir
 point of each transform, and the taps are classified one stage later than
 their power, to give that time.
 
+The ranges alone read a first path further ahead than E at its late image, and
+a late echo whose image falls inside E as early. Every tap above the threshold
+is therefore checked against both edges of the guard correlation. A path that
+lies x samples from det_start and is V/p weaker than the strongest moves an
+edge in by up to b = (G/8)(V/p - 1). Ahead of det_start it leaves a lead
+between -x - b and -x, and behind it a tail between x - b and x (det_tail, see
+the acquisition unit). The loop takes V from the branch's previous peak and
+bins V/p on the bounds 1.25, 1.5, 2, 2.5, 3, 4, 5, 6, 7 and 8, using the bin's
+upper bound for b, because the frequency filter attenuates taps near the edges
+of its passband and the tap power bounds V/p from above only. Each tap has an
+early reading x_e and a late reading x_e + P on the common timebase.
+
+* The early reading fits the lead when det_lead is at least G/4 and lies
+  within G/8 of the span from -x_e - b to -x_e.
+* The late reading fits the tail when det_tail is at least G/4 and lies within
+  G/8 of the span from x_e + P - b to x_e + P.
+* A late tap whose early reading fits and whose late reading does not is taken
+  at its early delay, if that lies within G + N/32 of the window start.
+* A tap in the early range whose late reading fits and whose early reading
+  does not is dropped.
+
+Taps at or below V/8 and taps within three taps of the previous profile's
+strongest tap in the ranges keep their range. A path between two taps spreads
+into its neighbour, whose power alone would give the bias of a much weaker
+path, and in echo_guard_edge_6db that neighbour of the echo was otherwise read
+as a path 685 samples early.
+
+Responses come from symbols seven symbols back, so after a run of moves the
+loop still receives responses taken at older offsets. A weak first path can be
+missing from one of them, which would move the window back to the echo for
+several symbols. A move later is therefore made only on a response whose
+symbol was taken at the current offset, while a move earlier takes every
+response. A later first path is then followed by at most G/8 per round trip of
+about eight symbols, and an early window is the safe side.
+
 ================================ ================================================
 Item                             Value
 ================================ ================================================
@@ -454,9 +489,12 @@ Early range                      N/32 taps, up to G + N/32 with a lead
 Late range                       N/4 + N/32 taps, P - 2 - E with a lead
 Lead used                        det_lead > N/32
 Margin for a late lead estimate  9G/32 (144 samples in 2K guard 1/4)
-First path found, stronger echo  echo at most 2.25 + d/G times the first path
-                                 (5.0 dB at 0.9 G, 4.4 dB at 0.5 G), less noise
-Late echo with a false lead      delay below P - 9G/32 - det_lead
+First path found, stronger echo  see the echo cases below
+Edge check                       a lead or tail counts from G/4, tolerance G/8,
+                                 bias from the upper bound of the V/p bin
+Late echo with a false lead      delay below P - 9G/32 - det_lead, or a tail of
+                                 G/4 or more
+Move later                       only on a response taken at the current offset
 Move per inverse transform       at most G/8, plus the one move at TRACK
 Recovery bound                   the first path is held from the
                                  ceil(8 d / G) + 8-th symbol sent (echo d
@@ -464,39 +502,58 @@ Recovery bound                   the first path is held from the
                                  above)
 ================================ ================================================
 
-The 9G/32 margin is bounded on both sides. The lead reads the first path late
-by (G/8)(V/p1 - 1), V being the strongest tent and p1 the first path's in
-``|S|``, plus noise of about +/-60 samples in 2K guard 1/4, and E must still
-reach it. A late echo's image must stay outside E, which a lead that noise puts
-just above N/32 on a channel whose first path is the strongest makes hardest:
-with an echo at 461 samples and a lead of 70, E leaves 8 samples to the
-echo's image.
+The 9G/32 margin covers a lead read late by (G/8)(V/p1 - 1), V being the
+strongest tent and p1 the first path's in ``|S|``, plus noise of about +/-60
+samples in 2K guard 1/4, up to an echo about 2.25 + d/G times the first path.
+Beyond that the edge check finds the first path at its late image. A late
+echo's image inside E is dropped when the echo's tail fits, and otherwise the
+late limit keeps it out as before: with an echo at 461 samples and a false lead
+of 70, E leaves 8 samples to the echo's image.
 
-The three echo cases run 2K, guard 1/4, one branch, a static echo at 461
-samples (0.9 G), 25 dB, +30 kHz and +20 ppm (make test TEST=<name>, seed 1).
+The echo cases run 2K, guard 1/4, one branch, a static echo at 461 samples
+(0.9 G) or 256 samples (0.5 G), 25 dB, +30 kHz and +20 ppm (make test
+TEST=<name>, seed 1). The settled MER must be reached by the
+ceil(8 d / G) + 8-th symbol sent, and the cases with a stronger echo above 3 dB
+require 15 dB.
 
-=================== ========== ============== ========== ======================
-Test                Echo       Lead (true)    First sent Settled
-=================== ========== ============== ========== ======================
-echo_guard_edge     +3 dB      398 (461)      10.16 dB   18.36 dB from the 11th
-                                                         symbol sent (limit 16)
-echo_guard_edge_0db 0 dB       7 (0)          5.34 dB    4.30 dB from the first
-echo_guard_edge_6db +6 dB      258 (461)      1.66 dB    2.02 dB, fails its
-                                                         15 dB floor
-=================== ========== ============== ========== ======================
+======================== ========== ========== ========================== ========
+Test                     Echo       First sent Settled                    Result
+======================== ========== ========== ========================== ========
+echo_guard_edge          +3 dB, 461 3.39 dB    18.36 dB from the 11th     passes
+                                               symbol sent (limit 16)
+echo_guard_edge_0db      0 dB, 461  5.18 dB    4.44 dB from the 10th      passes
+                                               (limit 16)
+echo_guard_edge_6db      +6 dB, 461 1.67 dB    20.93 dB from the 13th     passes
+                                               (limit 16)
+echo_guard_edge_7db      +7 dB, 461 2.89 dB    3.29 dB, on the echo       fails
+echo_guard_edge_half_5db +5 dB, 256 5.78 dB    20.43 dB from the 11th     passes
+                                               (limit 12)
+echo_guard_edge_half_6db +6 dB, 256 5.16 dB    21.05 dB from the 11th     passes
+                                               (limit 12)
+echo_guard_edge_half_7db +7 dB, 256 4.59 dB    21.54 dB from the 11th     passes
+                                               (limit 12)
+echo_guard_edge_half_8db +8 dB, 256 4.56 dB    4.14 dB, on the echo       fails
+======================== ========== ========== ========================== ========
 
-Before the change echo_guard_edge kept the window on the echo, the receiver
-restarted on a false guard 1/16 declaration of the mode monitor, and the MER
-read -2.7 dB. With the move at TRACK left out, the loop needed eight G/8
-moves from its second response and the MER settled from the 17th symbol sent.
-In echo_guard_edge_0db the correlation has a flat top and acquisition declared
-on the first path, where the loop keeps the window; its low MER comes from the
-channel's deep notches, and it read the same before the change. In
-echo_guard_edge_6db the edge is read 203 samples late, beyond the margin. The
-window moves by -274 at TRACK, the first path is then 203 samples ahead,
-outside the early range of 128, and the loop returns the window to the echo.
-The floating-point model reads 1.97 dB there too, against 22.8 dB with the
-true channel.
+The strongest echo that works is therefore 6 dB above the first path at 0.9 G
+and 7 dB at 0.5 G, in steps of 1 dB, and this is the limit of the window loop.
+The figures below come from a probe that printed the window loop's state
+while these cases ran. At 0.5 G the first path lies within reach of the early
+range: in echo_guard_edge_half_7db acquisition reads a lead of 129 for the true
+256, and the first path shows 113 samples ahead of the window after the move at
+TRACK. The lead is then just above the floor of G/4 for the edge check and 17
+samples inside the 9G/32 margin, and with an echo 8 dB up the window stays on
+the echo. In echo_guard_edge_6db acquisition reads a lead of 251 for the true
+461 and the loop moves by -267 at TRACK. The first path then lies 195 samples ahead of the
+window, outside the early range of 128, and shows at its late image 488
+samples behind the window, whose power is between 1/8 and 1/7 of the echo's
+after the frequency filter. Its early reading fits the lead, nothing fits the
+tail of 0, and the loop moves to the first path in four responses. Before the
+change the loop returned the window to the echo (2.02 dB). With an echo 7 dB
+up the image is expected below the path threshold of 1/8, so the first path
+is not seen; this was not confirmed with a probe. echo_guard_edge and
+echo_guard_edge_0db give the same figures as the design before the change, run
+at the same seed.
 
 Arctangent
 ----------
@@ -560,9 +617,15 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        a fresh load, then the window loop in 2K with a fading
                        first path, a 110-sample move and an early echo, a
                        first path 461 samples ahead of a stronger echo with a
-                       lead of 340 (three moves to -477) and the pair reversed
-                       with a lead of 70 (back to -16), both with the pilot
-                       grid's images, each
+                       lead of 340 (three moves to -477), the same path 6 dB
+                       down with a lead of 258, seen only at its late image,
+                       and the echo spread into its next tap (four moves to
+                       -477), responses from before those moves without the
+                       first path (no move), an echo 4.4 dB down 380 samples
+                       late with a false lead of 150 and a tail of 268 (back
+                       to -16), and the pair reversed with a lead of 70 and a
+                       tail of 269 (back to -16), all with the pilot grid's
+                       images, each
                        profile's next threshold checked, last with full-scale
                        taps and a fraction of 211/256, then 300 symbols in 2K,
                        guard 1/4, at +150 ppm on four branches of a two-path

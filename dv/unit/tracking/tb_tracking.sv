@@ -28,6 +28,7 @@ module tb_tracking;
   logic [15:0] det_cfo = 16'd0;
   logic [2:0] det_lag = 3'd2;
   logic [11:0] det_lead = 12'd0;
+  logic [11:0] det_tail = 12'd0;
   logic int_valid = 1'b0;
   logic [10:0] int_offset = 11'd0;
   logic [16*META_W-1:0] meta_table = '0;
@@ -70,6 +71,7 @@ module tb_tracking;
       .det_cfo       (det_cfo),
       .det_lag       (det_lag),
       .det_lead      (det_lead),
+      .det_tail      (det_tail),
       .int_valid     (int_valid),
       .int_offset    (int_offset),
       .meta_table    (meta_table),
@@ -690,6 +692,10 @@ module tb_tracking;
 
   bit full_scale = 0;
   bit images = 0;
+  real weak_amplitude = 0.5;
+  real side_amplitude = 0.0;
+  bit stale = 0;
+  int stale_offset = 0;
 
   task automatic send_profile(input int branch, input int index, input int exponent);
     int n;
@@ -703,9 +709,11 @@ module tb_tracking;
       amplitude = 0.0;
       for (int p = 0; p < 2; p++) begin
         for (int copy = 0; copy < (images ? 3 : 1); copy++) begin
-          delay = ((p == 0 ? first_path[branch] : late_path[branch]) - offset_now + n
+          delay = ((p == 0 ? first_path[branch] : late_path[branch])
+                   - (stale ? stale_offset : offset_now) + n
                    + (copy * n + 1) / 3) % n;
-          if (k == delay) amplitude = (p == 0) ? (fade[branch] ? 0.02 : 0.5) : 1.0;
+          if (k == delay) amplitude = (p == 0) ? (fade[branch] ? 0.02 : weak_amplitude) : 1.0;
+          if (p == 1 && side_amplitude > 0.0 && k == (delay + 1) % n) amplitude = side_amplitude;
         end
       end
       value_i = 18'($rtoi(amplitude * 60000.0 / (1 << exponent)) + ((k * 7) % 5) - 2);
@@ -839,6 +847,85 @@ module tb_tracking;
       fail($sformatf("window offset %0d with a lead of 340, expected %0d", offset_now, -461 - 16));
     if (moves != 3) fail($sformatf("%0d moves to the first path, expected 3", moves));
 
+    // The first path 6 dB below the echo. The leading edge reads it about
+    // 200 samples late, so after the move at TRACK it lies 187 samples ahead
+    // of the window, beyond the early range, and shows only as its image 496
+    // samples late. Its early reading accounts for the lead of 258 and
+    // nothing behind det_start needs the late one, so the loop takes it as
+    // early and moves to it in four steps. The echo spreads into the next
+    // tap at 8.9 dB below it, whose power alone would give the bias of a
+    // much weaker path, so the check leaves taps next to the last peak alone.
+    $display("tracking: first path 6 dB below an echo 461 samples later, lead 258, tail 0");
+    side_amplitude = 0.36;
+    enable <= 1'b0;
+    pulse_load(1'b0, 2'd3, 0.0);
+    offset_now = 0;
+    det_lead <= 12'd258;
+    det_tail <= 12'd0;
+    repeat (4) @(posedge clk);
+    enable <= 1'b1;
+    // Let the move at TRACK land before the first symbol's offset is written
+    repeat (4) @(posedge clk);
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = -461;
+      late_path[b]  = 0;
+    end
+    moves = 0;
+    for (index = 0; index < 20; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != -461 - 16)
+      fail($sformatf("window offset %0d with the first path 6 dB down, expected %0d", offset_now,
+                     -461 - 16));
+    if (moves != 4) fail($sformatf("%0d moves to the first path 6 dB down, expected 4", moves));
+
+    // One response per branch of symbols taken before the moves, at offset -274, in
+    // which the first path fell below the threshold. They would move the
+    // window back towards the echo, but a move later waits for a response
+    // taken at the current offset.
+    $display("tracking: four responses from before the moves without the first path");
+    stale = 1;
+    stale_offset = -274;
+    weak_amplitude = 0.0;
+    moves = 0;
+    for (index = 20; index < 24; index++) begin
+      write_meta(index, 4'b1111, stale_offset);
+      send_profile(index % NB, index, index % 3);
+    end
+    stale = 0;
+    weak_amplitude = 0.5;
+    if (moves != 0 || offset_now != -461 - 16)
+      fail($sformatf("window moved %0d times to %0d on responses from before the moves", moves,
+                     offset_now));
+    side_amplitude = 0.0;
+
+    // An echo 4.4 dB below the first path 380 samples behind it, with a false
+    // lead of 150 that its early reading would account for. The tail of 268
+    // needs the late reading, so the window returns to the first path.
+    $display("tracking: echo 4.4 dB down 380 samples late, false lead 150, tail 268");
+    enable <= 1'b0;
+    pulse_load(1'b0, 2'd3, 0.0);
+    offset_now = 0;
+    weak_amplitude = 0.6;
+    det_lead <= 12'd150;
+    det_tail <= 12'd268;
+    repeat (4) @(posedge clk);
+    enable <= 1'b1;
+    repeat (4) @(posedge clk);
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = 380;
+      late_path[b]  = 0;
+    end
+    moves = 0;
+    for (index = 0; index < 16; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != -16)
+      fail($sformatf("window at %0d with a late echo and a false lead, expected -16", offset_now));
+    weak_amplitude = 0.5;
+
     // The same pair reversed, with a lead just above G/8 as noise gives it.
     // The window starts on the stronger first path, the lead moves it 86
     // samples early, and the loop brings it back to the backoff in two moves.
@@ -848,6 +935,7 @@ module tb_tracking;
     pulse_load(1'b0, 2'd3, 0.0);
     offset_now = 0;
     det_lead <= 12'd70;
+    det_tail <= 12'd269;
     repeat (4) @(posedge clk);
     enable <= 1'b1;
     for (int b = 0; b < NB; b++) begin
@@ -863,6 +951,7 @@ module tb_tracking;
       fail($sformatf("window at %0d after %0d moves with the first path at the window, expected -16",
                      offset_now, moves));
     det_lead <= 12'd0;
+    det_tail <= 12'd0;
     images = 0;
 
     // A full-scale tap and an odd fraction reach every slice of the scale product
