@@ -199,16 +199,20 @@ CR-10    low      8K at +200 ppm, 10 dB, one branch, Rayleigh  The two closest q
                   fading. About 1.8 % of quarter differences   and the third is brought within half a turn  at 210 ppm with the top quarter
                   wrap on a symbol, and one wrap moves the     of their centre.                             turned -0.04 turn)
                   drift estimate by 1.4 to 1.9 samples.
-WL-1     high     2K, guard 1/4, static echo at 0 dB and 0.9   The lead comes only from the declared run's  echo_guard_edge_0db, tracking (first
-                  G. The correlation peak hops between the     last two peaks, which lie on det_start's     path ahead of a stronger echo, and
-                  paths, so leads taken from later peaks mix   path, and is never updated. A check of the   the pair reversed)
-                  and pull the window onto the echo's alias at early range against taps seen late is not
-                  -238.                                        built.
-WL-2     high     Echo 6 dB above the first path at 0.9 G. The Not fixed. A two-threshold extrapolation was echo_guard_edge_6db (fails, listed)
-                  leading edge reads (G/8)(V/p1 - 1), about    evaluated in the model and was noisier than
-                  200 samples late, beyond the margin of       one edge. The limit (about 5 dB at 0.9 G and
-                  9G/32, and the window stays on the echo.     4.4 dB at 0.5 G) is stated in the
-                                                               acquisition and control unit notes.
+WL-1     high     2K, guard 1/4, static echo at 0 dB and 0.9   The lead comes only from the declared run's  echo_guard_edge_0db,
+                  G. The correlation peak hops between the     last two peaks, which lie on det_start's     echo_guard_edge_6db, tracking (first
+                  paths, so leads taken from later peaks mix   path, and is never updated. Acquisition also path ahead of a stronger echo, the
+                  and pull the window onto the echo's alias at reports the trailing edge (det_tail), and    pair reversed, a first path 6 dB
+                  -238.                                        the window loop checks each tap's early and  down, a late echo with a false lead,
+                                                               late readings against both edges with the    responses from before the moves),
+                                                               bias of its power bin.                       acq_2k_g4_late_echo
+WL-2     high     Echo 6 dB above the first path at 0.9 G. The The edge check of row WL-1 finds the first   echo_guard_edge_6db,
+                  leading edge reads (G/8)(V/p1 - 1), about    path at its late image, and a move later     echo_guard_edge_half_5db to _7db,
+                  200 samples late, beyond the margin of       waits for a response taken at the current    echo_guard_edge_7db and
+                  9G/32, and the window stays on the echo.     offset, so older responses that miss the     echo_guard_edge_half_8db (fail,
+                                                               weak path do not pull the window back. The   listed), tracking (responses from
+                                                               limit, 6 dB at 0.9 G and 7 dB at 0.5 G, is   before the moves)
+                                                               stated in the control unit note.
 WL-3     medium   The first released peak of a run has no      No fault in the design: such a peak has a    acq (lead check in every case)
                   earlier peak to set its threshold, which     rise of 0 and a lead of 0, and the
                   could give a lead of L.                      declaration uses the run's later peaks.
@@ -262,10 +266,10 @@ HT-1     high     Found by a test, not by review. An APB table The setup read's 
                   into FIR tap 0 of set 0, which shares the
                   word, and MER in 8K guard 1/32 fell to -4.79
                   dB.
-HT-2     medium   A COMMIT in ACQUIRE during an integer search The host raises cp_busy from the activation acq_2k_table_swap (copy 1,360
-                  takes effect at once. The copy rewrites the  until the counts switch. A correlation pass  cycles into the pass, list moved up
-                  list one word a cycle while the search reads that meets it is dropped and run again from by three carriers)
-                  it, so one pass scores some shifts on old    its first shift after the copy, on the
+HT-2     medium   A COMMIT in ACQUIRE during an integer search The host raises cp_busy from the activation  acq_2k_table_swap (copy 1,360 cycles
+                  takes effect at once. The copy rewrites the  until the counts switch. A correlation pass  into the pass, list moved up by
+                  list one word a cycle while the search reads that meets it is dropped and run again from  three carriers), host unit tests
+                  it, so one pass scores some shifts on old    its first shift after the copy, on the       (counts change only under cp_busy)
                   and some on new pilot positions, and the     summed transforms already held. The rule is
                   count switches only at the end. With a copy  stated in the interface specification.
                   1,360 cycles into the pass the search failed

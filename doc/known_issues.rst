@@ -18,11 +18,15 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on t
                            the AGC code creeps up in the fades (81 to 92 against 65 after start-up),
                            so fade peaks clip, and each isolated clipped sample is blanked as an
                            impulse with 8 samples on either side.
-echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
-                           guard correlation reads the first path about 200 samples late, beyond the
-                           window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
-                           The first path is found while the echo is at most about 5 dB stronger at
-                           0.9 G and 4.4 dB at 0.5 G (review row WL-2).
+echo_guard_edge_7db        With the echo 7 dB above the first path at 0.9 G the window stays on the
+                           echo (3.29 dB). The first path's late image is expected below the path
+                           threshold of 1/8 of the peak, so the edge check never sees it. This is
+                           the window loop's limit at 0.9 G, where 6 dB works
+                           (echo_guard_edge_6db).
+echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
+                           echo (4.14 dB). The lead reads the first path beyond the early range's
+                           margin of 9G/32. This is the window loop's limit at 0.5 G, where 7 dB
+                           works (echo_guard_edge_half_7db, with 17 samples of that margin left).
 360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
                            negative slack 99 ps), while the tool's own layout estimate meets the
                            clock with 177 ps to spare. 422,393 cells. This is the best of ten
@@ -102,12 +106,25 @@ MER estimate, first passes Until nodes at m - 4 and m + 4 are both usable only t
                            is used, and with the guard 1/4 set it reads up to 8 dB low.
 Drain timeout              A drain pass withdrawn after DRAIN_TIMEOUT (1,048,576 clk cycles) leaves
                            its symbol and the rest of the drain unsent.
-Window loop range          The window loop sees N/32 early and N/4 + N/32 late, and with an
-                           acquisition lead above N/32 up to G + N/32 early and P - 2 - E late. A
-                           noise lead just above N/32 with a late echo near P - 9G/32 - lead can pull
-                           the window onto the echo's alias (8 samples of margin at 461 with a lead
-                           of 70). The check of the early range against taps seen late (review row
-                           WL-1) is not built.
+Window loop range          The loop sees N/32 early and N/4 + N/32 late, and with an acquisition lead
+                           above N/32 up to G + N/32 early and P - 2 - E late. The edge check (review
+                           row WL-1) reads a late tap as early whenever det_lead is G/4 or more and
+                           fits, and drops a late echo's image from the early range only when the
+                           echo leaves a tail of G/4 or more. A lead that noise puts above G/4 on a
+                           channel with a weak late echo whose tail stays below G/4 can still pull
+                           the window onto the echo's early image. Found by reasoning, no test shows
+                           it.
+Edge check bias            The bias of a tap comes from the branch's own tap powers, while the edges
+                           come from the correlation summed over branches, so on branches that fade
+                           apart the bias can be wrong. The tail reads up to about G/4 late at 10
+                           and 20 dB, and up to L on guards under 256 samples with one or two
+                           branches, which makes the check keep taps on their own side.
+Later window moves         A move later waits for a response taken at the current offset, so after a
+                           run of moves the window follows a later first path by at most G/8 per
+                           round trip of about eight symbols.
+Edge check timing          The edge check adds ten 43-bit compares and 16-bit adds per tap to the
+                           window loop. Synthesis was not run on it, so its timing and area at full
+                           size are not known.
 Long impulses              A clipping burst longer than 1,024 samples (50 us) is taken as an
                            overload. Its samples past the first 1,024 are neither blanked nor flagged
                            (475 of 1,500 in the capture test), and the attacks lower the code until

@@ -217,6 +217,8 @@ echo_guard_edge_0db  One branch, 2K guard 1/4, static   Echo at the guard     As
 echo_guard_edge_6db  One branch, 2K guard 1/4, static   Stronger echo beyond  As echo_guard_edge, and a settled MER
                      echo 6 dB above the first path at  the lead's margin,    of at least 15 dB
                      0.9 G                              WL-2
+echo_guard_edge_7db  As echo_guard_edge_6db at 7 dB     Limit of the window   As echo_guard_edge_6db (known failure)
+                                                        loop at 0.9 G
 secded_multi         Four branches, 2K guard 1/4, AWGN  SECDED, erasure       COUNT9 = 1, COUNT10 = 7, SECDED
                      20 dB: a single error and three    beside valid          interrupt, a one-branch double error
                      double errors in one branch's      branches              leaves its cell unerased and near the
@@ -245,6 +247,12 @@ soak_pinned          Two fixed soak runs, the second    Noise estimate after  As
                      (guard 1/4, BRANCH_EN = 1001)      ABORT and GO
                      after ABORT and GO
 ==================== ================================== ===================== ======================================
+
+echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
+echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB
+above the first path. They check the same as echo_guard_edge_6db, with the
+settled MER due by the 12th symbol sent. The 8 dB case and echo_guard_edge_7db
+find the limit of the window loop and are known failures.
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
@@ -365,13 +373,20 @@ cascade_carry       64           7,000,000           192 s
 cascade_slave_reset 64           7,000,000           186 s
 cascade_8k          56           22,000,000          386 s
 echo_guard_edge_0db 56           6,500,000           97 s
-echo_guard_edge_6db 56           6,500,000           known failure, not timed
+echo_guard_edge_6db 56           6,500,000           not timed in CI
+echo_guard_edge_7db 56           6,500,000           known failure, not timed
 secded_multi        56           6,500,000           118 s
 table_commit        56           6,500,000           94 s
 tps_overflow        112          9,500,000           137 s
 soak_random         3 x 52       20,000,000          232 s
 soak_pinned         2 x 44       9,000,000           133 s
 =================== ============ =================== ===============================
+
+echo_guard_edge_half_5db, echo_guard_edge_half_6db, echo_guard_edge_half_7db and
+echo_guard_edge_half_8db (56 symbols, 6,500,000 cycles each, the last a known
+failure) were not timed in CI. Alone, with other
+work on the machine, echo_guard_edge_6db took 134 s and the half cases 128 to
+198 s.
 
 Coverage
 --------
@@ -443,12 +458,17 @@ measurements at +/-200 ppm and at 210 ppm with one quarter turned, and no
 carrier update from the first closed symbol (tracking), the 8K quarter
 detector on 80 Hz fading at +150 and -200 ppm (tracking_fading_8k), the
 carrier loops during an 8K pull-in (tracking_realistic_cp), a first path ahead
-of a stronger echo and the pair reversed (tracking), the beat queue when a full
+of a stronger echo and the pair reversed, a first path 6 dB below an echo seen
+only at its late image, a late echo with a false lead and a tail, and responses
+from before the window moves (tracking), the trailing edge of an echo 3 dB and
+2 dB below the first path (acq_2k_g4_late_echo), a list copy in the middle of
+the integer search's correlation (acq_2k_table_swap), the beat queue when a full
 bridge FIFO drains at one beat every eight cycles (resampler_burst), the drift sign of
 the cell router (router_drift), the FFT's SQNR over the AGC range (fft_sweep),
 the cascade offset learned from a symbol completed before its pass, resends
 after use, expired candidates and slave pacing under a burst (cascade,
 cascade_loop), COUNT16 and DOPPLER_EST (host_regs) list writes during the
 list copy, and FIR and list accesses and a GO during the fill of the built-in
-FIR sets after reset (host_tables), and filter tap loads abandoned and repeated
+FIR sets after reset (host_tables), counts that change only under cp_busy (every
+host test), and filter tap loads abandoned and repeated
 when the active sets change (chan_est_fir_busy).

@@ -518,7 +518,10 @@ module tb_top;
       "acquire_8k", "acquire_8k_neg": test_acquire_8k();
       "mode_switch": test_mode_switch();
       "branch_dies": test_branch_dies();
-      "echo_guard_edge", "echo_guard_edge_0db", "echo_guard_edge_6db": test_echo_guard_edge();
+      "echo_guard_edge", "echo_guard_edge_0db", "echo_guard_edge_6db", "echo_guard_edge_7db",
+          "echo_guard_edge_half_5db", "echo_guard_edge_half_6db", "echo_guard_edge_half_7db",
+          "echo_guard_edge_half_8db":
+        test_echo_guard_edge();
       "impulse": test_impulse();
       "impulse_straddle": test_impulse_straddle();
       "doppler_static": test_doppler_static();
