@@ -511,19 +511,21 @@ Every reader of the active bank sees one activation at a time. The carrier map
 is rebuilt from the new lists after the copy, and the frequency filter loads
 its taps only outside the copy, as above. The integer search reads the
 continual-pilot list and its count, one entry per clk cycle, in a correlation
-pass over every shift. Each pass reads exactly one list. If the copy of a GO or
-COMMIT runs in any clk cycle of a pass, the search abandons that pass and
-starts it again from its first shift in the first clk cycle after the copy has
-ended, with the new list and TABLE_COUNT. The transforms it has already summed
+pass over every shift. Each pass reads exactly one list. The copy runs from the
+clk cycle after the APB access that writes GO or COMMIT completes (for a
+deferred COMMIT, after its symbol boundary) until the cycle in which
+TABLE_COUNT switches. If the copy runs in any clk cycle of a pass, the search
+abandons that pass and, once the copy has ended, starts it again from its first
+shift with the new list and TABLE_COUNT. The transforms it has already summed
 are kept, so it takes no further symbol, and its result comes later by the rest
 of the copy and at most one whole pass, (S + 2) times the list's count in clk
-cycles (2,931 in 2K with the project's list). A search whose pass ended before
-the copy began decides on the old list, and a search that begins its pass after
-the copy has ended uses the new one. A COMMIT written in ACQUIRE while the
-integer search runs therefore gives the offset of the new list unless the
-search had finished correlating when the copy started. A further GO or COMMIT
-during the wait restarts the copy, and the search waits for that copy too. APB
-reads of the tables return the shadow bank and never see the copy.
+cycles (about 2,900 in 2K with the project's list). A search whose pass ended
+before the copy began decides on the old list, and a search that begins its
+pass after the copy has ended uses the new one. A COMMIT written in ACQUIRE
+while the integer search runs therefore gives the offset of the new list unless
+the search had finished correlating when the copy started. A further COMMIT
+during the copy starts the copy again, and the search waits for that copy too.
+APB reads of the tables return the shadow bank and never see the copy.
 
 After a core reset the block writes the built-in FIR sets into both banks, one
 tap per cycle. This takes 196 clk cycles, and up to 600 while APB accesses to
