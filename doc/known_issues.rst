@@ -24,9 +24,10 @@ echo_guard_edge_7db        With the echo 7 dB above the first path at 0.9 G the 
                            the window loop's limit at 0.9 G, where 6 dB works
                            (echo_guard_edge_6db).
 echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
-                           echo (4.14 dB). The lead reads the first path beyond the early range's
-                           margin of 9G/32. This is the window loop's limit at 0.5 G, where 7 dB
-                           works (echo_guard_edge_half_7db, with 17 samples of that margin left).
+                           echo (4.14 dB). The lead is expected to read the first path beyond the
+                           early range's margin of 9G/32, which no probe has confirmed. This is the
+                           window loop's limit at 0.5 G, where 7 dB works (echo_guard_edge_half_7db,
+                           with 17 samples of that margin left).
 360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
                            negative slack 99 ps), while the tool's own layout estimate meets the
                            clock with 177 ps to spare. 422,393 cells. This is the best of ten
