@@ -167,9 +167,12 @@ Surviving mutants          M022 and M028 survive beyond the two waivers
                            reachable state reads, and no equivalence proof has closed on them.
 Combiner area              The combiner grew from about 15,700 to 20,800 cells, because every
                            multiply is split into byte parts with its own operand copies.
-Synthesis warnings         Synthesis reports reads that can pass the end of an array in the host's
-                           per-branch reads (ool_host.v) in the two-branch build. They are guarded by
-                           the branch count, so their values are unused there.
+Synthesis warnings         Synthesis reports reads that can pass the end of an array, and indices
+                           wider than an array needs, on per-branch arrays in the two-branch build
+                           (30 warnings in make elab, in the host, tracking, the window loop, the
+                           supervisor, the cell router and the delay line). They are guarded by the
+                           branch count, so their values are unused there. The window loop's peak
+                           level and position added four of them.
 Cover points               The test plan names no cover points of its own, so make coverage counts
                            only the checkers' cover properties. c_int_fail and c_queue_deep of the
                            acquisition checker are never reached. Only apb_regs of the top-level
