@@ -170,9 +170,10 @@ Combiner area              The combiner grew from about 15,700 to 20,800 cells, 
 Synthesis warnings         Synthesis reports reads that can pass the end of an array, and indices
                            wider than an array needs, on per-branch arrays in the two-branch build
                            (30 warnings in make elab, in the host, tracking, the window loop, the
-                           supervisor, the cell router and the delay line). They are guarded by the
-                           branch count, so their values are unused there. The window loop's peak
-                           level and position added four of them.
+                           supervisor, the cell router and the delay line). The host's are guarded
+                           by the branch count, and the window loop's four for its peak level and
+                           position are indexed by a transform's branch, which stays below it. The
+                           others were not reviewed.
 Cover points               The test plan names no cover points of its own, so make coverage counts
                            only the checkers' cover properties. c_int_fail and c_queue_deep of the
                            acquisition checker are never reached. Only apb_regs of the top-level
