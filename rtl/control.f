@@ -1,4 +1,5 @@
 rtl/ool_tracking_mult.v
+rtl/ool_tracking_edge.v
 rtl/ool_tracking_window.v
 rtl/ool_tracking_filter.v
 rtl/ool_tracking_halfband.v

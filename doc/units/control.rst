@@ -25,6 +25,8 @@ ool_tracking_halfband.v  Continual-pilot clock detector: branch sums, the
                          angle between the two halves (2K) and the slope
                          over four quarters (8K)
 ool_tracking_window.v    Window loop from the impulse-response power profile
+ool_tracking_edge.v      Window loop's check of each tap against the
+                         acquisition's lead and tail
 ool_atan.v               Pipelined CORDIC arctangent, 20 cycles, shared with
                          acquisition
 ======================== =======================================================

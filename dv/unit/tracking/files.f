@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ool_atan.v
 rtl/ool_tracking_mult.v
+rtl/ool_tracking_edge.v
 rtl/ool_tracking_window.v
 rtl/ool_tracking_filter.v
 rtl/ool_tracking_halfband.v
