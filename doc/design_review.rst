@@ -11,7 +11,7 @@ CR-n), the first-path lead that acquisition gives the window loop (rows WL-n),
 the folded resampler (rows FR-n), the capture's impulse and overload rules
 (rows IS-3 to IS-6) and the capture's AGC while tracking with its impulse rule
 (rows AG-1 to AG-6). Rows IS-1, IS-2, HT-1, AG-7 and AG-8 were found by the
-tests.
+tests, and row HT-2 from the known issues.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -200,16 +200,20 @@ CR-10    low      8K at +200 ppm, 10 dB, one branch, Rayleigh  The two closest q
                   fading. About 1.8 % of quarter differences   and the third is brought within half a turn  at 210 ppm with the top quarter
                   wrap on a symbol, and one wrap moves the     of their centre.                             turned -0.04 turn)
                   drift estimate by 1.4 to 1.9 samples.
-WL-1     high     2K, guard 1/4, static echo at 0 dB and 0.9   The lead comes only from the declared run's  echo_guard_edge_0db, tracking (first
-                  G. The correlation peak hops between the     last two peaks, which lie on det_start's     path ahead of a stronger echo, and
-                  paths, so leads taken from later peaks mix   path, and is never updated. A check of the   the pair reversed)
-                  and pull the window onto the echo's alias at early range against taps seen late is not
-                  -238.                                        built.
-WL-2     high     Echo 6 dB above the first path at 0.9 G. The Not fixed. A two-threshold extrapolation was echo_guard_edge_6db (fails, listed)
-                  leading edge reads (G/8)(V/p1 - 1), about    evaluated in the model and was noisier than
-                  200 samples late, beyond the margin of       one edge. The limit (about 5 dB at 0.9 G and
-                  9G/32, and the window stays on the echo.     4.4 dB at 0.5 G) is stated in the
-                                                               acquisition and control unit notes.
+WL-1     high     2K, guard 1/4, static echo at 0 dB and 0.9   The lead comes only from the declared run's  echo_guard_edge_0db,
+                  G. The correlation peak hops between the     last two peaks, which lie on det_start's     echo_guard_edge_6db, tracking (first
+                  paths, so leads taken from later peaks mix   path, and is never updated. Acquisition also path ahead of a stronger echo, the
+                  and pull the window onto the echo's alias at reports the trailing edge (det_tail), and    pair reversed, a first path 6 dB
+                  -238.                                        the window loop checks each tap's early and  down, a late echo with a false lead,
+                                                               late readings against both edges with the    responses from before the moves),
+                                                               bias of its power bin.                       acq_2k_g4_late_echo
+WL-2     high     Echo 6 dB above the first path at 0.9 G. The The edge check of row WL-1 finds the first   echo_guard_edge_6db,
+                  leading edge reads (G/8)(V/p1 - 1), about    path at its late image, and a move later     echo_guard_edge_half_5db to _7db,
+                  200 samples late, beyond the margin of       waits for a response taken at the current    echo_guard_edge_7db and
+                  9G/32, and the window stays on the echo.     offset, so older responses that miss the     echo_guard_edge_half_8db (fail,
+                                                               weak path do not pull the window back. The   listed), tracking (responses from
+                                                               limit, 6 dB at 0.9 G and 7 dB at 0.5 G, is   before the moves)
+                                                               stated in the control unit note.
 WL-3     medium   The first released peak of a run has no      No fault in the design: such a peak has a    acq (lead check in every case)
                   earlier peak to set its threshold, which     rise of 0 and a lead of 0, and the
                   could give a lead of L.                      declaration uses the run's later peaks.
@@ -318,4 +322,13 @@ AG-8     medium   Found by the tests. With each window's error The clamp is 15 T
                   dB null at the tracking code clipped on 106
                   samples over 83,512, beyond the 64 and
                   65,536 allowed.
+HT-2     medium   A COMMIT in ACQUIRE during an integer search The host raises cp_busy from the activation  acq_2k_table_swap (copy 1,360 cycles
+                  takes effect at once. The copy rewrites the  until the counts switch. A correlation pass  into the pass, list moved up by
+                  list one word a cycle while the search reads that meets it is dropped and run again from  three carriers), host unit tests
+                  it, so one pass scores some shifts on old    its first shift after the copy, on the       (counts change only under cp_busy)
+                  and some on new pilot positions, and the     summed transforms already held. The rule is
+                  count switches only at the end. With a copy  stated in the interface specification.
+                  1,360 cycles into the pass the search failed
+                  its margin and decided on the old list at
+                  the retry.
 ======== ======== ============================================ ============================================ ====================================

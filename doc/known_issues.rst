@@ -52,11 +52,16 @@ commit_search              A COMMIT 90 ADC samples ahead of the decision, in the
                            samples), where a repeated pass allows 216. The interface specification
                            on this branch does not yet state the list switch rule that the test
                            follows (see List copy below).
-echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
-                           guard correlation reads the first path about 200 samples late, beyond the
-                           window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
-                           The first path is found while the echo is at most about 5 dB stronger at
-                           0.9 G and 4.4 dB at 0.5 G (review row WL-2).
+echo_guard_edge_7db        With the echo 7 dB above the first path at 0.9 G the window stays on the
+                           echo (3.29 dB). The first path's late image is expected below the path
+                           threshold of 1/8 of the peak, so the edge check never sees it. This is
+                           the window loop's limit at 0.9 G, where 6 dB works
+                           (echo_guard_edge_6db).
+echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
+                           echo (4.14 dB). The lead is expected to read the first path beyond the
+                           early range's margin of 9G/32, which no probe has confirmed. This is the
+                           window loop's limit at 0.5 G, where 7 dB works (echo_guard_edge_half_7db,
+                           with 17 samples of that margin left).
 capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
                            to 111 against 96, one code past its band of 20 codes, which comes from a
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate
@@ -164,12 +169,25 @@ MER estimate, first passes Until nodes at m - 4 and m + 4 are both usable only t
                            is used, and with the guard 1/4 set it reads up to 8 dB low.
 Drain timeout              A drain pass withdrawn after DRAIN_TIMEOUT (1,048,576 clk cycles) leaves
                            its symbol and the rest of the drain unsent.
-Window loop range          The window loop sees N/32 early and N/4 + N/32 late, and with an
-                           acquisition lead above N/32 up to G + N/32 early and P - 2 - E late. A
-                           noise lead just above N/32 with a late echo near P - 9G/32 - lead can pull
-                           the window onto the echo's alias (8 samples of margin at 461 with a lead
-                           of 70). The check of the early range against taps seen late (review row
-                           WL-1) is not built.
+Window loop range          The loop sees N/32 early and N/4 + N/32 late, and with an acquisition lead
+                           above N/32 up to G + N/32 early and P - 2 - E late. The edge check (review
+                           row WL-1) reads a late tap as early whenever det_lead is G/4 or more and
+                           fits, and drops a late echo's image from the early range only when the
+                           echo leaves a tail of G/4 or more. A lead that noise puts above G/4 on a
+                           channel with a weak late echo whose tail stays below G/4 can still pull
+                           the window onto the echo's early image. Found by reasoning, no test shows
+                           it.
+Edge check bias            The bias of a tap comes from the branch's own tap powers, while the edges
+                           come from the correlation summed over branches, so on branches that fade
+                           apart the bias can be wrong. The tail reads up to about G/4 late at 10
+                           and 20 dB, and up to L on guards under 256 samples with one or two
+                           branches, which makes the check keep taps on their own side.
+Later window moves         A move later waits for a response taken at the current offset, so after a
+                           run of moves the window follows a later first path by at most G/8 per
+                           round trip of about eight symbols.
+Edge check timing          The edge check adds ten 43-bit compares and 16-bit adds per tap to the
+                           window loop. Synthesis was not run on it, so its timing and area at full
+                           size are not known.
 Long impulses              A clipping burst longer than 1,024 samples (50 us) is taken as an
                            overload. Its samples past the first 1,024 are neither blanked nor flagged
                            (475 of 1,500 in the capture test), and the attacks lower the code until
@@ -213,9 +231,10 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
                            (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
                            review row AG-6).
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
-                           GO or COMMIT. An immediate COMMIT during an integer search can mix old and
-                           new continual-pilot entries for that long, and a read that meets a copy
-                           write returns the previous word. commit_search shows it.
+                           GO or COMMIT. An integer search whose correlation meets the copy runs
+                           it again, which costs up to one pass (2,931 clk cycles in 2K, 44,787 in
+                           8K), and a GO or COMMIT repeated during the copy delays the search by
+                           another copy each time, without a bound (review row HT-2).
 AGC band                   highway takes the band of the gain code from the front-end note's model
                            figure for flat Rayleigh fading, while the generator fades two paths. The
                            note's stated band of 3 codes is for two-ray fading, which no top-level
@@ -253,7 +272,9 @@ Synthesis warnings         Synthesis reports reads that can pass the end of an a
                            noise estimator. Each indexes a per-branch array with the 2-bit branch
                            number, or with a one-bit index in the one-branch build, and branch
                            numbers never reach NUM_BRANCHES, so the values past the end are never
-                           used. The host's per-branch reads no longer have them in any build.
+                           used. The host's per-branch reads no longer have them in any build. The
+                           window loop's four, for its peak level and position, are indexed by a
+                           transform's branch, which stays below NUM_BRANCHES.
 Cover points               The test plan names no cover points of its own, so make coverage counts
                            only the checkers' cover properties. c_int_fail and c_queue_deep of the
                            acquisition checker are never reached. Only apb_regs of the top-level

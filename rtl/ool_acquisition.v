@@ -37,6 +37,7 @@ module ool_acquisition #(
     cp_rd_carrier,
     cp_count_2k,
     cp_count_8k,
+    cp_busy,
     start,
     det_valid,
     det_mode,
@@ -45,6 +46,7 @@ module ool_acquisition #(
     det_cfo,
     det_lag,
     det_lead,
+    det_tail,
     search_start,
     int_valid,
     int_fail,
@@ -107,6 +109,7 @@ module ool_acquisition #(
   input wire [CARRIER_W-1:0] cp_rd_carrier;
   input wire [CP_INDEX_W-1:0] cp_count_2k;
   input wire [CP_INDEX_W-1:0] cp_count_8k;
+  input wire cp_busy;
 
   // Guard correlation
   input wire start;
@@ -117,6 +120,7 @@ module ool_acquisition #(
   output wire [CFO_W-1:0] det_cfo;
   output wire [2:0] det_lag;
   output wire [11:0] det_lead;
+  output wire [11:0] det_tail;
 
   // Integer search
   input wire search_start;
@@ -210,6 +214,7 @@ module ool_acquisition #(
       .det_cfo       (det_cfo),
       .det_lag       (det_lag),
       .det_lead      (det_lead),
+      .det_tail      (det_tail),
       .mode_mismatch (mode_mismatch)
   );
 
@@ -239,6 +244,7 @@ module ool_acquisition #(
       .cp_rd_carrier  (cp_rd_carrier),
       .cp_count_2k    (cp_count_2k),
       .cp_count_8k    (cp_count_8k),
+      .cp_busy        (cp_busy),
       .search_start   (search_start),
       .int_valid      (int_valid),
       .int_fail       (int_fail),

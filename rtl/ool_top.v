@@ -115,6 +115,7 @@ module ool_top #(
   wire [     CARRIER_W-1:0] cp_rd_carrier;
   wire [               7:0] cp_count_2k;
   wire [               7:0] cp_count_8k;
+  wire                      cp_busy;
   wire                      map_mode;
   wire                      map_ready;
   wire [     CARRIER_W-1:0] cmap_router_addr;
@@ -211,6 +212,7 @@ module ool_top #(
   wire [              15:0] acq_det_cfo;
   wire [               2:0] acq_det_lag;
   wire [              11:0] acq_det_lead;
+  wire [              11:0] acq_det_tail;
   wire                      acq_search_start;
   wire                      acq_int_valid;
   wire                      acq_int_fail;
@@ -543,6 +545,7 @@ module ool_top #(
       .cp_rd_carrier    (cp_rd_carrier),
       .cp_count_2k      (cp_count_2k),
       .cp_count_8k      (cp_count_8k),
+      .cp_busy          (cp_busy),
       .start            (acq_start),
       .det_valid        (acq_det_valid),
       .det_mode         (acq_det_mode),
@@ -551,6 +554,7 @@ module ool_top #(
       .det_cfo          (acq_det_cfo),
       .det_lag          (acq_det_lag),
       .det_lead         (acq_det_lead),
+      .det_tail         (acq_det_tail),
       .search_start     (acq_search_start),
       .int_valid        (acq_int_valid),
       .int_fail         (acq_int_fail),
@@ -584,6 +588,7 @@ module ool_top #(
       .det_cfo         (acq_det_cfo),
       .det_lag         (acq_det_lag),
       .det_lead        (acq_det_lead),
+      .det_tail        (acq_det_tail),
       .int_valid       (acq_int_valid),
       .int_offset      (acq_int_offset),
       .meta_table      (meta_table),
@@ -1089,6 +1094,7 @@ module ool_top #(
       .cp_rd_carrier      (cp_rd_carrier),
       .cp_count_2k        (cp_count_2k),
       .cp_count_8k        (cp_count_8k),
+      .cp_busy            (cp_busy),
       .map_mode           (map_mode),
       .map_ready          (map_ready),
       .cmap_router_addr   (cmap_router_addr),

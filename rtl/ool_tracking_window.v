@@ -11,6 +11,7 @@ module ool_tracking_window #(
     input  wire                    mode,
     input  wire [             1:0] guard,
     input  wire [            11:0] det_lead,
+    input  wire [            11:0] det_tail,
     input  wire [             7:0] window_backoff,
     input  wire [             7:0] path_fraction,
     input  wire [META_TABLE_W-1:0] meta_table,
@@ -43,6 +44,7 @@ module ool_tracking_window #(
   localparam [11:0] LEAD_FLOOR_2K = 12'd64;
   localparam [11:0] LEAD_FLOOR_8K = 12'd256;
   localparam integer SLICES = (POWER_W + 7) / 8;
+
   localparam integer PEAK_PAD_W = 8 * SLICES;
 
   // Profile pipeline
@@ -67,6 +69,29 @@ module ool_tracking_window #(
   reg     [     POWER_W-1:0] p3_power_reg;
   reg     [     DELAY_W-1:0] p3_delay_reg;
   reg                        p3_in_range_reg;
+  reg                        p3_early_reg;
+  reg                        p3_above_reg;
+  reg     [     DELAY_W-1:0] p3_origin_reg;
+  reg     [     POWER_W-1:0] p3_level_reg;
+
+  // Peak of each response and its position
+  reg     [     DELAY_W-1:0] p3_peak_at_reg;
+  reg     [     DELAY_W-1:0] peak_at_cur_reg;
+  reg     [     DELAY_W-1:0] peak_at_reg;
+  reg     [     POWER_W-1:0] range_peak_reg;
+  reg     [     DELAY_W-1:0] done_peak_at_reg;
+  reg     [     DELAY_W-1:0] scale_peak_at_reg;
+  reg     [     DELAY_W-1:0] carry_peak_at_reg;
+  reg     [     DELAY_W-1:0] sum_peak_at_reg;
+  reg     [     POWER_W-1:0] level_reg;
+  reg     [     DELAY_W-1:0] origin_reg;
+  wire                       check_valid;
+  wire                       check_last;
+  wire    [     POWER_W-1:0] check_power;
+  wire    [     DELAY_W-1:0] check_delay;
+  wire                       check_in_range;
+  wire                       check_above;
+  wire    [     DELAY_W-1:0] check_late_at;
 
   // Tap ranges of the transform
   reg     [     DELAY_W-1:0] lead_bias_reg     [             0:1];
@@ -98,6 +123,8 @@ module ool_tracking_window #(
 
   // Per branch history
   reg     [     POWER_W-1:0] ref_reg           [          0:NB-1];
+  reg     [     POWER_W-1:0] ref_peak_reg      [          0:NB-1];
+  reg     [     DELAY_W-1:0] ref_peak_at_reg   [          0:NB-1];
   reg     [       EXP_W-1:0] ref_exp_reg       [          0:NB-1];
   reg     [          NB-1:0] ref_have_reg;
   reg     [     DELAY_W-1:0] position_reg      [          0:NB-1];
@@ -120,6 +147,7 @@ module ool_tracking_window #(
   reg     [       DELAY_W:0] first_path_reg;
   reg     [     DELAY_W-1:0] move_reg;
   reg                        move_have_reg;
+  reg                        fresh_reg;
   reg     [             2:0] stage_reg;
   reg     [             1:0] scale_branch_reg;
   reg     [       EXP_W-1:0] scale_exp_reg;
@@ -130,6 +158,9 @@ module ool_tracking_window #(
   reg     [            23:0] carry_mid_reg;
   reg     [            12:0] carry_high_reg;
   reg     [             1:0] sum_branch_reg;
+  reg     [     POWER_W-1:0] scale_peak_reg;
+  reg     [     POWER_W-1:0] carry_peak_reg;
+  reg     [     POWER_W-1:0] sum_peak_reg;
   reg     [       EXP_W-1:0] sum_exp_reg;
   // verilator lint_off UNUSEDSIGNAL
   reg     [     POWER_W+7:0] scale_product_reg;
@@ -158,6 +189,7 @@ module ool_tracking_window #(
   wire    [       EXP_W-1:0] exp_diff;
   wire    [  PEAK_PAD_W-1:0] peak_padded;
   wire    [     POWER_W-1:0] threshold_next;
+  wire    [     POWER_W-1:0] level_next;
   wire    [             3:0] done_entry;
   // verilator lint_off UNUSEDSIGNAL
   wire    [      META_W-1:0] done_meta;
@@ -215,6 +247,7 @@ module ool_tracking_window #(
     if (rst) begin
       reach_reg      <= {DELAY_W{1'b0}};
       reach_on_reg   <= 1'b0;
+      origin_reg     <= {DELAY_W{1'b0}};
       early_next_reg <= 16'd64;
       early_reg      <= 16'd64;
       late_reg       <= 16'd576;
@@ -223,6 +256,7 @@ module ool_tracking_window #(
       if (inverse && s_bin_first) begin
         reach_reg    <= input_offset + lead_bias_reg[s_bin_log2n == LOG2N_8K[3:0]];
         reach_on_reg <= lead_on_reg[s_bin_log2n == LOG2N_8K[3:0]];
+        origin_reg   <= input_offset;
       end
       if (p0_valid_reg && p0_first_reg) begin
         if (!reach_on_reg || $signed(reach_reg) < $signed(early_floor)) begin
@@ -300,7 +334,43 @@ module ool_tracking_window #(
     p3_power_reg    <= p2_power_reg;
     p3_delay_reg    <= delay_next;
     p3_in_range_reg <= late_range || early_range;
+    p3_early_reg    <= early_range;
+    p3_above_reg    <= p2_power_reg > threshold_reg;
+    p3_origin_reg   <= origin_reg;
+    p3_level_reg    <= level_reg;
+    p3_peak_at_reg  <= peak_at_cur_reg;
   end
+
+  // Check every tap against the acquisition's edges
+  ool_tracking_edge #(
+      .POWER_W(POWER_W),
+      .DELAY_W(DELAY_W)
+  ) u_edge (
+      .clk          (clk),
+      .rst          (rst),
+      .det_lead     (det_lead),
+      .det_tail     (det_tail),
+      .log2n        (cur_log2n_reg),
+      .guard        (guard),
+      .early_ceiling(early_ceiling),
+      .s_valid      (p3_valid_reg),
+      .s_last       (p3_last_reg),
+      .s_power      (p3_power_reg),
+      .s_delay      (p3_delay_reg),
+      .s_in_range   (p3_in_range_reg),
+      .s_early      (p3_early_reg),
+      .s_above      (p3_above_reg),
+      .s_origin     (p3_origin_reg),
+      .s_level      (p3_level_reg),
+      .s_peak_at    (p3_peak_at_reg),
+      .m_valid      (check_valid),
+      .m_last       (check_last),
+      .m_power      (check_power),
+      .m_delay      (check_delay),
+      .m_in_range   (check_in_range),
+      .m_above      (check_above),
+      .m_late_at    (check_late_at)
+  );
 
   function [META_W-1:0] meta_entry;
     input [META_TABLE_W-1:0] table_bits;
@@ -321,6 +391,9 @@ module ool_tracking_window #(
   assign threshold_next = align_left_reg ? shift_up(
       ref_reg[cur_branch_reg], align_reg
   ) : (ref_reg[cur_branch_reg] >> align_reg);
+  assign level_next = align_left_reg ? shift_up(
+      ref_peak_reg[cur_branch_reg], align_reg
+  ) : (ref_peak_reg[cur_branch_reg] >> align_reg);
 
   function [POWER_W-1:0] shift_up;
     input [POWER_W-1:0] value;
@@ -346,6 +419,8 @@ module ool_tracking_window #(
       align_reg      <= 7'd0;
       align_left_reg <= 1'b0;
       threshold_reg  <= {POWER_W{1'b1}};
+      level_reg      <= {POWER_W{1'b0}};
+      peak_at_cur_reg <= {DELAY_W{1'b0}};
     end else begin
       if (inverse && s_bin_first) begin
         cur_branch_reg <= s_bin_tag[TAG_BRANCH_LSB+:2];
@@ -360,6 +435,8 @@ module ool_tracking_window #(
       end
       if (p1_valid_reg && p1_first_reg) begin
         threshold_reg <= threshold_next;
+        level_reg     <= cur_have_reg ? level_next : {POWER_W{1'b0}};
+        peak_at_cur_reg <= ref_peak_at_reg[cur_branch_reg];
       end
     end
   end
@@ -378,26 +455,33 @@ module ool_tracking_window #(
   always @(posedge clk) begin
     if (rst) begin
       peak_reg     <= {POWER_W{1'b0}};
+      peak_at_reg  <= {DELAY_W{1'b0}};
+      range_peak_reg <= {POWER_W{1'b0}};
       earliest_reg <= {DELAY_W{1'b0}};
       found_reg    <= 1'b0;
       done_reg     <= 1'b0;
     end else begin
       done_reg <= 1'b0;
-      if (p3_valid_reg) begin
-        if (p3_power_reg > peak_reg) begin
-          peak_reg <= p3_power_reg;
+      if (check_valid) begin
+        if (check_power > peak_reg) begin
+          peak_reg <= check_power;
         end
-        if (p3_in_range_reg && p3_power_reg > threshold_reg && (!found_reg || $signed(
-                p3_delay_reg
+        if (check_in_range && check_power > range_peak_reg) begin
+          range_peak_reg <= check_power;
+          peak_at_reg    <= check_late_at;
+        end
+        if (check_in_range && check_above && (!found_reg || $signed(
+                check_delay
             ) < $signed(
                 earliest_reg
             ))) begin
-          earliest_reg <= p3_delay_reg;
+          earliest_reg <= check_delay;
           found_reg    <= 1'b1;
         end
-        if (p3_last_reg) begin
+        if (check_last) begin
           done_reg  <= 1'b1;
           peak_reg  <= {POWER_W{1'b0}};
+          range_peak_reg <= {POWER_W{1'b0}};
           found_reg <= 1'b0;
         end
       end
@@ -405,18 +489,20 @@ module ool_tracking_window #(
   end
 
   always @(posedge clk) begin
-    if (p3_valid_reg && p3_last_reg) begin
+    if (check_valid && check_last) begin
       done_branch_reg <= last_branch_reg;
       done_symbol_reg <= last_symbol_reg;
       done_exp_reg <= last_exp_reg;
-      done_peak_reg <= (p3_power_reg > peak_reg) ? p3_power_reg : peak_reg;
-      done_found_reg    <= last_have_reg && (found_reg || (p3_in_range_reg && p3_power_reg > threshold_reg));
-      done_earliest_reg <= (p3_in_range_reg && p3_power_reg > threshold_reg
+      done_peak_reg <= (check_power > peak_reg) ? check_power : peak_reg;
+      done_peak_at_reg <= (check_in_range && check_power > range_peak_reg) ? check_late_at
+          : peak_at_reg;
+      done_found_reg    <= last_have_reg && (found_reg || (check_in_range && check_above));
+      done_earliest_reg <= (check_in_range && check_above
           && (!found_reg || $signed(
-          p3_delay_reg
+          check_delay
       ) < $signed(
           earliest_reg
-      ))) ? p3_delay_reg : earliest_reg;
+      ))) ? check_delay : earliest_reg;
     end
   end
 
@@ -449,6 +535,8 @@ module ool_tracking_window #(
     if (done_reg) begin
       scale_branch_reg <= done_branch_reg;
       scale_exp_reg    <= done_exp_reg;
+      scale_peak_reg   <= done_peak_reg;
+      scale_peak_at_reg <= done_peak_at_reg;
       for (b = 0; b < SLICES; b = b + 1) begin
         scale_part_reg[b] <= peak_padded[8*b+:8] * fraction_reg[b];
       end
@@ -459,6 +547,8 @@ module ool_tracking_window #(
     if (scale_reg) begin
       carry_branch_reg <= scale_branch_reg;
       carry_exp_reg    <= scale_exp_reg;
+      carry_peak_reg   <= scale_peak_reg;
+      carry_peak_at_reg <= scale_peak_at_reg;
       carry_low_reg    <= {8'd0, scale_part_reg[0]} + {scale_part_reg[1], 8'd0};
       carry_mid_reg    <= {8'd0, scale_part_reg[2]} + {scale_part_reg[3], 8'd0};
       carry_high_reg   <= scale_part_reg[SLICES-1][12:0];
@@ -469,6 +559,8 @@ module ool_tracking_window #(
     if (carry_reg) begin
       sum_branch_reg <= carry_branch_reg;
       sum_exp_reg <= carry_exp_reg;
+      sum_peak_reg <= carry_peak_reg;
+      sum_peak_at_reg <= carry_peak_at_reg;
       scale_product_reg <= {
         {carry_high_reg, 16'd0} + {5'd0, carry_mid_reg} + {21'd0, carry_low_reg[23:16]},
         carry_low_reg[15:0]
@@ -480,10 +572,14 @@ module ool_tracking_window #(
     if (rst || load) begin
       ref_have_reg <= {NB{1'b0}};
       for (b = 0; b < NB; b = b + 1) begin
-        ref_reg[b]     <= {POWER_W{1'b0}};
-        ref_exp_reg[b] <= {EXP_W{1'b0}};
+        ref_reg[b]         <= {POWER_W{1'b0}};
+        ref_peak_reg[b]    <= {POWER_W{1'b0}};
+        ref_peak_at_reg[b] <= {DELAY_W{1'b0}};
+        ref_exp_reg[b]     <= {EXP_W{1'b0}};
       end
     end else if (sum_reg) begin
+      ref_peak_reg[sum_branch_reg] <= sum_peak_reg;
+      ref_peak_at_reg[sum_branch_reg] <= sum_peak_at_reg;
       ref_reg[sum_branch_reg]      <= scale_product_reg[POWER_W+7:8];
       ref_exp_reg[sum_branch_reg]  <= sum_exp_reg;
       ref_have_reg[sum_branch_reg] <= 1'b1;
@@ -565,6 +661,19 @@ module ool_tracking_window #(
     move_have_reg    <= first_path_reg[DELAY_W];
   end
 
+  // Move later only on a response taken at the current offset. Responses
+  // arrive seven symbols late, and one taken before the last moves can miss
+  // a weak first path that a later one showed, which would pull the window
+  // back to the echo for several symbols. An earlier window is the safe
+  // side, so moves earlier take every response.
+  always @(posedge clk) begin
+    if (rst || load) begin
+      fresh_reg <= 1'b0;
+    end else if (done_reg) begin
+      fresh_reg <= done_offset == offset_reg;
+    end
+  end
+
   // Move to the acquisition's first path as the loop is enabled. Impulse
   // responses reach the loop only several symbols after TRACK begins, and
   // before LOCK no cell is sent, so the window is moved there at once
@@ -592,7 +701,8 @@ module ool_tracking_window #(
           win_adj       <= lead_move_reg;
           offset_reg    <= offset_reg + lead_move_reg;
         end
-      end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND) begin
+      end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND
+          && (fresh_reg || move_reg[DELAY_W-1])) begin
         win_adj_valid <= 1'b1;
         win_adj       <= move_clamped;
         offset_reg    <= offset_reg + move_clamped;
