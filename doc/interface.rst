@@ -17,6 +17,11 @@ NUM_BRANCHES   1 to 4   Local antenna branches (B below)
 FFT_LOG2_MAX   11, 13   13 supports 8K and 2K, 11 supports 2K only
 ============== ======== ====================================================
 
+In a build with fewer than four branches, the BRANCHn registers of the missing
+branches answer every access with PSLVERR, BRANCH_EN bits B and up read 0 and
+ignore writes, and the missing branches' STATUS fields read OFF. A build with
+FFT_LOG2_MAX = 11 keeps the 8K tables mapped, and they read back as written.
+
 Ports
 -----
 
@@ -33,7 +38,7 @@ casc_rx_clk      in     1          Forwarded cascade clock from the slave, 60 MH
 casc_rx_rst_n    in     1          Cascade receive reset, active low
 casc_rx_data     in     16         Cascade word, sampled on the rising edge of casc_rx_clk
 casc_rx_valid    in     1          Cascade word valid
-casc_tx_clk      out    1          Forwarded cascade clock, clk divided by 6
+casc_tx_clk      out    1          Forwarded cascade clock, see Clock and words
 casc_tx_data     out    16         Cascade word, changes half-way between casc_tx_clk rising edges
 casc_tx_valid    out    1          Cascade word valid
 s_apb_psel       in     1          APB4 select
@@ -43,7 +48,7 @@ s_apb_paddr      in     16         Byte address, bits [1:0] ignored
 s_apb_pwdata     in     32         Write data
 s_apb_pstrb      in     4          Byte strobes, see Register access
 s_apb_pprot      in     3          Ignored
-s_apb_pready     out    1          One wait state per access, low while the core is in reset
+s_apb_pready     out    1          One wait state per access, see Register access
 s_apb_prdata     out    32         Read data
 s_apb_pslverr    out    1          Error response, see Register access
 m_axis_tvalid    out    1          Output beat valid
@@ -64,26 +69,28 @@ cascade receiver (casc_rx_clk). Each reset input is synchronized inside the
 block (asynchronous assertion, release on the second rising edge of its own
 clock), so a reset pulse must last at least one cycle of its clock.
 
-No port accepts a transfer while the logic behind it is in reset.
+No port accepts a transfer while the logic behind it is in reset. PREADY and
+TVALID are low while the core is in reset.
 
 =============== ===========================================================================
 Reset           What happens
 =============== ===========================================================================
-rst_n           Everything in the core restarts and every register and FIR set returns to
-                its reset value. The CP and TPS lists keep no reset value. PREADY is low and TVALID is low while the core is in reset. The
-                receiver is in IDLE afterwards. The ADC domain keeps its AGC loop running,
-                and receives the core's reset configuration as soon as the core leaves
-                reset.
+rst_n           Everything in the core restarts, and every register, counter, FIFO and FIR
+                set returns to its reset value. The CP and TPS lists keep no reset value.
+                The receiver is in IDLE afterwards. The ADC domain keeps its AGC loop
+                running, and receives the core's reset configuration as soon as the core
+                leaves reset.
 adc_rst_n       Capture channels restart: DC estimate, AGC code (to its reset value 96) and
                 impulse detector. The core sees the break (by the synchronized reset, by the
                 tag on the first sample after it, and by a starvation timeout counted in core
-                cycles, BREAK_TIMEOUT). In TRACK and LOCKED it declares global loss:
-                symbols captured while locked drain, and acquisition restarts once samples
-                resume and the core has sent the complete capture configuration again. In
-                ACQUIRE acquisition restarts the same way, with SAMPLE_BREAK logged but no
-                global loss. Counter 12 counts breaks outside IDLE. Samples on both sides of
+                cycles, BREAK_TIMEOUT). In TRACK and LOCKED it declares global loss (see
+                Receiver states), and acquisition restarts once samples resume and the core
+                has sent the complete capture configuration again. In ACQUIRE, once the
+                receiver has left its initial wait for samples, acquisition restarts the same
+                way with ACQUISITION_FAIL and SAMPLE_BREAK logged. Samples on both sides of
                 a break are never joined into one FFT window.
-casc_rx_rst_n   The cascade link is absent. Every cascade symbol in flight is dropped.
+casc_rx_rst_n   The cascade link is absent. Every cascade symbol in flight is dropped
+                without an arrival count (see Faults).
 =============== ===========================================================================
 
 ADC and tuner
@@ -174,10 +181,11 @@ Output stream
 -------------
 
 Each beat carries one equalized data cell. Only data cells leave (no pilots or
-TPS cells). A locked symbol's data cells leave exactly once, in ascending
-carrier order, with TLAST on the symbol's last data cell. Symbol indices
-increase by one from symbol to symbol, modulo 2^16, and never go back, including
-across a loss and relock.
+TPS cells). While LOCKED every symbol is sent, so the FEC's symbol count stays
+intact, and a symbol's data cells leave exactly once, in ascending carrier
+order, with SOS on its first data cell and TLAST on its last. A symbol with no
+admitted branch is sent with CSI zero and ERASURE on every cell. The rules
+below for a slow sink are the only exception.
 
 ============ ======= ===========================================================
 TDATA bits   Field   Meaning
@@ -187,7 +195,8 @@ TDATA bits   Field   Meaning
 [47:32]      CSI     Unsigned, 1.0 = 16, saturating at 65535 (see below)
 [60:48]      CARRIER Carrier index k, 0 to K-1
 [61]         IMPULSE A contributing branch had blanked samples in this symbol
-[62]         ERASURE No branch contributed (CSI is 0)
+[62]         ERASURE No local branch contributed and the cascade added no sum
+                     with a nonzero den (CSI is 0)
 [63]         CASCADE The second chip's partial sums were added
 ============ ======= ===========================================================
 
@@ -199,26 +208,52 @@ TUSER bits   Field    Meaning
 [17]         OVERFLOW Set on the TLAST beat when cells of this symbol were lost
 ============ ======== =========================================================
 
-CSI is the combined sum over contributing branches of ``|H|^2 / sigma^2``, the
-per-cell signal-to-noise ratio of the equalized cell. It is zero exactly on
-cells to which no branch contributed (blanked beyond the limit, erased by an
-uncorrectable delay-line word, or from branches that were all invalid), and at
-least 1 (one LSB) on every other cell.
+CSI is the combined sum of ``|H|^2 / sigma^2`` over the contributing branches
+and the cascade's den, the per-cell signal-to-noise ratio of the equalized
+cell. It is zero exactly on cells to which nothing contributed (blanked beyond
+the limit, erased by an uncorrectable delay-line word, or from branches that
+were all invalid), and at least 1 (one LSB) on every other cell.
 
-While LOCKED every symbol is sent, so the FEC's symbol count stays intact. A
-symbol with no admitted branch is sent with CSI zero and ERASURE on every cell.
+Symbol index
+~~~~~~~~~~~~
 
-Flow control. TVALID stays high until TREADY, and TDATA, TLAST and TUSER are
-stable while TVALID is high and TREADY low. The pipeline never waits for the
-sink beyond its own slack. A sink that accepts on average at least one beat in
-every 24 clk cycles, measured over any 8,192 cycles, never loses a cell. A
-slower sink loses cells: once the output FIFO (512 beats) is full, further cells
-of that symbol are dropped and counted, and the symbol's closing beat (its last
-data cell, with TLAST) is still delivered from a reserved entry with OVERFLOW
-set. The reserved entry serves one closing beat at a time: a closing beat is
-delivered when the sink has taken at least one beat since the previous closing
-beat entered the FIFO. A sink that takes nothing for longer than a symbol loses
-later closing beats too, and each such symbol is counted in COUNT14.
+The symbol index counts, modulo 2^16, every symbol that the receiver takes from
+the sample stream after a core reset, starting from 0. Symbols taken during
+ACQUIRE and TRACK count but are not sent. When acquisition finds the
+scattered-pilot phase, the index is advanced by 0 to 3 so that index mod 4
+equals the pilot phase. Within one lock the index therefore increases by
+exactly one per symbol sent. After a loss and relock the first index sent
+exceeds the last index sent by the number of symbols taken in between plus
+that alignment. GO and ABORT do not reset the index.
+
+Flow control
+~~~~~~~~~~~~
+
+TVALID stays high until TREADY, and TDATA, TLAST and TUSER are stable while
+TVALID is high and TREADY low. The pipeline never waits for the sink beyond
+the output FIFO, which holds 512 beats. The combine pass pauses while the FIFO
+holds OUT_HWM beats or more. A sink that accepts on average at least one beat
+in every 24 clk cycles, measured over any 8,192 cycles, never loses a cell at
+the reset OUT_HWM.
+
+A slower sink loses cells by the following rules. Every data cell but a
+symbol's last is written only while the FIFO holds fewer than 511 beats, so
+the last entry is kept for a closing beat. Once a cell of a symbol finds no
+room, every later cell of that symbol except its last is dropped, even when
+room appears again. The symbol's last cell is written whenever the FIFO is not
+full, and it carries TLAST, with OVERFLOW set if the symbol lost cells. A
+symbol whose first cell is dropped therefore delivers only its closing beat,
+without SOS. The next symbol starts afresh.
+
+If the closing beat also finds the FIFO full, which happens only when the sink
+has taken nothing since the previous closing beat filled the last entry, it is
+dropped as well, and the symbol leaves without a TLAST beat. This is listed in
+Known issues. Every beat carries its SYMBOL index, so you can always tell
+where a symbol ends by a change of SYMBOL.
+
+COUNT8 counts every cell not written, closing beats included. COUNT14 and the
+OUT_OVERFLOW interrupt count each symbol that lost at least one cell, once,
+when its last cell reaches the FIFO.
 
 Cascade link
 ------------
@@ -236,14 +271,20 @@ Clock and words
 casc_tx_clk is clk divided by 6 (60 MHz), high for three clk cycles and low
 for three. The divider is held in the core reset, so casc_tx_clk stays low
 while the slave's core is in reset and runs in every other state, IDLE
-included. A master whose casc_rx_clk has stopped keeps its cascade receive
-domain in reset, its word FIFO stays empty and closed, and it behaves exactly as
-with the link absent. casc_tx_data and casc_tx_valid change only on the clk edge half-way
-between two rising edges of casc_tx_clk, and the master samples them on the
-rising edge of casc_rx_clk. One word moves per forwarded clock cycle.
-casc_tx_valid is high for every word of a segment and low for at least one
-word between segments. The master takes a word after a word with valid low as
-the first word of a segment.
+included. casc_tx_valid is low while the core is in reset and on a master, and
+casc_tx_data carries nothing while casc_tx_valid is low. casc_tx_data and
+casc_tx_valid change only on the clk edge half-way between two rising edges of
+casc_tx_clk, and the master samples them on the rising edge of casc_rx_clk.
+One word moves per forwarded clock cycle. casc_tx_valid is high for every word
+of a segment and low for at least one word between segments. The master takes
+a word after a word with valid low as the first word of a segment.
+
+After casc_rx_rst_n rises, the first word accepted is the one at the sixth
+rising edge of casc_rx_clk, and a burst already running then is ignored until
+its next word with valid low. If casc_rx_clk stops while casc_rx_rst_n is high,
+the receive domain holds its state and a segment cut this way is never
+combined. Keep casc_rx_rst_n low while the slave is absent or its core is in
+reset, so that the master behaves exactly as with the link absent.
 
 ================ =========== ========= ============================================
 Port             Clock       Delay     Minimum and maximum, in ps
@@ -274,8 +315,8 @@ Word        Bits    Content
 2           [12:0]  First carrier index f of the segment
 2           [15:13] Zero
 3           [7:0]   Carrier count minus one, n - 1 for n carriers (1 to 256)
-3           [8]     Slave mode, 1 for 8K
-3           [15:9]  Zero
+3           [8]     Slave mode, 1 for 8K (not checked by the master)
+3           [15:9]  Zero (not checked by the master)
 4 + 3c      [15:0]  Carrier f + c: num I
 5 + 3c      [15:0]  Carrier f + c: num Q
 6 + 3c      [15:0]  Carrier f + c: den
@@ -291,7 +332,8 @@ starts at the carrier after the previous one's last. The slave sends segments
 of 256 carriers, the last one shorter, so 7 segments per symbol in 2K and 27
 in 8K. Carriers that carry no data cell (pilots and TPS cells) are sent as
 three zero words. All segments of a symbol are sent before the first segment
-of the next symbol.
+of the next symbol. The master does not check word 3 bits [15:8] (see Known
+issues).
 
 The CRC covers every word of the segment before it, the sync word included.
 It is CRC-32 with polynomial 0x04C11DB7, initial value 0xFFFFFFFF, words fed
@@ -333,52 +375,88 @@ time to end before symbol m + 8 leaves the FFT.
 Faults
 ~~~~~~
 
-Only complete symbols whose segments all passed their CRC are combined. A
-faulty symbol is dropped, the master combines its own branches for that
-symbol, the CASC_DROP interrupt fires, and the fault is counted once as
-below.
+Only complete symbols whose segments all passed their CRC are combined. For
+every other symbol the master combines its own branches. A fault is counted at
+two points, so one fault normally gives two counts.
+
+First, each arriving segment is checked, and a segment or symbol that is
+dropped is counted in COUNT4, COUNT6 or COUNT15 by the first rule that applies
+below. The rules that name the master's next symbol (the one after the last it
+combined) apply only once the offset is known (see Symbol index and pacing).
+A drop in COUNT6 or COUNT15 is counted once for a run of drops of the same
+symbol index.
 
 ========================== =========== =================================================
-Counter                    Counted per Fault
+Counter                    Counted per Arrival fault
 ========================== =========== =================================================
 COUNT4 (CRC)               Segment     A word after an idle word that is not the sync
                                        word, a segment cut short by a new one, or a CRC
-                                       mismatch
-COUNT5 (late)              Pass        Symbol not complete by the deadline
-COUNT6 (misindexed)        Symbol      Reserved header bits set, f + n above K, or an
-                                       index more than three ahead or four behind the
-                                       master's next symbol
-COUNT7 (incomplete)        Pass        Symbol with a carrier gap at the deadline
-COUNT15 (duplicate, early) Symbol      A segment or symbol sent twice, a symbol resent
-                                       after the master used it, or an index two or
-                                       three ahead of the master's next symbol
+                                       mismatch. A word lost to a full receive FIFO cuts
+                                       its segment, so it is counted here too
+COUNT6 (misindexed)        Symbol      Word 2 bits [15:13] not zero, or f + n above K
+(none)                     Segment     An index one to four behind the master's next
+                                       symbol, unless the master has used that index
+COUNT15 (duplicate, early) Symbol      An index one to four behind that the master has
+                                       used, or two or three ahead of its next symbol
+COUNT6 (misindexed)        Symbol      Any other index that is neither the master's
+                                       next symbol nor the one after
+COUNT15 (duplicate, early) Symbol      A segment for a symbol that is complete or being
+                                       combined, or one that repeats carriers already
+                                       held
+(none)                     Segment     A segment that leaves a carrier gap, and every
+                                       later segment of that symbol. The symbol stays
+                                       incomplete
+COUNT6 (misindexed)        Symbol      A symbol that completes while its index is
+                                       neither the master's next symbol nor the one
+                                       after
 ========================== =========== =================================================
 
-The master's next symbol is the one after the last it combined. Segments of
-a symbol one to four behind it that the master did not use are dropped
-without a further count, because the pass counted the symbol late. A reset of
-the receive domain (casc_rx_rst_n) drops every cascade symbol in flight
-without a count. After casc_rx_rst_n rises, the first word accepted is the
-one at the sixth rising edge of casc_rx_clk. The slave counts sums lost for
-lack of room in its transmit buffer in COUNT16 and sends them as zeros.
+Second, every master pass that goes without an accepted cascade symbol, drain
+passes included, is counted once: in COUNT7 (incomplete) if the slot held that
+symbol with a carrier gap while the offset was known, and in COUNT5 (late)
+otherwise. The CASC_DROP interrupt fires with every count in COUNT4 to COUNT7
+and COUNT15.
+
+A reset of the receive domain (casc_rx_rst_n), and on a master setting SLAVE or
+clearing CASC_EN, drops every cascade symbol held without an arrival count.
+While CASC_EN is set on the master, the passes that go without the cascade
+meanwhile are counted as late. A CASC_DEADLINE of 0 acts as 1.
 
 Register access
 ---------------
 
 Registers are 32 bits wide at word addresses. Every access has one wait state:
 PREADY is low in the first cycle of the access phase and high in the second.
-While the core is in reset PREADY stays low. PSTRB is honoured on registers and
-tables, so a write with a strobe low leaves that byte unchanged. A read of the
-HISTORY or TPS register pops the entry it returns when the access completes.
+The block decodes the access, takes the read data and decides PSLVERR in the
+first cycle. A write takes effect at the end of the second cycle, and a read of
+HISTORY or TPS pops the entry it returned in that cycle. Bits that the map does
+not name read 0 and ignore writes.
+
+PSTRB is honoured on registers and tables, so a write with a strobe low leaves
+that byte unchanged. In IRQ_STATUS only the strobed bytes clear bits. CTRL
+commands need PSTRB[0], and SLAVE and CASC_EN need PSTRB[1]. A write to a
+counter clears it whatever PSTRB holds.
 
 ============================================== ======================================
 Access                                         Outcome
 ============================================== ======================================
 Read or write of an unmapped address           PSLVERR, read data 0, no effect
-Write to a read-only register                  PSLVERR, no effect
+Access to BRANCHn_* with n >= NUM_BRANCHES     PSLVERR, read data 0, no effect
+Write to a read-only register                  PSLVERR, no effect (a write to
+                                               HISTORY or TPS pops nothing)
 Read of a write-only field                     Reads 0
-Write to a table while COMMIT is pending       PSLVERR, no effect
+Write to a table or TABLE_COUNT while          PSLVERR, no effect
+COMMIT_PENDING is set in the first cycle
+Read of HISTORY or TPS when empty              Reads 0 (VALID clear), pops nothing
+Counter write in the cycle of its event        The counter reads 1 afterwards
+IRQ_STATUS clear in the cycle of its event     The bit stays set
+Entry pushed into a full HISTORY or TPS FIFO   Discarded, even if a read pops in
+                                               the same cycle
 ============================================== ======================================
+
+A counter counts at most one event per clk cycle. A HISTORY or TPS read
+that finds the FIFO empty in its first cycle can still pop an entry pushed in
+that cycle, which is then lost. This is listed in Known issues.
 
 Register map
 ------------
@@ -440,45 +518,38 @@ Offset  Name             Access Fields (reset value)
                                 to linear (48)
 0x054   OUT_HWM          RW     [9:0] output FIFO high-water mark in beats (384)
 0x058   BREAK_TIMEOUT    RW     [23:0] sample starvation timeout in clk cycles (2048)
-0x060   IRQ_STATUS       W1C    Interrupt status, bits as listed under Interrupts
-0x064   IRQ_ENABLE       RW     Interrupt enable (0)
-0x068   SYMBOL           RO     [15:0] index of the last symbol sent
+0x060   IRQ_STATUS       W1C    [8:0] interrupt status, bits as listed under
+                                Interrupts (0)
+0x064   IRQ_ENABLE       RW     [8:0] interrupt enable (0)
+0x068   SYMBOL           RO     [15:0] index of the last symbol whose last cell reached
+                                the output FIFO, written or dropped (0)
 0x06C   DETECT           RO     [10:0] integer carrier offset, signed. [17:16] pilot phase
 0x070   CLOCK_OFFSET     RO     Farrow rate word minus its nominal value, signed, in units
                                 of 2^-30 input samples per output sample
 0x078   DOPPLER_EST      RO     [15:0] Doppler estimate D of the last combine pass, on the
                                 scale of the DOPPLER thresholds (reset 0, saturates at
-                                0xFFFF). It follows the generator's truth within 16 plus
-                                25 % of the truth's median over the measured symbols
+                                0xFFFF)
 0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean ``|H|^2 / sigma^2``, 1.0 = 16.
-                                Within 1 dB of the branch's channel power over its
-                                noise variance at 8 dB and more, and within 1.5 dB
-                                from 2 to 8 dB, for every guard's set, on static
-                                channels and on channels that change by less than
-                                0.15 rad over four symbols (20 Hz Doppler in 2K at
-                                guard 1/4). Faster fading reads low. Every acquisition
-                                start clears it to 0, and the limits hold from the
-                                combine pass of symbol p + 4, p being the branch's first
-                                passing symbol after that start. A disabled branch reads
-                                0, and a branch that stops passing keeps its last value
+                                Every acquisition start clears it to 0. A disabled
+                                branch reads 0, and a branch that stops passing keeps
+                                its last value
 0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
 0x088   BRANCH0_AGC      RO     [7:0] gain code. [31:16] input power
 0x08C   BRANCH0_CLIPS    RO     [15:0] clip count. [31:16] impulse count (ADC domain,
                                 wrapping)
 0x090   BRANCH1_*        RO     As branch 0, at 0x090 to 0x09C; branch 2 at 0x0A0,
                                 branch 3 at 0x0B0
-0x0C0   COUNT0..15       RW     Sixteen event counters at 0x0C0 + 4 i, [15:0], saturating.
-                                A write of any value clears the counter
-0x100   HISTORY          RO     Lock history, reading pops one entry: [15:0] symbol index,
-                                [19:16] event, [21:20] branch, [31] VALID (0 when empty)
+0x0C0   COUNT0..15       RW     Sixteen event counters at 0x0C0 + 4 i, [15:0],
+                                saturating (0). A write of any value clears the counter
+0x100   HISTORY          RO     Lock history (see Receiver states), reading pops one
+                                entry: [15:0] symbol index, [19:16] event, [21:20]
+                                branch, [31] VALID (0 when empty)
 0x104   HISTORY_LEVEL    RO     [5:0] entries held
 0x108   TPS              RO     TPS FIFO, reading pops one entry: [15:0] symbol index,
                                 [16] bit, [30:17] magnitude (the real part of the DBPSK
                                 sum divided by 256, saturating), [31] VALID (0 when empty)
 0x10C   TPS_LEVEL        RO     [6:0] entries held
-0x110   COUNT16          RW     Cascade transmit overflow: sums the slave dropped for lack
-                                of room in its transmit buffer. [15:0], saturating. A
-                                write of any value clears the counter
+0x110   COUNT16          RW     Event counter 16, as COUNT0..15
 0x400   CP_2K[0..63]     RW     [12:0] continual-pilot carrier, 2K, ascending
 0x500   CP_8K[0..191]    RW     [12:0] continual-pilot carrier, 8K, ascending
 0x800   TPS_2K[0..31]    RW     [12:0] TPS carrier, 2K, ascending
@@ -489,20 +560,30 @@ Offset  Name             Access Fields (reset value)
                                 guard 1/32, 1/16, 1/8 and 1/4
 ======= ================ ====== ============================================================
 
-Counters (COUNTi): 0 lock, 1 loss, 2 branch excluded, 3 branch readmitted,
-4 cascade CRC error, 5 cascade late, 6 cascade misindexed, 7 cascade incomplete,
-8 output cells dropped, 9 SECDED corrected, 10 SECDED uncorrectable, 11 sample
-FIFO overflow, 12 sample stream break, 13 TPS FIFO overflow, 14 symbols with
-output overflow, 15 cascade duplicate or early. COUNT16 at 0x110 counts cascade
-transmit overflow.
+The counters count these events:
 
-Lock history events: 1 LOCK, 2 LOSS, 3 EXCLUDED, 4 RECOVERING, 5 READMITTED,
-6 MODE_CHANGE, 7 SAMPLE_BREAK, 8 DRAIN_DONE, 9 ACQUISITION_FAIL. An event that
-concerns a branch carries its number, others carry 0. Exclusion and readmission
-carry the index of the first data symbol they apply to, and are logged in every
-state (counted and raised as interrupts only while LOCKED). DRAIN_DONE carries
-the index of the first symbol not sent. The FIFO holds 32 entries; an event that
-finds it full is discarded.
+===== ===========================================================================
+Index Event
+===== ===========================================================================
+0     LOCK logged
+1     LOSS logged
+2     Branch excluded while LOCKED
+3     Branch readmitted while LOCKED
+4     Cascade segment with a CRC or framing error (see Faults)
+5     Cascade late: a pass without its cascade symbol
+6     Cascade symbol misindexed
+7     Cascade incomplete: a pass whose cascade symbol has a carrier gap
+8     Output cell dropped (see Flow control)
+9     Delay-line word corrected by SECDED
+10    Delay-line word uncorrectable
+11    Sample FIFO overflow, in any state
+12    Sample stream break outside IDLE
+13    TPS entry discarded
+14    Symbol that lost output cells
+15    Cascade duplicate or early symbol
+16    Sum the slave dropped for lack of room in its transmit buffer, and sent as
+      zeros
+===== ===========================================================================
 
 Tables and their banks
 ----------------------
@@ -515,6 +596,27 @@ so the required bring-up order needs no COMMIT. While a COMMIT waits for its
 symbol boundary, STATUS.COMMIT_PENDING is set and table writes (TABLE_COUNT
 included) fail. A pending COMMIT takes effect at once if the receiver leaves
 TRACK and LOCKED first.
+
+Requests that meet on the banks have these outcomes:
+
+============================================== ========================================
+Requests                                       Outcome
+============================================== ========================================
+COMMIT while COMMIT_PENDING is set             No further effect
+Table or TABLE_COUNT write whose first access  Refused (see Register access). A write
+cycle sees COMMIT_PENDING                      whose first cycle follows the boundary
+                                               reaches the shadow bank
+GO or COMMIT while a copy or the FIR fill runs The copy starts again from its first
+                                               word once the fill has ended
+GO and COMMIT in one write                     A GO
+COMMIT and ABORT in one write                  An ABORT, and the COMMIT is ignored
+ABORT while a copy runs or a COMMIT is pending The copy goes on. A pending COMMIT
+                                               takes effect at once, because the
+                                               receiver leaves TRACK and LOCKED
+COMMIT while CFG_ERR is set                    Accepted, and the out-of-range count
+                                               becomes active (see Known issues). You
+                                               must not do this
+============================================== ========================================
 
 The CP and TPS lists and the FIR sets are held in RAM. A list entry reads back
 undefined until it is written, and only entries below their TABLE_COUNT are
@@ -539,23 +641,25 @@ abandons that pass and, once the copy has ended, starts it again from its first
 shift with the new list and TABLE_COUNT. The transforms it has already summed
 are kept, so it takes no further symbol, and its result comes later by the rest
 of the copy and at most one whole pass, (S + 2) times the list's count in clk
-cycles (about 2,900 in 2K with the project's list). A search whose pass ended
-before the copy began decides on the old list, and a search that begins its
+cycles (about 2,900 in 2K with the project's list). S is the search range that
+GO derives, ceil(280 kHz / carrier spacing) = ceil(280,000 N / EL_RATE) for an
+N-point mode, which is 63 in 2K and 251 in 8K at the reset EL_RATE. A search
+whose pass ended before the copy began decides on the old list, and a search that begins its
 pass after the copy has ended uses the new one. A COMMIT written in ACQUIRE
 while the integer search runs therefore gives the offset of the new list unless
-the search had finished correlating when the copy started. A further COMMIT
-during the copy starts the copy again, and the search waits for that copy too.
+the search had finished correlating when the copy started. When a further GO
+or COMMIT starts the copy again, the search waits for that copy too.
 APB reads of the tables return the shadow bank and never see the copy.
 
 After a core reset the block writes the built-in FIR sets into both banks, one
 tap per cycle. This takes 196 clk cycles, and up to 600 while APB accesses to
 the tables go on. Table accesses meanwhile keep their single wait state: a FIR
 read returns the built-in tap, and a write reaches the shadow bank and is kept.
-A GO or COMMIT in that time takes effect when the sets are written.
 
 From the active lists and the LFSR polynomial and seed the block builds its
 carrier map (continual pilot, TPS and reference sign per carrier) for the
-detected mode. The reference sign of carrier k is w_k, taken from an 11-bit
+detected mode. The map is built after every copy and after every change of
+mode, and the build reads POLY and SEED when it starts. The reference sign of carrier k is w_k, taken from an 11-bit
 LFSR r that starts at SEED for k = 0. Before carrier k's step w_k = r[0]. Each
 step computes f as the XOR of the bits r[i] with POLY[i] = 1 and shifts r right
 by one with f entering at bit 10. Scattered pilots sit on carrier k of symbol l
@@ -566,13 +670,36 @@ Bring-up
 
 Firmware writes, in this order: the CP tables and counts, SP_CFG, LFSR, the TPS
 tables and counts, ADC_RATE, EL_RATE (and IF_FREQ if not 4.57 MHz),
-BRANCH_EN, and finally CTRL.GO. At GO the block derives its NCO and resampler
-steps and each mode's integer search range (covering ±280 kHz) from the rates
-(STATUS.STEPS_READY), activates the tables, sends the capture configuration to
-the ADC domain and enters ACQUIRE. GO is ignored unless the state is IDLE and
-CFG_ERR is clear. ABORT returns the receiver to IDLE at once from any state;
-beats already in the output FIFO are still delivered. A write of GO and ABORT
-together is an ABORT.
+BRANCH_EN, and finally CTRL.GO.
+
+GO is accepted when STATE is IDLE and CFG_ERR is clear, and ABORT is not
+written with it. A GO that is refused has no effect and no error response.
+CFG_ERR is set while SP_CFG is not spacing 12 and offset 3, while ADC_RATE or
+EL_RATE is 0, or while a count in the shadow TABLE_COUNT exceeds its table's
+size. It follows the register values in the same cycle and needs no COMMIT.
+Rates that give no usable step are not detected.
+
+An accepted GO activates the tables (see Tables and their banks), clears
+STEPS_READY and derives the NCO and resampler steps and each mode's integer
+search range (S below) from ADC_RATE, EL_RATE and IF_FREQ. STEPS_READY is set
+330 clk cycles after the GO write completes, and the receiver enters ACQUIRE
+within two cycles more, sends the capture configuration to the ADC domain and
+waits for samples. The rates are read throughout those 330 cycles, so you must
+not write them until STEPS_READY is set. STEPS_READY then stays set until the
+next GO, and a later write of the rates takes effect only at the next GO.
+POLY and SEED take effect at the next carrier map build. The other configuration registers are not sampled at GO, so a write
+outside IDLE takes effect when its unit next uses it.
+
+MAP_READY is set while the carrier map for STATUS.MODE is built. It clears when
+a GO, a COMMIT outside TRACK and LOCKED, or a change of mode starts a rebuild,
+and it sets when that rebuild ends. A COMMIT in TRACK or LOCKED rebuilds into a
+spare map and leaves MAP_READY set.
+
+ABORT returns the receiver to IDLE at once from any state, and cancels a GO
+whose steps are still being derived. Beats already in the output FIFO are
+still delivered. ABORT in DRAIN sends no further drain symbol and logs no
+DRAIN_DONE. ABORT keeps the lock history, the counters and the symbol index.
+A write of GO and ABORT together is an ABORT.
 
 TPS
 ---
@@ -580,8 +707,10 @@ TPS
 For every symbol the DBPSK decision is the sign of the real part of the sum,
 over the branches valid for that symbol, of each TPS carrier times the
 conjugate of the same carrier in the previous symbol. A negative sum gives the
-bit 1. A symbol's entry enters the TPS FIFO when the next symbol's first TPS
-sum arrives, or 2^18 clk cycles after its last one. An entry that finds the
+bit 1, and [30:17] holds the magnitude of the real part divided by 256,
+saturating at 16,383. A symbol's entry enters the TPS FIFO when the next
+symbol's first TPS sum arrives, or 2^18 clk cycles after its last one. A symbol
+for which no valid branch delivered a sum has no entry. An entry that finds the
 64-entry FIFO full is discarded and counted.
 
 Interrupts
@@ -591,48 +720,98 @@ Interrupts
 Bit     Name            Set when
 ======= =============== ==========================================================
 0       LOCK            The receiver enters LOCKED
-1       LOSS            Global loss is declared
-2       EXCLUDED        A branch is excluded
-3       READMITTED      A branch is readmitted
-4       CASC_DROP       A cascade symbol is dropped
-5       OUT_OVERFLOW    A symbol lost cells at the output
+1       LOSS            Global loss is declared in LOCKED
+2       EXCLUDED        A branch is excluded while LOCKED
+3       READMITTED      A branch is readmitted while LOCKED
+4       CASC_DROP       Any count in COUNT4 to COUNT7 or COUNT15
+5       OUT_OVERFLOW    A symbol lost cells at the output (as COUNT14)
 6       SECDED          An uncorrectable delay-line word erased a cell
-7       IMPULSE         An impulse train was learned
+7       IMPULSE         Any branch learns an impulse train
 8       TPS_OVERFLOW    A TPS entry was discarded
 ======= =============== ==========================================================
 
-irq is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing 1
-to an IRQ_STATUS bit clears it; if its event fires in the same cycle, the bit
-stays set. A counter cleared in the same cycle as its event reads 1 afterwards.
+A bit is set in the clk cycle after its event, whatever IRQ_ENABLE holds, and
+writing 1 clears it. irq is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. It has no register of its own, so it follows a write to either
+register from the cycle after the write completes.
 
 Receiver states
 ---------------
 
-The receiver goes IDLE, ACQUIRE, TRACK, LOCKED. ACQUIRE runs guard-interval
-correlation (mode, guard, symbol start, fractional carrier offset), then the
-continual-pilot integer search, then the scattered-pilot phase. TRACK settles
-the loops. LOCKED is entered after the loops settle, and from then every symbol
-is sent. Global loss (no valid branch and no accepted cascade for L consecutive
-symbols, a sample FIFO overflow or break, or another mode seen by the background
-guard correlator) leads to DRAIN: every symbol already captured while LOCKED is
-combined and sent, paced at one symbol per symbol period counted in clk cycles,
-and acquisition restarts. Each accepted cascade symbol restarts the count of L
-as it is combined. A drain pass that the channel estimator has not taken within
-1,048,576 clk cycles is withdrawn: that symbol and every later one still to
-drain are not sent, and the drain ends at once with DRAIN_DONE. DRAIN therefore
-ends within ten symbol periods of the LOSS event: at most eight captured
-symbols, one per period, and one period more. After a mode change the first
-cells of the new mode leave within 30 symbols of the restart (DRAIN_DONE), the
-bound that target 4 sets for cold acquisition. After relock the
-symbol index continues above the last index sent, aligned so that index mod 4
-equals the pilot phase.
+The receiver goes IDLE, ACQUIRE, TRACK, LOCKED. ACQUIRE waits for samples and
+the capture configuration, runs guard-interval correlation (mode, guard,
+symbol start, fractional carrier offset), then the continual-pilot integer
+search, then the scattered-pilot phase, and waits for the carrier map. TRACK
+settles the loops. The receiver enters LOCKED when each of the last four
+symbols completed in TRACK had a valid branch or an accepted cascade symbol,
+and the clock loop has settled or twelve symbols have completed in TRACK.
+
+Acquisition restarts, with ACQUISITION_FAIL logged, when guard-interval
+detection takes more than 8,388,608 clk cycles, another acquisition step more
+than 4,194,304, the integer search fails four times in a row, or a sample
+break, a sample FIFO overflow or an ADC reset comes after the initial wait.
+
+Global loss is declared in TRACK and LOCKED on a sample break, a sample FIFO
+overflow or an ADC reset, on another mode seen by the background guard
+correlator, and when no symbol completes for 2,097,152 clk cycles. It is also
+declared in TRACK at the 20th completed symbol without lock, and in LOCKED when
+L consecutive completed symbols had no valid branch and no accepted cascade
+symbol (L = 0 acts as 1). Each accepted cascade symbol restarts the count of L
+as it is combined.
+
+From LOCKED, global loss raises LOSS and leads to DRAIN. Every symbol already
+captured while LOCKED is combined and sent, paced at one symbol per symbol
+period counted in clk cycles, DRAIN_DONE is logged and acquisition restarts.
+A drain pass that the channel estimator has not taken within 1,048,576 clk
+cycles of its request is withdrawn. That symbol and every later one still to
+drain are not sent, and the drain ends at once with DRAIN_DONE. Without a
+withdrawal DRAIN ends within ten symbol periods of the LOSS event (at most
+eight captured symbols, one per period, and one period more). A withdrawal
+ends it 1,048,576 clk cycles after the withdrawn pass was requested, which in
+2K is later than ten symbol periods.
+
+From TRACK, global loss logs ACQUISITION_FAIL instead, with no LOSS interrupt
+or count, because no symbol has been sent. The receiver passes through DRAIN
+without sending a symbol, logs DRAIN_DONE and restarts acquisition.
+
+Cells of the old mode can still be in the output FIFO when STATUS.MODE
+changes, and every one of them leaves before the first cell of the new mode.
+After a mode change the first cells of the new mode leave within 30 symbols of
+the restart (DRAIN_DONE), the bound that target 4 sets for cold acquisition.
 
 Each enabled branch is VALID, LOST or RECOVERING. A VALID branch that fails a
 symbol is not used for that symbol and becomes LOST. A LOST branch that passes R
 consecutive symbols becomes RECOVERING and is admitted from the first symbol
 whose time-interpolation nodes all come from symbols in which it passed. A
-branch whose window holds more than BLANK_LIMIT blanked samples is left out of
-that symbol only.
+branch enabled while the receiver runs starts in LOST. A branch whose window
+holds more than BLANK_LIMIT blanked samples is left out of that symbol only.
+
+Lock history
+~~~~~~~~~~~~
+
+==================== ================================================ ============================
+Event                Logged when                                      Symbol field [15:0]
+==================== ================================================ ============================
+1 LOCK               The receiver enters LOCKED                       First symbol that will be
+                                                                      sent
+2 LOSS               Global loss in LOCKED                            Next unused index
+3 EXCLUDED           A VALID branch fails a symbol                    That symbol
+4 RECOVERING         A LOST branch's passing run reaches R symbols,   The symbol that completes
+                     unless it is admitted at that symbol             the run
+5 READMITTED         A RECOVERING branch is admitted                  First symbol it is used for
+6 MODE_CHANGE        After LOSS or ACQUISITION_FAIL caused by another As the entry before it
+                     mode
+7 SAMPLE_BREAK       After LOSS or ACQUISITION_FAIL caused by a       As the entry before it
+                     sample break, overflow or ADC reset
+8 DRAIN_DONE         DRAIN ends                                       First symbol not sent
+9 ACQUISITION_FAIL   Acquisition restarts from ACQUIRE or TRACK       Next unused index
+==================== ================================================ ============================
+
+An event that concerns a branch carries its number in [21:20], and others
+carry 0. Branch events are logged in every state, and counted and raised as
+interrupts only in LOCKED. Events that arrive together are written branch
+event first, then the state event, then its cause. The FIFO holds 32 entries,
+and an event that finds it full is discarded.
 
 Accuracy
 --------
@@ -643,10 +822,22 @@ and the tests check them.
 ================================ ==============================================
 Quantity                         Bound
 ================================ ==============================================
+BRANCHn_MER                      Within 1 dB of the branch's channel power over
+                                 its noise variance at 8 dB and more, and
+                                 within 1.5 dB from 2 to 8 dB, for every
+                                 guard's set, on static channels and on
+                                 channels that change by less than 0.15 rad
+                                 over four symbols (20 Hz Doppler in 2K at
+                                 guard 1/4). Faster fading reads low. The
+                                 limits hold from the combine pass of symbol
+                                 p + 4, p being the branch's first passing
+                                 symbol after an acquisition start
 BRANCHn_CFO                      Within 0.02 carrier spacings of the true
                                  carrier offset after 60 locked symbols
 CLOCK_OFFSET                     Within 5 ppm of the true clock offset after
                                  60 locked symbols
+DOPPLER_EST                      Within 16 plus 25 % of the generator's truth's
+                                 median over the measured symbols
 Blanked symbols                  A symbol whose FFT window holds blanked samples
                                  loses at most 10 log10(1 + f 10^(MER/10)) +
                                  0.5 dB against symbols without bursts, where f
@@ -656,6 +847,4 @@ Window moves                     After acquisition places the window on a
                                  stronger later echo of delay d, every symbol
                                  from the ceil(8 d / G) + 8-th symbol sent on
                                  stays within 1.5 dB of the settled MER
-DOPPLER_EST                      Within 16 plus 25 % of the truth's median, as
-                                 given in its register row
 ================================ ==============================================

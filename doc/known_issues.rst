@@ -230,6 +230,21 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
                            is not passed to the channel estimator, which takes it as a channel change
                            (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
                            review row AG-6).
+FIFO read at a push        A HISTORY or TPS read whose first access cycle finds the FIFO empty
+                           returns 0, but if an entry is pushed in that cycle the completing cycle
+                           pops it, so the entry is lost. The read data is taken in the first
+                           cycle and the pop is decided in the second from the FIFO level. Found
+                           by reading the host, no test shows it.
+Lost closing beat          A symbol whose closing beat finds the output FIFO full leaves without a
+                           TLAST beat. This needs a sink that takes nothing from the moment the
+                           previous closing beat filled the last entry until this symbol's last
+                           cell arrives. The sink can frame by the SYMBOL field.
+COMMIT with CFG_ERR        COMMIT does not check CFG_ERR, so a shadow TABLE_COUNT above its
+                           table's size becomes active, and the integer search then reads the 2K
+                           list with its index wrapped. GO refuses such counts.
+Cascade header word 3      The master ignores word 3 bits [15:8], so neither the slave's mode bit
+                           nor the reserved bits are checked. A slave in the other mode is caught
+                           only by f + n above K or by the index rules.
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
                            GO or COMMIT. An integer search whose correlation meets the copy runs
                            it again, which costs up to one pass (2,931 clk cycles in 2K, 44,787 in

@@ -68,8 +68,8 @@ ACQUIRE does the same and adds SAMPLE_BREAK.
 TRACK enables the loops (trk_enable) and the background mode monitor
 (acq_monitor_en). After four completed symbols in a row with at least one valid
 branch the receiver enters LOCKED, raises LOCK and logs it with the index of the
-first symbol that will be sent. A TRACK that has not locked after 16 symbols
-restarts acquisition. It is bounded in symbols rather than by L because
+first symbol that will be sent. A TRACK that has not locked by its 20th
+completed symbol restarts acquisition. It is bounded in symbols rather than by L because
 branches that fail their first tracked symbol need four symbols to come back.
 
 You can shorten the timeouts for simulation with these parameters.
