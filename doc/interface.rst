@@ -61,6 +61,21 @@ irq              out    1          Interrupt, active high level
 
 All core-domain ports (APB4, AXI4-Stream, irq, casc_tx) are synchronous to clk.
 
+The table below gives the delay that the outside world may add at each port,
+after the rising edge of the port's clock. The reset inputs assert
+asynchronously and have no timing of their own.
+
+============================================= =========== ========= ====================
+Ports                                         Clock       Delay     Minimum and maximum,
+                                                                    in ps
+============================================= =========== ========= ====================
+APB4 inputs, m_axis_tready                    clk         input     56 and 556
+APB4 and AXI4-Stream outputs, irq, casc_tx_*  clk         output    56 and 556
+adc_data                                      adc_clk     input     982 and 9,819
+tuner_gain                                    adc_clk     output    982 and 9,819
+casc_rx_data, casc_rx_valid                   casc_rx_clk input     5,556 and 11,111
+============================================= =========== ========= ====================
+
 Clocks and resets
 -----------------
 
@@ -286,19 +301,10 @@ the receive domain holds its state and a segment cut this way is never
 combined. Keep casc_rx_rst_n low while the slave is absent or its core is in
 reset, so that the master behaves exactly as with the link absent.
 
-================ =========== ========= ============================================
-Port             Clock       Delay     Minimum and maximum, in ps
-================ =========== ========= ============================================
-casc_tx_clk      clk         output    56 and 556
-casc_tx_data     clk         output    56 and 556
-casc_tx_valid    clk         output    56 and 556
-casc_rx_data     casc_rx_clk input     5,556 and 11,111 after its rising edge
-casc_rx_valid    casc_rx_clk input     5,556 and 11,111 after its rising edge
-================ =========== ========= ============================================
-
 The slave's three outputs leave registers on clk and change within the output
-window above, so at its pins the data change 8,333 ps after a rising edge of
-casc_tx_clk, give or take that window. The master's input window leaves
+window given under Ports, so at its pins the data change 8,333 ps after a
+rising edge of casc_tx_clk, give or take that window. The master's input
+window leaves
 2,778 ps on either side of the midpoint, which covers the slave's window and
 556 ps of skew between the clock and data traces on the board.
 
