@@ -96,7 +96,8 @@ rst_n           Everything in the core restarts, and every register, counter, FI
                 running, and receives the core's reset configuration as soon as the core
                 leaves reset.
 adc_rst_n       Capture channels restart: DC estimate, AGC code (to its reset value 96) and
-                impulse detector. The core sees the break (by the synchronized reset, by the
+                impulse detector. tuner_gain reads 96 from the first rising edge of adc_clk
+                after adc_rst_n falls. The core sees the break (by the synchronized reset, by the
                 tag on the first sample after it, and by a starvation timeout counted in core
                 cycles, BREAK_TIMEOUT). In TRACK and LOCKED it declares global loss (see
                 Receiver states), and acquisition restarts once samples resume and the core
