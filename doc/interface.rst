@@ -418,6 +418,9 @@ COUNT6 (misindexed)        Symbol      A symbol that completes while its index i
                                        after
 ========================== =========== =================================================
 
+Before the offset is known, a newer slave symbol replaces a complete one in
+its slot, unless the waiting pass is about to take the complete one.
+
 Second, every master pass that goes without an accepted cascade symbol, drain
 passes included, is counted once: in COUNT7 (incomplete) if the slot held that
 symbol with a carrier gap while the offset was known, and in COUNT5 (late)
@@ -442,7 +445,7 @@ not name read 0 and ignore writes.
 PSTRB is honoured on registers and tables, so a write with a strobe low leaves
 that byte unchanged. In IRQ_STATUS only the strobed bytes clear bits. CTRL
 commands need PSTRB[0], and SLAVE and CASC_EN need PSTRB[1]. A write to a
-counter clears it whatever PSTRB holds.
+counter clears it, whatever value and PSTRB it carries.
 
 ============================================== ======================================
 Access                                         Outcome
@@ -547,7 +550,7 @@ Offset  Name             Access Fields (reset value)
 0x090   BRANCH1_*        RO     As branch 0, at 0x090 to 0x09C; branch 2 at 0x0A0,
                                 branch 3 at 0x0B0
 0x0C0   COUNT0..15       RW     Sixteen event counters at 0x0C0 + 4 i, [15:0],
-                                saturating (0). A write of any value clears the counter
+                                saturating (0)
 0x100   HISTORY          RO     Lock history (see Receiver states), reading pops one
                                 entry: [15:0] symbol index, [19:16] event, [21:20]
                                 branch, [31] VALID (0 when empty)
