@@ -567,7 +567,9 @@ Offset  Name             Access Fields (reset value)
 0xA00   FIR[s][t]        RW     0xA00 + 0x100 s + 4 t for set s = 0..3 and tap t = 0..48:
                                 [15:0] signed coefficient, 1.0 = 16384, read back
                                 sign-extended to 32 bits. Resets to the built-in set for
-                                guard 1/32, 1/16, 1/8 and 1/4
+                                guard 1/32, 1/16, 1/8 and 1/4. A symbol is filtered with
+                                the set of its guard code, or with FORCE.FIR while
+                                FORCE.FIR_EN is set
 ======= ================ ====== ============================================================
 
 The counters count these events:
