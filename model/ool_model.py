@@ -32,6 +32,9 @@ ENERGY_FLOOR = 64 * 65536
 RECOVER_PASSES = 2
 LOSS_SYMBOLS = 4
 CARRIER_KP, CARRIER_KI = 4, 8
+CARRIER_GEARS = np.array([2, 4, 6, CARRIER_KI])
+CARRIER_GEAR_UPDATES = 16
+DRIFT_LIMIT = 2.5
 CLOCK_SETTLED_KP, CLOCK_SETTLED_KI = 3, 7
 CLOCK_PULL_KP, CLOCK_PULL_KI = 6, 2
 RATE_LIMIT = 202e-6
@@ -39,6 +42,12 @@ DOPPLER_UP, DOPPLER_DOWN = 64, 48
 IMPULSE_MULT = 6
 IMPULSE_LEARN = 3
 BLANK_LIMIT = 256
+
+# Clock detector constants of the control note, in 2^-16 turn and 1/256 sample
+TURN = 65536
+HALF_GAIN = 570
+QUARTER_GAIN = 1922
+CARRIER_SCALE = {2048: 472405, 8192: 343671}
 
 # Capture constants
 POWER_WINDOW = 256
@@ -135,11 +144,16 @@ def quantize(values, frac_bits, total_bits):
     return np.clip(round_half_up(values * scale), -top - 1, top) / scale
 
 
-def block_scale(values, bits):
-    """Scale by a power of two so the peak fits bits, return scaled values and exponent."""
-    peak = max(np.max(np.abs(values.real)), np.max(np.abs(values.imag)), 1e-30)
-    exponent = int(np.floor(np.log2((1 << (bits - 1)) - 1) - np.log2(peak)))
-    return values * 2.0 ** exponent, exponent
+def fft_input_shift(window, bits=18):
+    """Largest left shift per window that keeps every part within the signed range of bits."""
+    parts = np.concatenate([window.real, window.imag], axis=-1)
+    top = (1 << (bits - 1)) - 1
+    high = np.max(parts, axis=-1)
+    low = np.min(parts, axis=-1)
+    with np.errstate(divide="ignore"):
+        up = np.floor(np.log2(top / np.maximum(high, 0.5)))
+        down = np.floor(np.log2((top + 1) / np.maximum(-low, 0.5)))
+    return np.minimum(np.minimum(up, down), 32).astype(np.int64)
 
 
 def adc_gain(samples):
@@ -225,6 +239,7 @@ class FloatHooks:
     """Formats of the floating-point receiver: every step exact."""
 
     name = "float"
+    integer_loops = False
 
     def nco(self, phase):
         return np.exp(-1j * phase)
@@ -237,6 +252,15 @@ class FloatHooks:
 
     def fft(self, window, n_fft):
         return np.fft.fft(window, axis=-1)
+
+    def ifft(self, spectrum, n_fft):
+        return np.fft.ifft(spectrum) * n_fft
+
+    def window_energy(self, window):
+        return np.sum(np.abs(window) ** 2, axis=-1) / 16
+
+    def pilot_terms(self, products):
+        return products
 
     def cell(self, values):
         return values
@@ -278,6 +302,7 @@ class FixedHooks(FloatHooks):
     """Formats of the fixed-point specification, applied at every unit boundary."""
 
     name = "fixed"
+    integer_loops = True
 
     def nco(self, phase):
         # 16-bit sine and cosine
@@ -291,10 +316,26 @@ class FixedHooks(FloatHooks):
         return quantize(values, 0, 12)
 
     def fft(self, window, n_fft):
-        # Scale the window's peak into the 18-bit input, then run the fixed stages
-        scaled, exponent = block_scale(window, 18)
-        data = quantize(scaled, 0, 18)
-        return fixed_fft(data, n_fft) * 2.0 ** (-exponent)
+        # Shift each window left as far as 18 bits allow, then run the fixed stages
+        shift = fft_input_shift(window)
+        bins, scale = fixed_fft(window * 2.0 ** shift[..., None], n_fft)
+        return bins * 2.0 ** (scale - shift[..., None])
+
+    def ifft(self, spectrum, n_fft):
+        # Send the column estimates times 4 with exponent -2
+        bins, scale = fixed_fft(spectrum * 4, n_fft, inverse=True)
+        return bins * 2.0 ** (scale - 2)
+
+    def window_energy(self, window):
+        # Sum of I^2 + Q^2 shifted right by 4, saturating at 32 bits
+        total = np.sum(window.real ** 2 + window.imag ** 2, axis=-1)
+        return np.minimum(np.floor(total / 16), 2.0 ** 32 - 1)
+
+    def pilot_terms(self, products):
+        # Drop the 8 bits below the router's sum terms
+        if np.iscomplexobj(products):
+            return (np.floor(products.real / 256) + 1j * np.floor(products.imag / 256)) * 256
+        return np.floor(products / 256) * 256
 
     def cell(self, values):
         return quantize(values, 0, 16)
@@ -350,13 +391,31 @@ class FixedHooks(FloatHooks):
         return num_m * shift / 65536, den_m * shift / 65536
 
     def output(self, num, den):
-        num = clip_complex(num * 65536, 2.0 ** 35) / 65536
-        den = np.minimum(den, (2.0 ** 35 - 1) / 65536)
-        cell, _ = FloatHooks.output(self, num, den)
-        cell = quantize(cell, 12, 16)
-        csi = np.clip(np.floor(den * 16), 0, 65535) / 16
+        num = clip_complex(np.round(num * 65536), 2.0 ** 35)
+        den = np.clip(np.round(den * 65536), 0, 2.0 ** 35 - 1)
+        cell = reciprocal_cell(num, den)
+        csi = np.clip(np.floor(den / 4096), 0, 65535) / 16
         csi = np.where((den > 0) & (csi == 0), 1.0 / 16, csi)
         return cell, csi
+
+
+def reciprocal_cell(num, den):
+    """num / den of the 36-bit sums through the seed table and one Newton step, in Q3.12.
+
+    The backend note does not give the fraction bits of the normalized den and
+    of the shifted num, so both keep 16 and the shifted num is clamped to 21
+    bits as s5.16. r0 and r1 are rounded to nearest.
+    """
+    present = den > 0
+    lead = np.floor(np.log2(np.where(present, den, 1)))
+    d = np.floor(np.where(present, den, 1) / 2 ** lead * 65536) / 65536
+    index = np.floor((d - 1) * 128)
+    seed = np.round(65536 / (1 + (index + 0.5) / 128)) / 65536
+    inverse = np.round(seed * (2 - d * seed) * 65536) / 65536
+    shifted = num / 2 ** lead
+    shifted = clip_complex(np.floor(shifted.real * 65536) + 1j * np.floor(shifted.imag * 65536), 2.0 ** 20) / 65536
+    cell = quantize(shifted * inverse, 12, 16)
+    return np.where(present, cell, 0)
 
 
 BUDGET_STAGES = {
@@ -431,6 +490,8 @@ def clip_complex(values, limit):
 
 _TWIDDLES = {}
 _ORDER = {}
+FFT_BITS = 18
+TWIDDLE_ONE = 1 << 15
 
 
 def round_even(values):
@@ -453,57 +514,155 @@ def fft_order(n_fft):
     return _ORDER[n_fft]
 
 
-def fixed_fft(data, n_fft):
-    """Radix-2^2 decimation-in-frequency FFT of 18-bit data, returned in DFT units.
+def twiddles(n_fft, inverse):
+    """Q1.15 twiddles, each part rounded to nearest and 1.0 held as 32767."""
+    key = (n_fft, inverse)
+    if key not in _TWIDDLES:
+        angle = (1 if inverse else -1) * 2 * np.pi * np.arange(n_fft) / n_fft
+        real = np.clip(np.round(np.cos(angle) * TWIDDLE_ONE), -TWIDDLE_ONE + 1, TWIDDLE_ONE - 1)
+        imag = np.clip(np.round(np.sin(angle) * TWIDDLE_ONE), -TWIDDLE_ONE + 1, TWIDDLE_ONE - 1)
+        _TWIDDLES[key] = (real, imag)
+    return _TWIDDLES[key]
 
-    The input is halved once and every butterfly halves its sum and difference
-    with round-half-even. Twiddles are s16 (1.0 = 2^14) and their products are
-    rounded half up.
+
+def twiddle_product(values, index, n_fft, inverse):
+    """Q1.15 product with the rounding half added; a twiddle of 1.0 passes the point unchanged."""
+    real, imag = twiddles(n_fft, inverse)
+    c, s = real[index % n_fft], imag[index % n_fft]
+    product = (np.floor((values.real * c - values.imag * s + TWIDDLE_ONE // 2) / TWIDDLE_ONE)
+               + 1j * np.floor((values.real * s + values.imag * c + TWIDDLE_ONE // 2) / TWIDDLE_ONE))
+    return np.where(index % n_fft == 0, values, product)
+
+
+def butterfly(first, second, halve):
+    total, difference = first + second, first - second
+    if halve:
+        return round_even(total / 2), round_even(difference / 2)
+    return total, difference
+
+
+def fixed_fft(data, n_fft, inverse=False):
+    """Radix-2^2 decimation-in-frequency FFT of s18 points, as the FFT note schedules it.
+
+    Returns the s18 bins in natural order and the shift, so the DFT (or the
+    inverse without 1/N) is bins x 2^shift.
     """
-    if n_fft not in _TWIDDLES:
-        _TWIDDLES[n_fft] = quantize(np.exp(-2j * np.pi * np.arange(n_fft) / n_fft), 14, 16)
-    twiddle = _TWIDDLES[n_fft]
     shape = data.shape
-    x = round_even(data.reshape(-1, 1, n_fft) / 2)
+    pairs = 0
     length = n_fft
-    shift = 1
     while length >= 4:
+        pairs += 1
+        length //= 4
+    has_last = length == 2
+
+    # Halve the input, then every butterfly up to the last pair
+    x = round_even(data.reshape(-1, 1, n_fft) / 2)
+    shift = 1
+    length = n_fft
+    for pair in range(pairs):
+        halve = inverse or pair < pairs - 1
         quarter = length // 4
         x = x.reshape(x.shape[0], x.shape[1], 4, quarter)
         a, b, c, d = x[:, :, 0], x[:, :, 1], x[:, :, 2], x[:, :, 3]
 
-        # Stage one: sums and differences half a span apart
-        s0 = round_even((a + c) / 2)
-        s1 = round_even((b + d) / 2)
-        d0 = round_even((a - c) / 2)
-        d1 = round_even((b - d) / 2)
+        # Butterflies half a span apart, then the -j (+j inverse) folded into the second stage
+        s0, d0 = butterfly(a, c, halve)
+        s1, d1 = butterfly(b, d, halve)
+        y0, y2 = butterfly(s0, s1, halve)
+        y3, y1 = butterfly(d0, 1j * d1, halve)
+        if inverse:
+            y1, y3 = y3, y1
 
-        # Stage two: the trivial -j rotation, then the twiddles
-        y0 = round_even((s0 + s1) / 2)
-        y2 = round_even((s0 - s1) / 2)
-        y1 = round_even((d0 - 1j * d1) / 2)
-        y3 = round_even((d0 + 1j * d1) / 2)
+        # Twiddles
         n = np.arange(quarter)
         stride = n_fft // length
-        y1 = round_half_up_complex(y1 * twiddle[(n * stride) % n_fft])
-        y2 = round_half_up_complex(y2 * twiddle[(2 * n * stride) % n_fft])
-        y3 = round_half_up_complex(y3 * twiddle[(3 * n * stride) % n_fft])
+        y1 = twiddle_product(y1, n * stride, n_fft, inverse)
+        y2 = twiddle_product(y2, 2 * n * stride, n_fft, inverse)
+        y3 = twiddle_product(y3, 3 * n * stride, n_fft, inverse)
         x = np.stack([y0, y1, y2, y3], axis=2).reshape(x.shape[0], -1, quarter)
         length = quarter
-        shift += 2
-    if length == 2:
+        shift += 2 if halve else 0
+    if has_last:
         x = x.reshape(x.shape[0], x.shape[1], 2, 1)
-        x = np.stack([round_even((x[:, :, 0] + x[:, :, 1]) / 2),
-                      round_even((x[:, :, 0] - x[:, :, 1]) / 2)], axis=2)
-        shift += 1
+        y0, y1 = butterfly(x[:, :, 0], x[:, :, 1], inverse)
+        x = np.stack([y0, y1], axis=2)
+        shift += 1 if inverse else 0
+
+    # Saturate forward bins to 18 bits
     flat = x.reshape(x.shape[0], n_fft)
+    if not inverse:
+        flat = clip_complex(flat, 2.0 ** (FFT_BITS - 1))
     out = np.empty_like(flat)
     out[:, fft_order(n_fft)] = flat
-    return out.reshape(shape) * 2.0 ** shift
+    return out.reshape(shape), shift
 
 
-def round_half_up_complex(values):
-    return round_half_up(values.real) + 1j * round_half_up(values.imag)
+# ---------------------------------------------------------------- clock detector
+
+def band_geometry(plan):
+    """Continual-pilot bands of the cell router and the distances between their mean carriers."""
+    offsets = plan.cp - plan.kc
+    quarter = plan.k_active // 4
+    upper, lower = offsets > 0, offsets < 0
+    top, bottom = offsets > quarter, -offsets > quarter
+    means = [offsets[bottom].mean(), offsets[lower & ~bottom].mean(),
+             offsets[upper & ~top].mean(), offsets[top].mean()]
+    return {"n_fft": plan.n_fft, "masks": (upper, lower, top, bottom), "mean": offsets.mean(),
+            "span": offsets[upper].mean() - offsets[lower].mean(), "steps": np.diff(means)}
+
+
+def angle_turns(value, integer):
+    """Angle as a fraction of a turn, rounded to 2^-16 turn as the arctangent gives it."""
+    angle = np.angle(value) / (2 * np.pi)
+    return np.round(angle * TURN) / TURN if integer else angle
+
+
+def wrap_turn(turns):
+    return turns - np.floor(turns + 0.5)
+
+
+def unwrap_majority(deltas):
+    """Keep the closest pair of differences and take the third within half a turn of their centre."""
+    deltas = list(deltas)
+    first, second, third = min(((0, 1, 2), (0, 2, 1), (1, 2, 0)),
+                               key=lambda pair: abs(deltas[pair[0]] - deltas[pair[1]]))
+    centre = (deltas[first] + deltas[second]) / 2
+    deltas[third] -= np.floor(deltas[third] - centre + 0.5)
+    return deltas
+
+
+def clock_residual(bands, geometry, quarters, integer):
+    """Residual drift in samples per symbol from the band sums U, L, T and B of the selected branches."""
+    upper, lower, top, bottom = bands
+    n_fft = geometry["n_fft"]
+    if not quarters:
+        delta = wrap_turn(angle_turns(lower, integer) - angle_turns(upper, integer))
+        if integer:
+            return round_half_up(delta * HALF_GAIN) / 256
+        return delta * n_fft / geometry["span"]
+
+    # Slope over the quarters Q0 = B, Q1 = L - B, Q2 = U - T and Q3 = T
+    angles = [angle_turns(band, integer) for band in (bottom, lower - bottom, upper - top, top)]
+    deltas = unwrap_majority([wrap_turn(angles[q] - angles[q + 1]) for q in range(3)])
+    weighted = 3 * deltas[0] + 4 * deltas[1] + 3 * deltas[2]
+    if integer:
+        weighted = np.clip(round_half_up(weighted * 4096), -32768, 32767)
+        return round_half_up(weighted * QUARTER_GAIN / TURN) / 256
+    steps = geometry["steps"]
+    return weighted * n_fft / (3 * steps[0] + 4 * steps[1] + 3 * steps[2])
+
+
+def carrier_correction(residual, geometry, integer):
+    """Turn of the continual-pilot sum by the residual drift at the pilots' mean carrier."""
+    if integer:
+        return round_half_up(CARRIER_SCALE[geometry["n_fft"]] * residual * 256 / TURN) / TURN
+    return geometry["mean"] * residual / geometry["n_fft"]
+
+
+def mean_drift(drifts, integer):
+    if integer:
+        return np.floor(sum(drifts) * 256 / len(drifts)) / 256
+    return float(np.mean(drifts))
 
 
 # ---------------------------------------------------------------- resampler
@@ -578,7 +737,7 @@ def frequency_filter(columns, taps):
 class Receiver:
     """Floating or fixed-point receiver over one generator run."""
 
-    def __init__(self, run, hooks, genie=False, interp="auto", log=print, clock_detector="halves"):
+    def __init__(self, run, hooks, genie=False, interp="auto", log=print, clock_detector="design"):
         self.run = run
         self.clock_detector = clock_detector
         self.meta = run["meta"]
@@ -777,6 +936,9 @@ class Receiver:
         quiet_symbols = 0
         drifts = []
         timing_drift = 0.0
+        carrier_updates = np.zeros(branches, dtype=np.int64)
+        geometry = band_geometry(plan)
+        integer = self.hooks.integer_loops
         phase = np.zeros(branches)
         phase_ref = int(np.floor(pos)) - RESAMPLE_TAPS
         states = ["VALID"] * branches
@@ -785,7 +947,6 @@ class Receiver:
         offset = 0
         move = 0
         prev_cp = None
-        prev_cp_raw = None
         lock_symbol = None
         empty_symbols = 0
         tracked = 0
@@ -807,7 +968,7 @@ class Receiver:
             phase_ref = lo
             mixed = self.mix(lo, hi, freq, phase)
             window = self.hooks.elementary(self.resampler(mixed, window_pos - lo))
-            energy = np.sum(np.abs(window) ** 2, axis=1)
+            energy = self.hooks.window_energy(window)
 
             # Count the window samples that a blanked ADC sample reaches through the filters
             first = np.floor(window_pos).astype(np.int64)
@@ -833,15 +994,15 @@ class Receiver:
             cp_now = cells[:, plan.cp]
             if prev_cp is not None:
                 turn = np.exp(2j * np.pi * (plan.cp - kc) * (move - timing_drift) / n_fft)
-                cp_sum = (cp_now * np.conj(prev_cp * turn)).sum(axis=1)
-                cp_energy = 0.5 * (np.abs(cp_now) ** 2 + np.abs(prev_cp) ** 2).sum(axis=1)
+                terms = self.hooks.pilot_terms(cp_now * np.conj(prev_cp * turn))
+                cp_sum = terms.sum(axis=1)
+                cp_energy = self.hooks.pilot_terms(0.5 * (np.abs(cp_now) ** 2 + np.abs(prev_cp) ** 2)).sum(axis=1)
+                bands = [terms[:, mask].sum(axis=1) for mask in geometry["masks"]]
                 passed = (np.abs(cp_sum) > QUALITY_THR * cp_energy) & (energy > ENERGY_FLOOR)
             else:
                 cp_sum = np.zeros(branches, complex)
                 passed = np.zeros(branches, bool)
-            prev_cp_raw = prev_cp
             prev_cp = cp_now
-
             # Update the branch states; the first tracked symbol has no product and is skipped
             valid = np.zeros(branches, bool)
             for b in range(branches):
@@ -878,46 +1039,49 @@ class Receiver:
             # Leave a branch with too many blanked samples out of this symbol only
             valid &= blank_count <= BLANK_LIMIT
 
-            # Sample-clock loop
+            # Measure the drift on the selected branches
             chosen = valid if settled else np.ones(branches, bool)
             drift = None
-            if len(records) >= 4 and prev_cp_raw is not None:
-                older = records[-4]
-                if self.clock_detector == "halves":
-                    # Compare the continual-pilot phase change of the upper and the lower half band
-                    raw = cp_now * np.conj(prev_cp_raw * np.exp(2j * np.pi * (plan.cp - kc) * move / n_fft)[None, :])
-                    upper = plan.cp > kc
-                    high = (raw[:, upper].sum(axis=1) * chosen).sum()
-                    low = (raw[:, ~upper].sum(axis=1) * chosen).sum()
-                    span = (plan.cp[upper] - kc).mean() - (plan.cp[~upper] - kc).mean()
-                    angle = np.angle(high * np.conj(low)) * 4 * tb.SP_SPACING / span
+            residual = None
+            if not self.genie and tracked > 0 and chosen.any():
+                if self.clock_detector == "scattered":
+                    if len(records) >= CLOCK_FILL:
+                        drift = self.scattered_drift(nodes, records[-4], chosen, sp, offset, n_fft)
                 else:
-                    # Take the scattered-pilot slope against the same comb four symbols back
-                    sums = [(n[:, sp[1:] // 3] * np.conj(n[:, sp[:-1] // 3])).sum(axis=1)
-                            for n in (nodes, older["nodes"])]
-                    angle = np.angle(np.sum(sums[0] * chosen) * np.conj(np.sum(sums[1] * chosen)))
-                    angle -= 2 * np.pi * tb.SP_SPACING * (offset - older["offset"]) / n_fft
-                    angle = np.angle(np.exp(1j * angle))
-            if not self.genie and len(records) >= CLOCK_FILL:
-                drift = -angle * n_fft / (4 * 2 * np.pi * tb.SP_SPACING)
-                if abs(drift) <= 2.5:
-                    error = drift / n_fft
-                    kp, ki = (CLOCK_SETTLED_KP, CLOCK_SETTLED_KI) if settled else (CLOCK_PULL_KP, CLOCK_PULL_KI)
-                    rate_offset = np.clip(rate_integral + error * 2.0 ** -kp, -RATE_LIMIT, RATE_LIMIT)
-                    rate_integral = np.clip(rate_integral + error * 2.0 ** -ki, -RATE_LIMIT, RATE_LIMIT)
-                    step = nominal * (1 + rate_offset)
-                    drifts.append(drift)
-                    timing_drift = float(np.mean(drifts[-2:]))
-                    quiet_symbols = quiet_symbols + 1 if abs(drift) < 1 / 32 else 0
-                    if quiet_symbols >= 4 and not settled:
-                        settled = True
+                    quarters = self.clock_detector == "design" and mode == "8k"
+                    band_sums = [np.sum(band * chosen) for band in bands]
+                    residual = clock_residual(band_sums, geometry, quarters, integer)
+                    drift = timing_drift + residual
 
-            # Carrier loop per branch on the continual-pilot phase
-            if not self.genie and tracked > 0:
-                error = np.angle(cp_sum) / (2 * np.pi) * spacing
+            # Sample-clock loop
+            if drift is not None and abs(drift) <= DRIFT_LIMIT:
+                error = drift / n_fft
+                kp, ki = (CLOCK_SETTLED_KP, CLOCK_SETTLED_KI) if settled else (CLOCK_PULL_KP, CLOCK_PULL_KI)
+                rate_offset = np.clip(rate_integral + error * 2.0 ** -kp, -RATE_LIMIT, RATE_LIMIT)
+                rate_integral = np.clip(rate_integral + error * 2.0 ** -ki, -RATE_LIMIT, RATE_LIMIT)
+                step = nominal * (1 + rate_offset)
+                drifts.append(drift)
+                timing_drift = mean_drift(drifts[-2:], integer)
+                quiet_symbols = quiet_symbols + 1 if abs(drift) < 1 / 32 else 0
+                if quiet_symbols >= 4:
+                    settled = True
+                if abs(drift) >= 0.5:
+                    settled = False
+
+            # Carrier loop per branch, corrected for the residual drift at the pilots' mean carrier
+            update = not self.genie and tracked > 0
+            correction = 0.0
+            if residual is not None:
+                update &= abs(drift) <= DRIFT_LIMIT and abs(residual) <= 0.5
+                correction = carrier_correction(residual, geometry, integer)
+            if update:
+                error = wrap_turn(angle_turns(cp_sum, integer) + correction) * spacing
                 chosen = valid if settled else np.ones(branches, bool)
-                carrier_integral = np.where(chosen, carrier_integral + error * 2.0 ** -CARRIER_KI, carrier_integral)
+                gear = np.minimum(CARRIER_GEARS[np.minimum(carrier_updates // CARRIER_GEAR_UPDATES,
+                                                           len(CARRIER_GEARS) - 1)], CARRIER_KI)
+                carrier_integral = np.where(chosen, carrier_integral + error * 2.0 ** -gear, carrier_integral)
                 freq = np.where(chosen, cfo + carrier_integral + error * 2.0 ** -CARRIER_KP, freq)
+                carrier_updates += chosen
 
             if DEBUG:
                 truth = (starts[tx] - pos) / step if tx >= 0 else float("nan")
@@ -968,6 +1132,14 @@ class Receiver:
             offset += move
             pos += (total + move) * step
             rx_index += 1
+
+    def scattered_drift(self, nodes, older, chosen, sp, offset, n_fft):
+        """Scattered-pilot slope against the same comb four symbols back."""
+        sums = [(n[:, sp[1:] // 3] * np.conj(n[:, sp[:-1] // 3])).sum(axis=1) for n in (nodes, older["nodes"])]
+        angle = np.angle(np.sum(sums[0] * chosen) * np.conj(np.sum(sums[1] * chosen)))
+        angle -= 2 * np.pi * tb.SP_SPACING * (offset - older["offset"]) / n_fft
+        angle = np.angle(np.exp(1j * angle))
+        return -angle * n_fft / (4 * 2 * np.pi * tb.SP_SPACING)
 
     # channel estimation and combining of one symbol
     def combine(self, records, index, plan, guard, taps, noise_factor, est, lookahead):
@@ -1106,7 +1278,7 @@ class Receiver:
         spectrum = np.zeros(n_fft, dtype=np.complex128)
         carriers = np.arange(0, k_active, 3)
         spectrum[(carriers - kc) % n_fft] = out["columns"][branch]
-        profile = np.abs(np.fft.ifft(spectrum)) ** 2
+        profile = np.abs(self.hooks.ifft(spectrum, n_fft)) ** 2
         peak = profile.max()
         if peak <= 0:
             return 0
@@ -1233,7 +1405,7 @@ def perfect_csi_bound(run, chosen, plans):
 
 
 def run_model(directory, fixed=False, genie=False, interp="auto", skip=None, count=None, log=print,
-              clock_detector="halves"):
+              clock_detector="design"):
     started = time.time()
     run = load_run(directory)
     hooks = FixedHooks() if fixed else FloatHooks()
@@ -1274,6 +1446,7 @@ def run_model(directory, fixed=False, genie=False, interp="auto", skip=None, cou
             "mode": segments[0]["mode"] if segments else None,
             "guard_den": segments[0]["guard_den"] if segments else None,
             "segments": segments, "lock_symbols": receiver.lock_symbols,
+            "rate_ppm": [float(s["rate_ppm"]) for s in receiver.symbols],
             "mer": result, "events": receiver.events, "outputs": outputs}
 
 
@@ -1284,9 +1457,9 @@ def main():
     parser.add_argument("--genie", action="store_true", help="take timing and offsets from the truth")
     parser.add_argument("--interp", choices=["auto", "linear", "cubic"], default="auto",
                         help="time interpolation: chosen by the Doppler estimate, or forced")
-    parser.add_argument("--clock-detector", choices=["halves", "spec"], default="halves",
-                        help="timing drift from the continual-pilot phase of the two half bands (default), "
-                             "or from scattered pilots four symbols apart as the tracking note specifies")
+    parser.add_argument("--clock-detector", choices=["design", "halves", "scattered"], default="design",
+                        help="timing drift from the half bands in 2K and the quarters in 8K (default), "
+                             "from the half bands in both modes, or from the scattered pilots four symbols apart")
     parser.add_argument("--skip", type=int, default=None,
                         help=f"symbols sent after lock to skip before measuring ({MEASURE_SKIP})")
     parser.add_argument("--count", type=int, default=None, help="symbols to measure")
