@@ -118,19 +118,123 @@ def quiet(*args):
     pass
 
 
+def ofdm_window(rng, n_fft, active, level):
+    spectrum = np.zeros(n_fft, dtype=complex)
+    spectrum[(np.arange(active) - active // 2) % n_fft] = np.exp(2j * np.pi * rng.random(active))
+    window = np.fft.ifft(spectrum)
+    peak = max(np.abs(window.real).max(), np.abs(window.imag).max())
+    return np.round(window / peak * 131071 * level)
+
+
+def sqnr_db(output, reference):
+    return 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(output - reference) ** 2))
+
+
 def test_fixed_fft():
     rng = np.random.default_rng(4)
     for n_fft in (2048, 8192):
-        window = rng.normal(size=n_fft) + 1j * rng.normal(size=n_fft)
-        scaled, _ = ool_model.block_scale(window, 18)
-        data = ool_model.quantize(scaled, 0, 18)
-        reference = np.fft.fft(data)
-        error = ool_model.fixed_fft(data, n_fft) - reference
-        sqnr = 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(error) ** 2))
-        print(f"fft: {n_fft} points, SQNR {sqnr:.1f} dB")
-        assert sqnr > 45.0
+        window = rng.normal(size=n_fft) * 300 + 1j * rng.normal(size=n_fft) * 300
+        window = np.clip(np.round(window.real), -2048, 2047) + 1j * np.clip(np.round(window.imag), -2048, 2047)
+        shift = ool_model.fft_input_shift(window)
+        data = window * 2.0 ** shift
+        assert max(np.abs(data.real).max(), np.abs(data.imag).max()) <= 131072
+        bins, scale = ool_model.fixed_fft(data, n_fft)
+        sqnr = sqnr_db(bins * 2.0 ** scale, np.fft.fft(data))
+        print(f"fft: {n_fft} points, shift {shift}, SQNR {sqnr:.1f} dB")
+        assert sqnr > 50.0
         tone = 65536 * np.exp(2j * np.pi * 37 * np.arange(n_fft) / n_fft)
-        assert np.argmax(np.abs(ool_model.fixed_fft(tone, n_fft))) == 37
+        assert np.argmax(np.abs(ool_model.fixed_fft(np.round(tone), n_fft)[0])) == 37
+
+
+def test_fixed_fft_schedule():
+    rng = np.random.default_rng(5)
+    for n_fft, active in ((2048, 1705), (8192, 6817)):
+        log2n = int(np.log2(n_fft))
+
+        # Check the forward growth: shift log2n - 2 and saturation above a quarter of full range
+        constant = np.full(n_fft, 131071.0)
+        bins, scale = ool_model.fixed_fft(constant, n_fft)
+        print(f"fft schedule: {n_fft} forward shift {scale}, constant DC bin {bins[0].real:.0f}")
+        assert scale == log2n - 2 and bins[0] == 131071
+        quarter = np.full(n_fft, 32000.0)
+        assert ool_model.fixed_fft(quarter, n_fft)[0][0] == 32000 * n_fft / 2 ** scale
+
+        # Check the inverse: shift log2n + 1, a constant and a tone come out at half their value
+        bins, scale = ool_model.fixed_fft(constant, n_fft, inverse=True)
+        print(f"fft schedule: {n_fft} inverse shift {scale}, constant DC bin {bins[0].real:.0f}")
+        assert scale == log2n + 1 and abs(bins[0] - 65536) <= 1
+        tone = 131071 * np.exp(2j * np.pi * 5 * np.arange(n_fft) / n_fft)
+        bins, _ = ool_model.fixed_fft(np.round(tone.real) + 1j * np.round(tone.imag), n_fft, inverse=True)
+        assert np.argmax(np.abs(bins)) == n_fft - 5 and abs(np.abs(bins[n_fft - 5]) - 65536) <= 4
+
+        # Check the growth's accuracy on an OFDM window whose peak sits just above half range
+        window = ofdm_window(rng, n_fft, active, 0.51)
+        bins, scale = ool_model.fixed_fft(window, n_fft)
+        sqnr = sqnr_db(bins * 2.0 ** scale, np.fft.fft(window))
+        print(f"fft schedule: {n_fft} forward at half range, SQNR {sqnr:.1f} dB")
+        assert sqnr > 50.0
+
+
+def pilot_bands(plan, drift, phase=0.0):
+    """Ideal continual-pilot products of a signal drifting by drift samples per symbol."""
+    geometry = ool_model.band_geometry(plan)
+    products = np.exp(1j * phase - 2j * np.pi * (plan.cp - plan.kc) * drift / plan.n_fft)
+    return geometry, products, [products[mask].sum() for mask in geometry["masks"]]
+
+
+def test_clock_detector():
+    plans = {mode: tb.CarrierPlan(mode) for mode in ("2k", "8k")}
+    for integer in (False, True):
+        # Quarters read 8K drifts beyond the half-band range
+        for drift in (-2.0, -0.7, 0.3, 1.5, 2.0):
+            geometry, _, bands = pilot_bands(plans["8k"], drift)
+            quarters = ool_model.clock_residual(bands, geometry, True, integer)
+            halves = ool_model.clock_residual(bands, geometry, False, integer)
+            print(f"clock: 8K drift {drift:+.2f}, quarters {quarters:+.4f}, halves {halves:+.4f}")
+            assert abs(quarters - drift) < 0.01
+        assert abs(halves - drift) > 0.5
+
+        # Half bands in 2K
+        for drift in (-0.5, -0.2, 0.3, 0.5):
+            geometry, _, bands = pilot_bands(plans["2k"], drift)
+            halves = ool_model.clock_residual(bands, geometry, False, integer)
+            print(f"clock: 2K drift {drift:+.2f}, halves {halves:+.4f}")
+            assert abs(halves - drift) < 0.01
+
+        # Correct the carrier angle for the residual at the pilots' mean carrier
+        for mode in ("2k", "8k"):
+            geometry, products, _ = pilot_bands(plans[mode], 0.4, phase=0.3)
+            angle = ool_model.angle_turns(products.sum(), integer)
+            corrected = angle + ool_model.carrier_correction(0.4, geometry, integer)
+            print(f"clock: {mode} carrier angle {angle:+.4f} turn, corrected {corrected:+.4f} of {0.3 / (2 * np.pi):.4f}")
+            assert abs(corrected - 0.3 / (2 * np.pi)) < 0.002
+
+    # Take a difference that noise carried past half a turn back to its neighbours
+    assert np.allclose(ool_model.unwrap_majority([0.45, 0.47, -0.52]), [0.45, 0.47, 0.48])
+    assert np.allclose(ool_model.unwrap_majority([-0.49, 0.48, 0.47]), [0.51, 0.48, 0.47])
+
+
+def test_default_detectors(tmp_path):
+    ool_gen.main(["--mode", "8k", "--guard", "1/8", "--branches", "1", "--channel", "static-two-path",
+                  "--snr", "25", "--sfo", "60", "--symbols", "24", "--seed", "2", "-o", str(tmp_path)])
+    used = []
+    original = ool_model.clock_residual
+
+    def spy(bands, geometry, quarters, integer):
+        used.append((geometry["n_fft"], quarters, integer))
+        return original(bands, geometry, quarters, integer)
+
+    ool_model.clock_residual = spy
+    try:
+        result = ool_model.run_model(str(tmp_path), fixed=True, log=quiet)
+    finally:
+        ool_model.clock_residual = original
+    rates = result["rate_ppm"]
+    print(f"detectors: {len(used)} drifts, modes {sorted(set(used))}, events "
+          f"{[e['event'].split(' ')[0] for e in result['events']]}, last rate {rates[-1]:.1f} ppm")
+    assert used and all(entry == (8192, True, True) for entry in used)
+    assert "LOCK" in [e["event"] for e in result["events"]]
+    assert abs(-rates[-1] - 60) < 10
 
 
 def test_fixed_against_float(tmp_path):
