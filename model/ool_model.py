@@ -964,7 +964,8 @@ class Receiver:
                 return None
 
             # Advance each NCO phase to this window, then mix, resample and transform
-            phase = phase + 2 * np.pi * (self.if_hz + freq) * (lo - phase_ref) / self.fs_adc
+            word = self.hooks.nco_frequency(self.if_hz + freq, self.fs_adc)
+            phase = phase + 2 * np.pi * word * (lo - phase_ref) / self.fs_adc
             phase_ref = lo
             mixed = self.mix(lo, hi, freq, phase)
             window = self.hooks.elementary(self.resampler(mixed, window_pos - lo))
