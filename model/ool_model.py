@@ -1040,6 +1040,9 @@ class Receiver:
             # Leave a branch with too many blanked samples out of this symbol only
             valid &= blank_count <= BLANK_LIMIT
 
+            # Mark usable nodes: a passing branch with few blanked samples, whatever its state
+            node_ok = passed & (blank_count <= BLANK_LIMIT)
+
             # Measure the drift on the selected branches
             chosen = valid if settled else np.ones(branches, bool)
             drift = None
@@ -1097,7 +1100,7 @@ class Receiver:
                 self.event(rx_index, "LOCK")
 
             records.append({"rx": rx_index, "tx": tx, "cells": cells, "nodes": nodes, "valid": valid.copy(),
-                            "impulse": blank_count > 0,
+                            "impulse": blank_count > 0, "node_ok": node_ok,
                             "offset": offset, "send": lock_symbol is not None, "state": list(states)})
             self.symbols.append({"rx": rx_index, "tx": tx, "state": "LOCKED" if lock_symbol is not None else "TRACK",
                                  "valid": valid.copy(), "offset": offset, "rate_ppm": rate_offset * 1e6,
@@ -1167,7 +1170,7 @@ class Receiver:
                 node = records[j]
                 turn = 2 * np.pi * col_freq[sel] * (record["offset"] - node["offset"]) / n_fft
                 value[:, sel] = hooks.rotate(node["nodes"][:, sel], turn[None, :])
-                usable[:, sel] = node["valid"][:, None]
+                usable[:, sel] = node["node_ok"][:, None]
             return value, usable
 
         v0, u0 = fetch(-back)
@@ -1243,7 +1246,7 @@ class Receiver:
         residual = hooks.residual(shifted[:, sp_cols] - filtered[:, 3 * sp_cols])
         residual_sum = np.sum(np.abs(residual) ** 2, axis=1)
         sigma2 = hooks.sigma2(residual_sum * 16.0 / (9.0 * noise_factor * len(sp_cols)))
-        est.update_noise(hooks, sigma2, record["valid"])
+        est.update_noise(hooks, sigma2, record["node_ok"])
         pilot_power = np.mean(np.abs(h[:, 3 * sp_cols]) ** 2, axis=1)
         with np.errstate(divide="ignore", invalid="ignore"):
             estimate = 10 * np.log10(pilot_power / est.sigma2)
@@ -1320,9 +1323,9 @@ class EstimatorState:
         weight = np.where(known, hooks.weight(np.where(known, self.sigma2, 1.0)), default)
         return weight
 
-    def update_noise(self, hooks, sigma2, valid):
+    def update_noise(self, hooks, sigma2, node_ok):
         for b in range(len(self.sigma2)):
-            if not valid[b]:
+            if not node_ok[b]:
                 self.sigma2[b] = np.nan
             elif np.isnan(self.sigma2[b]):
                 self.sigma2[b] = sigma2[b]
