@@ -555,7 +555,7 @@ def fixed_fft(data, n_fft, inverse=False):
         length //= 4
     has_last = length == 2
 
-    # Halve the input, then every butterfly up to the last pair
+    # Halve the input once, and every butterfly but the forward growth
     x = round_even(data.reshape(-1, 1, n_fft) / 2)
     shift = 1
     length = n_fft
