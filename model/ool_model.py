@@ -906,6 +906,14 @@ class Receiver:
             n_fft = tb.MODES[mode][0]
             nominal = self.fs_adc / self.fs_el
             pos = acq["stream_start"] + acq["start_el"] * nominal
+
+            # Move a start found before the first sample on by whole symbols, and stop at the end
+            period = (n_fft + n_fft // guard_den) * nominal
+            if pos < RESAMPLE_TAPS:
+                pos += np.ceil((RESAMPLE_TAPS - pos) / period) * period
+            if pos + (4 * period + RESAMPLE_TAPS) >= self.adc.shape[1]:
+                self.event(index_floor, "acquisition failed")
+                return None
             shift, margin, pilot_phase = self.integer_search(mode, guard_den, pos, acq["frac_cfo"])
             cfo = acq["frac_cfo"] + shift * self.fs_el / n_fft
 
