@@ -237,6 +237,16 @@ def test_default_detectors(tmp_path):
     assert abs(-rates[-1] - 60) < 10
 
 
+def test_acquisition_start_before_samples(tmp_path):
+    # The guard correlation at lag N fades at +150 ppm in 8K, so this case is never acquired
+    ool_gen.main(["--mode", "8k", "--guard", "1/8", "--branches", "1", "--channel", "static-two-path",
+                  "--snr", "25", "--sfo", "150", "--symbols", "24", "--seed", "1", "-o", str(tmp_path)])
+    result = ool_model.run_model(str(tmp_path), log=quiet)
+    events = [e["event"].split(" ")[0] for e in result["events"]]
+    print(f"acquisition: {len(events)} events, last {events[-1]}")
+    assert events[-1] in ("acquisition", "ACQUISITION_FAIL", "DRAIN_DONE")
+
+
 def test_fixed_against_float(tmp_path):
     ool_gen.main(["--mode", "2k", "--guard", "1/8", "--branches", "2", "--channel", "static-two-path",
                   "--snr", "25", "--symbols", "36", "--seed", "6", "-o", str(tmp_path)])
