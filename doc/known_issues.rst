@@ -170,11 +170,14 @@ CI run time                .ci/run took about 28 minutes on eight cores without 
                            by other runs during both. The 8K and two-chip tests run 2 to 6.5 minutes
                            each. On two cores it will take several times longer, within the two-hour
                            limit.
-Reference model            The model does not model the AGC, DC removal, TPS demodulation or the
-                           Farrow and half-band filters (it resamples ideally), and its fixed-point
-                           FFT still halves in every stage where the design now keeps the last three
-                           forward sums. It finds a mode switch through the loss rule, not the
-                           background mode monitor. It measures the 8K drift from the halves, applies
-                           no carrier-angle correction, and its impulse flags follow the earlier
-                           capture rules.
+Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
+                           and half-band filters (it resamples ideally), the background mode monitor
+                           (it finds a mode switch through the loss rule), the 8K guard correlation
+                           at lags other than N with the clock seed from the best lag, and the time
+                           noise estimate of the channel estimator. Its impulse flags follow an
+                           earlier set of the capture's rules. At +150 ppm in 8K (one branch, guard
+                           1/8, 25 dB) it takes the signal for 2K and never locks. Two of its
+                           fixed-point choices (the rounding of timing_drift and the width of the
+                           quarter detector's weighted sum) are not stated in the control note,
+                           whose 2K gain of 570 does not follow from its own S of 923 carriers.
 ========================== ==========================================================================

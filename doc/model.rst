@@ -147,7 +147,8 @@ Option                               Meaning
                                      the truth, with no loops
 --interp auto|linear|cubic           Time interpolation chosen by the Doppler
                                      estimate (default), or forced
---clock-detector halves|spec         Timing drift detector, see below
+--clock-detector design|halves|      Timing drift detector (design), see
+scattered                            below
 --skip N, --count N                  Symbols sent after lock that are skipped
                                      (2) and measured (all)
 --json OUT, --dump OUT               MER figures and events as JSON, output
@@ -163,11 +164,13 @@ into the cell scale (the DFT times 2^-6 in 2K and 2^-7 in 8K). Acquisition runs
 the guard-interval correlation for both modes and all four guard lengths summed
 over branches, the continual-pilot search over +/-280 kHz and the
 scattered-pilot phase. Tracking runs the carrier loop of every branch on the
-continual-pilot product (KP 4, KI 8), the common sample-clock loop (KP 6 and
-KI 2 until the drift has stayed below 1/32 sample for four symbols, then KP 3
-and KI 7, clamped to 202 ppm) and the window loop on the first path of the
-impulse response. The supervisor scores each branch on the continual-pilot
-product (THR 96) and the window energy, and keeps the VALID, LOST and
+continual-pilot product (KP 4, with the integral shift stepped through 2, 4
+and 6 for 16 updates each and then KI 8), the common sample-clock loop (KP 6
+and KI 2 until the drift has stayed below 1/32 sample for four symbols, then
+KP 3 and KI 7 until a drift of half a sample or more, clamped to 202 ppm) and
+the window loop on the first path of the impulse response. The supervisor scores each branch on the continual-pilot
+product (THR 96) and the window energy (the sum of I^2 + Q^2 over the window,
+shifted right by 4, against ENERGY_FLOOR x 2^16), and keeps the VALID, LOST and
 RECOVERING states with R = 2 and L = 4. LOCKED is entered once the clock has
 settled or after twelve tracked symbols, and only symbols captured while LOCKED
 are sent.
@@ -177,14 +180,17 @@ in. It follows the channel estimator note step by step:
 
 * pilot nodes P = Y / ((4/3)(1 - 2 w_k)), rotated into symbol m's window basis;
 * the node rules and weights of the time interpolation (a node is usable when
-  its branch was VALID in its symbol), four-pilot when the Doppler estimate
-  asks for it, with D = 256 (1 - abs(rho)^2 / E^2) and thresholds 64 and 48;
+  its branch's node bit is set in its symbol, that is, the branch passed its
+  checks with no more than BLANK_LIMIT blanked samples, whatever its state),
+  four-pilot when the Doppler estimate asks for it, with
+  D = 256 (1 - abs(rho)^2 / E^2) and thresholds 64 and 48;
 * the half-guard shift and the built-in filter set of the guard ratio, taken
   from ``scripts/gen_fir_default.py`` (Q1.14, so the float receiver uses the
   same coefficients), with the columns clamped at the band edges;
 * the noise variance from the residual at the inner scattered pilots times
-  16 / (9 nf S), smoothed by 1/8 while the branch is VALID and forgotten when it
-  is not, and w = 1/sigma^2 from the passes before, or 2^-8 without an estimate;
+  16 / (9 nf S), smoothed by 1/8 while the node bit is set and forgotten when it
+  is clear, and w = 1/sigma^2 from the passes before, or 2^-8 without an
+  estimate;
 * num and den over the branches in use, the cell num/den and CSI den.
 
 The impulse response of one branch per pass, in turn over the VALID branches,
@@ -220,40 +226,64 @@ the same rule while tracking, so a switch from 8K to 2K is found through loss.
 Clock detector
 ~~~~~~~~~~~~~~
 
-With ``--clock-detector spec`` the drift is taken as the tracking note states,
-from the angle of the sum of P(k + 12) conj(P(k)) of symbol l against symbol
-l - 4. In a faded two-path channel this angle follows the power-weighted mean
-delay of the two paths, and the pilot spacing of 12 carriers aliases the echo's
-ripple into the slope. On the requirements' command case (2K, four branches,
-two-path at 80 Hz, 12 dB, +150 ppm) it reads -0.6 to -1.0 samples per symbol
-where the truth is -0.38, drives the rate to the 202 ppm clamp, and every
-branch fails its continual-pilot score before symbol 22. The default detector
-(``halves``) compares the phase of the continual-pilot products of the upper and
-the lower half band, d = -angle(U conj(L)) N / (2 pi S) per symbol, where S is
-the distance between the mean carriers of the two halves. The continual pilots
-sit at irregular carriers, so the echo ripple averages out. On the command case
-it settles at -146 ppm without a loss, and every sent symbol is within 0.6 dB of
-the same symbol with genie timing.
+The clock loop follows the continual-pilot detector of the control note. The
+products Y_l conj(Y_(l-1)) over the continual pilots are formed as the cell
+router forms them, with the older cell turned by exp(+j 2 pi f (dOFFSET - d) / N),
+where d is timing_drift, the mean of the last two drifts (positive when the
+signal arrives later). They are summed per branch over the upper and lower
+halves and the top and bottom quarters, and the band sums of the selected
+branches give the residual drift. In 2K it comes from the angle between the
+halves, and in 8K from the slope over the four quarters, after the majority
+unwrap of the three differences. The drift is the residual plus the d that
+turned the products. The selected branches are every branch until the loop has
+settled and then the admitted ones. The first drift comes from the second
+tracked symbol, and a drift beyond 2.5 samples per symbol is dropped.
 
-The specified detector is also noisy in 8K. On the mer_8k_4b case its drift
-reads +/-0.03 to 0.1 samples per symbol, so the settle test (four drifts in a
-row below 1/32 sample) fails for about ten symbols, and the pull-in shifts let
-the rate jitter by about 3 ppm. The band-edge carriers then turn by 0.05 rad
-from symbol to symbol, and the symbols after lock read 24.9 to 26.7 dB before
-the loop settles at 27.1 to 27.5 dB. The design shows the same shape.
+Before the carrier loops use a symbol, every branch's angle is turned by the
+residual at the pilots' mean carrier (57.7 carriers above the centre in 2K and
+167.8 in 8K). A symbol whose residual exceeds half a sample, or whose drift is
+dropped, gives no carrier update.
 
-========== ================ ================
-Test       ``halves``       ``spec``
-========== ================ ================
-mer_2k     20.83 dB         20.58 dB
-mer_8k     21.44 dB         21.30 dB
-mer_8k_4b  27.34 dB         26.46 dB
-mrc_gain   19.27 dB         19.27 dB
-========== ================ ================
+With ``--fixed`` the loop sees what the design's detector computes:
 
-Float figures over the symbols that each test measures. The older cell of a product across symbols is
-turned by exp(+j 2 pi f (dOFFSET - d) / N), where d is the mean of the last two
-drifts (positive when the signal arrives later).
+* the router's terms lose their 8 low bits (energy terms too);
+* every angle is rounded to 2^-16 turn, as the arctangent gives it;
+* in 2K the angle difference is scaled by the gain of 570, in 8K the weighted
+  sum is rounded to 2^-12 turn, saturated to 16 bits and scaled by 1,922;
+* drifts are rounded to 1/256 sample, and timing_drift is rounded down;
+* the carrier correction takes the scales 472,405 (2K) and 343,671 (8K).
+
+The control note does not state the width of the saturated weighted sum or
+the rounding of timing_drift, so these two are the model's own choice. Note
+that the note's 2K gain of 570 does not follow from its S of 923 carriers
+(256 N / S is 568), and the model's table gives S = 922.6 carriers. The
+difference scales the loop gain by 0.3 % and nothing else.
+
+The floating-point receiver runs the same detectors on exact angles, with the
+gains taken from the mean carriers of the table. Accuracy is judged by
+comparing the fixed-point receiver with the same receiver in floating point,
+so the two receivers differ only in their formats, and the float receiver
+measures what the design's algorithm can reach.
+
+Two other detectors remain for comparison. ``--clock-detector halves`` uses
+the half bands in 8K too, whose range of N / (2 S) is 1.12 samples per symbol
+in 8K, less than 200 ppm at every guard ratio. ``--clock-detector scattered``
+takes the slope between the scattered pilots of symbols four apart. On a
+faded two-path channel that slope follows the channel's mean delay rather than
+the clock, because the pilot spacing of 12 carriers aliases the echo's ripple
+into it.
+
+=================== =========== =========== ================================
+Case                design      halves      scattered
+=================== =========== =========== ================================
+mer_8k_4b, float    27.38 dB    27.38 dB    26.43 dB, locked 7 symbols later
+Command case, fixed 12.73 dB    12.73 dB    LOSS at symbol 13, in the symbol
+                                            of LOCK
+=================== =========== =========== ================================
+
+The figures come from ``python3 model/ool_model.py DIR --clock-detector NAME``
+on the mer_8k_4b case (with ``--skip 2 --count 20``, as the test measures) and
+on the command case. In 2K the design and halves detectors are the same.
 
 ``python3 model/ool_mer.py DUMP DIR`` measures the MER of dumped cells against
 ``cells.hex`` at the best symbol shift (a multiple of four). It exits 1 below
@@ -262,8 +292,13 @@ drifts (positive when the signal arrives later).
 
 ``python3 model/test_model.py`` is the model's own quick test (about two
 minutes). It checks the tables, the generator's determinism and options, the
-fixed-point FFT, fixed against float, tracking on the command case against
-genie timing, the mode switch and combining with unequal SNR.
+fixed-point FFT and its stage schedule (forward growth with saturation,
+inverse halving, SQNR at half range), the clock detectors on ideal pilots
+(quarters over the whole 8K range, half bands in 2K, the carrier correction
+and the unwrap), the quarter detector as the 8K default, an 8K case that is
+never acquired (it must end without an error), fixed against float,
+tracking on the command case against genie timing, the mode switch, combining
+with unequal SNR and the blanker.
 
 Top-level cases
 ---------------
@@ -290,31 +325,32 @@ seed 1 and with tracking (no genie). Design figures come from the make target
 given. mer_2k and mer_8k are one branch with a static two-path channel at
 25 dB (2K guard 1/4, 8K guard 1/8), mer_8k_4b is target 1 (8K guard 1/8, four
 branches, the same channel) and mrc_gain is target 2 (2K guard 1/4, four
-branches, AWGN at 15 dB).
+branches, AWGN at 15 dB). The fixed figure of mer_8k_4b comes from
+``ool_model.py`` with ``--fixed --skip 2 --count 20`` on the test's case.
 
 ========== ======== ======== ======== ==========================
 Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
-mer_2k     20.83 dB 20.82 dB 20.77 dB make test TEST=mer_2k
-mer_8k     21.44 dB 21.41 dB 21.30 dB make test TEST=mer_8k
-mer_8k_4b  27.34 dB 27.32 dB 26.99 dB make test TEST=mer_8k_4b
-mrc_gain   19.27 dB 19.26 dB 19.06 dB make test TEST=mrc_gain
+mer_2k     20.80 dB 20.79 dB 20.70 dB make test TEST=mer_2k
+mer_8k     21.45 dB 21.44 dB 21.43 dB make test TEST=mer_8k
+mer_8k_4b  27.38 dB 27.37 dB 27.33 dB make test TEST=mer_8k_4b
+mrc_gain   19.22 dB 19.22 dB 19.22 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
 
-In mrc_gain branch 0 alone reads 13.12 dB in the model and 13.22 dB in the
+In mrc_gain branch 0 alone reads 13.13 dB in the model and 13.12 dB in the
 design. The combining cases below are the model's only.
 
 ============== ======== ======== ======== ========== ===========================================
 Case           Combined Fixed    Ideal    True       Conditions
                                           channel
 ============== ======== ======== ======== ========== ===========================================
-Cascade        30.36 dB 30.33 dB 30.45 dB 31.80 dB   Eight branches, 8K guard 1/8, static
+Cascade        30.40 dB 30.37 dB 30.46 dB 31.80 dB   Eight branches, 8K guard 1/8, static
                                                      two-path, 25 dB
 Eight, AWGN    22.12 dB 22.12 dB 22.24 dB 24.03 dB   Eight branches, 2K guard 1/4, 15 dB
-Unequal 1/4    18.70 dB 18.70 dB 19.37 dB 21.24 dB   Four branches at 20, 14, 8 and 2 dB, 2K
+Unequal 1/4    18.76 dB 18.75 dB 19.37 dB 21.24 dB   Four branches at 20, 14, 8 and 2 dB, 2K
                                                      guard 1/4, AWGN
-Unequal 1/8    19.91 dB 19.91 dB 19.86 dB 21.24 dB   The same with guard 1/8
-Command case   12.52 dB 12.52 dB          14.54 dB   2K, four branches, two-path at 80 Hz,
+Unequal 1/8    19.91 dB 19.90 dB 19.85 dB 21.24 dB   The same with guard 1/8
+Command case   12.73 dB 12.73 dB          14.67 dB   2K, four branches, two-path at 80 Hz,
                                                      12 dB, +250 kHz, +150 ppm, seed 3
 ============== ======== ======== ======== ========== ===========================================
 
@@ -326,36 +362,130 @@ shows it. Ideal is the MRC sum of the measured branch MERs, and True channel
 the MRC of the true channel and noise over the same cells. With guard 1/4 the
 filter set's residual at the pilots is set by its phase error rather than by
 noise, so the noise estimates of branches with different SNR come out alike,
-and the combiner weights them nearly equally. That costs 0.67 dB against ideal
+and the combiner weights them nearly equally. That costs 0.61 dB against ideal
 MRC at 20, 14, 8 and 2 dB, and nothing with guard 1/8. In the faded command
 case the branch MERs (equalized one branch at a time) fall in the fades, so
 their MRC sum says little there.
 
-``--budget`` on the mer_8k_4b case (genie timing) gives these errors on the
-output cells, relative to their power: mixer, NCO and elementary sample
--65.8 dB, FFT -52.2 dB, cell -62.8 dB, channel estimate -55.1 dB, weights and
-combiner -125 dB (equal weights), output cell -80.4 dB, all together -50.2 dB.
-Each is below its share in the fixed-point specification, whose front-end
-share also covers the Farrow and half-band kernels that the model does not
-apply.
+``python3 model/ool_model.py build/cases/mer_8k_4b --budget`` (genie timing)
+gives these errors on the output cells, relative to their power.
 
-Limits
-------
+=================================== ========== ==========================
+Stage                               Error      Share in the fixed-point
+                                               specification
+=================================== ========== ==========================
+Mixer, NCO and elementary sample    -65.8 dB   -48 dB and -59 dB
+FFT                                 -60.5 dB   -50 dB
+Cell                                -62.8 dB   -59 dB
+Channel estimate                    -55.1 dB   -52 dB
+Weights and combiner                -125.3 dB  -55 dB
+Reciprocal and output cell          -80.3 dB   -55 dB and -70 dB
+All together                        -52.4 dB   -44.2 dB
+=================================== ========== ==========================
 
-The model has no AGC, DC removal or TPS demodulator. A fixed gain per branch,
-measured with impulses left out, brings the ADC samples to the AGC target (RMS
-360) and rounds them to 12 bits in both receivers, as the channel's part. The resampler is an
-ideal 64-tap interpolator in both receivers, so the Farrow and half-band
-kernels and their share of the budget are not modeled. The FFT of ``--fixed``
-is a radix-2^2 decimation-in-frequency model of the specified rounding (input
-halved, every butterfly halved with round-half-even, twiddle products rounded
-half up). Rotations in ``--fixed`` run 14 CORDIC steps with two guard bits and
-the gain correction of 19898/2^15 on the exact angle, whose own format the
-channel estimator note does not state.
-The background mode monitor is replaced by the loss rule, so a mode switch is
-found only after L symbols without a valid branch. A train whose period
-jitters by more than 8 samples (0.4 us) is never learned, so only the detected
-samples of each burst are blanked, and the samples of a burst that stay below
-full scale and below the power threshold pass. A readmitted branch's first
-symbol gets the default weight, as the channel estimator note states, which can
-outweigh the other branches for that symbol.
+The weights cost nothing here because all four branches have the same noise.
+The front-end share also covers the Farrow and half-band kernels, which the
+model does not apply. Before the model followed the FFT note's schedule (it
+halved in every stage and held twiddles with 14 fraction bits), the same
+measurement gave -52.2 dB for the FFT and -50.2 dB all together.
+
+Fixed-point formats
+-------------------
+
+``--fixed`` applies every format of the fixed-point specification at the unit
+boundary where it is stated:
+
+============================= =================================================
+Point                         As the model applies it
+============================= =================================================
+ADC sample                    s12 after the fixed gain, blanked samples 0
+NCO                           32-bit frequency word, sin and cos rounded to s16
+Elementary sample             s12 per part, rounded and saturated
+FFT input                     The largest left shift that keeps every part of
+                              the window within s18, exponent minus that shift
+FFT                           Radix-2^2 stages as the FFT note states: input
+                              halved, butterflies halved with round-half-even
+                              except the last pair and the final radix-2 stage
+                              of a forward transform, Q1.15 twiddles (1.0 held
+                              as 32767 and passed unchanged), products rounded
+                              half up, forward bins saturated to s18. The
+                              inverse transforms of the impulse response take
+                              the column estimates times 4 with exponent -2
+Window energy                 I^2 + Q^2 summed, shifted right by 4, saturated
+                              to 32 bits
+Continual-pilot sums          Terms with their 8 low bits dropped
+Cell                          DFT x 2^-6 (2K) or 2^-7 (8K), rounded half up to
+                              s16
+Pilot node, H, rotations,     As the channel estimator note states
+column, residual, sigma^2
+Weight w                      u16 mantissa in [2^15, 2^16), u5 exponent
+Combiner terms and sums       floor(P M 2^16 / 2^E), 36 bits, saturating
+Reciprocal                    Seed from a 128-entry table in Q0.16, one Newton
+                              step to Q1.16, num clamped to 21 bits, cell
+                              rounded to Q3.12 and saturated
+CSI                           den in u12.4, saturating, at least 1 where a
+                              branch contributed
+Cascade sums                  12-bit den and 16-bit num mantissas, one exponent
+============================= =================================================
+
+Two of these rest on choices that the notes leave open. The weight divides
+sigma^2 exactly and keeps 16 bits of the quotient, where the design divides
+2^31 by the normalized mantissa, which differs by less than 2^-15 of w. In
+the reciprocal the normalized den and the shifted num keep 16 fraction bits,
+and r0 and r1 are rounded to nearest.
+
+What the model leaves out
+-------------------------
+
+The model leaves out these parts of the design. Each is checked by its own
+unit test or lies outside what the MER comparison judges.
+
+========================== ====================================================
+Part                       What the model does instead, and why
+========================== ====================================================
+AGC and DC removal         A fixed gain per branch, measured with impulses
+                           left out, brings the ADC samples to the AGC target
+                           (RMS 360), and both receivers round them to 12
+                           bits. The fixed-point specification counts ADC
+                           quantization and clipping as part of the channel,
+                           because both receivers see the same samples. The
+                           AGC loop is checked by the capture test.
+TPS demodulation           Not modeled. TPS cells carry no data cells, and
+                           the top-level tests compare the design's TPS FIFO
+                           with the bits in ``truth.txt``.
+Farrow and half-band       An ideal 64-tap interpolator in both receivers.
+filters                    The kernels and their share of the budget (48 dB)
+                           are measured by the resampler tests, so
+                           ``--budget`` does not cover them.
+Background mode monitor    Replaced by the loss rule, so a mode switch is
+                           found after L symbols without a valid branch, later
+                           than the design finds it.
+8K guard lags and the      The guard correlation runs at lag N alone, and the
+clock seed                 clock loop starts at the nominal rate. The design
+                           also correlates at N - 2 to N + 2 in 8K and seeds
+                           the rate from the best lag. At +150 ppm an 8K
+                           symbol is 1.2 samples short, so the correlation at
+                           lag N fades, and the model takes such a signal for
+                           2K and never locks. The model has therefore not
+                           been run on the 8K acquisition cases.
+Time noise estimate        w is taken from the frequency residual alone. The
+                           second difference in time (sigma_t^2) and the
+                           minimum of the two are not modeled.
+Impulse flags              The model's detector follows an earlier set of the
+                           capture's rules (below). No top-level test runs
+                           the model on an impulse case.
+========================== ====================================================
+
+The model's impulse detector flags a sample when it clips or when its power
+exceeds 36 times the mean of the previous 256-sample window, starts a burst
+after 32 quiet samples and learns a train from three intervals that agree
+within 8 samples. The capture note now starts a burst after 64 quiet samples,
+flags 8 samples on either side of every detected sample, takes the larger of
+the last two window means as the reference, learns from three of four evenly
+spaced starts within 32 samples at least 2,048 samples apart, opens windows of
+64 samples on either side, and has an overload rule. A train whose period
+jitters by more than 8 samples (0.4 us) is therefore never learned by the
+model, so only the detected samples of each burst are blanked.
+
+A returning branch's estimate is formed by the passes of its passing symbols
+while it recovers, so its first admitted symbol is weighted with its own w.
