@@ -479,13 +479,16 @@ Impulse flags              The model's detector follows an earlier set of the
 The model's impulse detector flags a sample when it clips or when its power
 exceeds 36 times the mean of the previous 256-sample window, starts a burst
 after 32 quiet samples and learns a train from three intervals that agree
-within 8 samples. The capture note now starts a burst after 64 quiet samples,
-flags 8 samples on either side of every detected sample, takes the larger of
-the last two window means as the reference, learns from three of four evenly
-spaced starts within 32 samples at least 2,048 samples apart, opens windows of
-64 samples on either side, and has an overload rule. A train whose period
-jitters by more than 8 samples (0.4 us) is therefore never learned by the
-model, so only the detected samples of each burst are blanked.
+within 8 samples. The capture note flags only bursts that become impulses (a
+sample above the power threshold, or 4 clipped samples in 16), so the few
+clipped samples of the wanted signal are not blanked there. It also starts a
+burst after 64 quiet samples, flags 8 samples on either side of every detected
+sample, takes the larger of the last two window means as the reference, learns
+from three of four evenly spaced starts within 32 samples at least 2,048
+samples apart, opens windows of 64 samples on either side, and has an overload
+rule. A train whose period jitters by more than 8 samples (0.4 us) is
+therefore never learned by the model, so only the detected samples of each
+burst are blanked.
 
 A returning branch's estimate is formed by the passes of its passing symbols
 while it recovers, so its first admitted symbol is weighted with its own w.
