@@ -331,13 +331,13 @@ branches, AWGN at 15 dB). The fixed figure of mer_8k_4b comes from
 ========== ======== ======== ======== ==========================
 Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
-mer_2k     20.80 dB 20.79 dB 20.70 dB make test TEST=mer_2k
-mer_8k     21.45 dB 21.44 dB 21.43 dB make test TEST=mer_8k
-mer_8k_4b  27.38 dB 27.37 dB 27.33 dB make test TEST=mer_8k_4b
-mrc_gain   19.22 dB 19.22 dB 19.22 dB make test TEST=mrc_gain
+mer_2k     20.80 dB 20.79 dB 20.75 dB make test TEST=mer_2k
+mer_8k     21.45 dB 21.44 dB 21.42 dB make test TEST=mer_8k
+mer_8k_4b  27.38 dB 27.37 dB 27.32 dB make test TEST=mer_8k_4b
+mrc_gain   19.22 dB 19.22 dB 19.13 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
 
-In mrc_gain branch 0 alone reads 13.13 dB in the model and 13.12 dB in the
+In mrc_gain branch 0 alone reads 13.13 dB in the model and 13.11 dB in the
 design. The combining cases below are the model's only.
 
 ============== ======== ======== ======== ========== ===========================================
@@ -437,8 +437,8 @@ and r0 and r1 are rounded to nearest.
 What the model leaves out
 -------------------------
 
-The model leaves out these parts of the design. Each is checked by its own
-unit test or lies outside what the MER comparison judges.
+The model leaves out these parts of the design. Where another test covers a
+part, the table names it.
 
 ========================== ====================================================
 Part                       What the model does instead, and why
@@ -458,19 +458,20 @@ filters                    The kernels and their share of the budget (48 dB)
                            are measured by the resampler tests, so
                            ``--budget`` does not cover them.
 Background mode monitor    Replaced by the loss rule, so a mode switch is
-                           found after L symbols without a valid branch, later
-                           than the design finds it.
+                           found after L symbols without a valid branch, which
+                           can be later than the design's monitor finds it.
 8K guard lags and the      The guard correlation runs at lag N alone, and the
 clock seed                 clock loop starts at the nominal rate. The design
                            also correlates at N - 2 to N + 2 in 8K and seeds
                            the rate from the best lag. At +150 ppm an 8K
                            symbol is 1.2 samples short, so the correlation at
                            lag N fades, and the model takes such a signal for
-                           2K and never locks. The model has therefore not
-                           been run on the 8K acquisition cases.
+                           2K and never locks. The 8K acquisition tests do
+                           not use the model.
 Time noise estimate        w is taken from the frequency residual alone. The
                            second difference in time (sigma_t^2) and the
-                           minimum of the two are not modeled.
+                           minimum of the two are not modeled yet, so the
+                           model's weights can differ from the design's.
 Impulse flags              The model's detector follows an earlier set of the
                            capture's rules (below). No top-level test runs
                            the model on an impulse case.
