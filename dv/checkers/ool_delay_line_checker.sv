@@ -174,6 +174,8 @@ module ool_delay_line_checker #(
   a_tracked_returned :
   assert property (@(posedge clk) !started_reg || !tracked_pipe[1] || (ret_valid_reg && ret_select_reg == tracked_select
                    && ram_data[tracked_select*39+:39] == expected_code_1));
+  a_ram_free :
+  assert property (@(posedge clk) !started_reg || !(wr_valid_reg && rd_valid_reg && wr_select_reg == rd_select_reg));
   a_reads_followed :
   assert property (@(posedge clk) !started_reg || tracked_pipe == '0 || tracking_reg);
   a_requests_counted :
