@@ -137,6 +137,10 @@ module ool_casc_accept_checker #(
   end
 
   // Proof forms
+`ifdef READ_ZERO_PROOF
+  a_read_zero :
+  assert property (@(posedge clk) !live || casc_rd_ok || casc_rd_data == '0);
+`else
   a_have_whole :
   assert property (@(posedge clk) !live || !have || query_whole);
   a_have_indexed :
@@ -145,10 +149,9 @@ module ool_casc_accept_checker #(
   assert property (@(posedge clk) !live || !have || query_fresh);
   a_read_taken :
   assert property (@(posedge clk) !live || !casc_rd_ok || read_taken_pipe[ReadLatency-1]);
-  a_read_zero :
-  assert property (@(posedge clk) !live || casc_rd_ok || casc_rd_data == '0);
   a_offset_learned :
   assert property (@(posedge clk) !live || (learn_ok && offset_held));
+`endif
 `else
   // A symbol offered to the gate is whole, at the expected index, and not yet used
   a_have_whole :
@@ -236,8 +239,10 @@ module ool_casc_fault_cover (
 
 endmodule
 
+`ifndef FORMAL
 bind ool_casc_rx ool_casc_fault_cover u_fault_cover (
     .clk         (clk),
     .rst         (rst),
     .count_events(count_events)
 );
+`endif
