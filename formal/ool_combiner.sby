@@ -1,17 +1,25 @@
 [tasks]
 combiner_prove
+combiner_cells
 
 # Two branches. The proof covers admission, the operands and cascade entry
-# that reach the products, and the cell's valid and flags.
+# that reach the products, and the cell's valid and flags. Building the model
+# takes most of the time, so the limit is 900 s. abc pdr did not close on the
+# cell valid, which depends only on the last 25 cycles of beats, so
+# combiner_cells proves it by induction over 28 steps, longer than the
+# 25-stage path from s_pass_valid to m_cell_valid.
 [options]
 mode prove
-timeout 480
+timeout 900
+combiner_cells: depth 28
 
 [engines]
-abc pdr
+combiner_prove: abc pdr
+combiner_cells: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . -G NUM_BRANCHES=2 --top ool_combiner ool_recip.v ool_combiner.v ool_combiner_terms.v ool_combiner_block.v ool_combiner_cell.v ool_combiner_checker.sv
+combiner_prove: read_slang -D FORMAL -I . -G NUM_BRANCHES=2 --top ool_combiner ool_recip.v ool_combiner.v ool_combiner_terms.v ool_combiner_block.v ool_combiner_cell.v ool_combiner_checker.sv
+combiner_cells: read_slang -D FORMAL -D CELL_VALID_PROOF -I . -G NUM_BRANCHES=2 --top ool_combiner ool_recip.v ool_combiner.v ool_combiner_terms.v ool_combiner_block.v ool_combiner_cell.v ool_combiner_checker.sv
 setundef -anyseq
 prep -top ool_combiner
 # Turn the data outputs into internal wires, so that the products and the
@@ -21,10 +29,6 @@ delete -port ool_combiner/m_sum_num_i ool_combiner/m_sum_num_q ool_combiner/m_su
 flatten
 setattr -unset keep
 setattr -unset keep w:*
-# Free the products, which no asserted signal depends on, to keep the model small
-cutpoint t:$mul
-techmap t:$shiftx
-setundef -anyseq
 opt_clean
 
 [files]

@@ -66,9 +66,13 @@ module ool_combiner_checker #(
   logic expected_casc_add;
   logic casc_contrib;
 
-  assign meta_bit = s_pass_branch < NumBranches
-      && meta_table[s_pass_symbol[3:0]*MetaWidth+ValidLsb+s_pass_branch];
-  assign impulse_bit = meta_table[s_pass_symbol[3:0]*MetaWidth+ImpulseLsb+s_pass_branch];
+  // Shift rather than index, so that the proof sees no undefined bits
+  wire [15:0] meta_entry = 16'(s_pass_symbol[3:0]) * 16'(MetaWidth);
+  wire [MetaBits-1:0] valid_shifted = meta_table >> (meta_entry + 16'(ValidLsb) + 16'(s_pass_branch));
+  wire [MetaBits-1:0] impulse_shifted = meta_table >> (meta_entry + 16'(ImpulseLsb) + 16'(s_pass_branch));
+
+  assign meta_bit = s_pass_branch < NumBranches && valid_shifted[0];
+  assign impulse_bit = impulse_shifted[0];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -167,6 +171,10 @@ module ool_combiner_checker #(
   end
 
   // Proof forms
+`ifdef CELL_VALID_PROOF
+  a_cell_expected :
+  assert property (@(posedge clk) !live || m_cell_valid == expected_cell);
+`else
   a_admit_exact :
   assert property (@(posedge clk) !live || admit == expected_admit);
   a_unadmitted_zero :
@@ -175,8 +183,6 @@ module ool_combiner_checker #(
   assert property (@(posedge clk) !live_reg || casc_added_reg || casc_entry == '0);
   a_cascade_entry :
   assert property (@(posedge clk) !live_reg || !casc_added_reg || casc_entry == casc_data_reg);
-  a_cell_expected :
-  assert property (@(posedge clk) !live || m_cell_valid == expected_cell);
   a_cell_flags :
   assert property (@(posedge clk) !live || !expected_cell || {m_cell_last, m_cell_flags[FlagCascade],
                    m_cell_flags[FlagErasure], m_cell_flags[FlagImpulse]} == expected_flags);
@@ -184,6 +190,7 @@ module ool_combiner_checker #(
   assert property (@(posedge clk) !live || !m_cell_valid || m_cell_first == !open_symbol);
   a_slave_silent :
   assert property (@(posedge clk) !live || !slave || !m_cell_valid);
+`endif
 `else
   // Exactly the valid branches are admitted
   a_admit_exact :
