@@ -17,7 +17,8 @@ every proof with the following command.
 Each task of every formal/*.sby file is started at once, with up to JOBS
 processes for each file. The target prints a PASS or FAIL line per task and a
 closing count, and it fails on any failed, timed-out or undecided task. A task
-stops after 480 s. The work folders and logs are placed in build/formal/.
+stops after 480 s (900 s for the combiner, whose model takes several minutes
+to build). The work folders and logs are placed in build/formal/.
 
 Free choices
 ------------
@@ -33,6 +34,73 @@ output unit is proved at its full size. In that proof the RAM is replaced by
 formal/ool_ram_1r1w_watch.sv, which keeps the word of one free address and
 returns free data for every other read. A followed cell is always written to
 that address. This abstraction admits every behaviour of the real RAM.
+
+Cell path
+---------
+
+The proofs of the cell path read the unit's bound checker from dv/checkers
+itself. Under FORMAL a checker holds the proof forms and the environment rules
+as assumptions, and otherwise the concurrent assertions and cover properties
+that the unit and top-level tests run. Each proof starts from a reset, with
+every input free except for the stated rules. Where abc pdr did not close, the
+checker adds helper assertions that make the property inductive, and the proof
+is a k-induction with smtbmc. The helpers are proved along with the property.
+
+The delay line is proved with two branches of the 2K build (16 slot RAMs of
+1,705 words). Each RAM is replaced by formal/ool_ram_sp_watch.sv, which keeps
+one freely chosen word. The checker follows one cell of any branch, slot and
+carrier and keeps the last word written to it. Every read of that cell must
+return exactly that word DL_READ_LATENCY cycles later, neither corrected nor
+erased, and every read request gets exactly one answer. The environment keeps
+reads and writes of one branch and slot out of the same cycle and requests in
+range, which the checker asserts in simulation.
+
+The delay line does not know which symbol a slot holds, so slot ownership
+across units is checked in simulation only, by ool_cell_path_checker bound into
+ool_top. It records the symbol of every cell that the cell router writes, and
+fails when a pass of symbol m reads a cell that does not hold symbol m, reads a
+cell twice, or when the router writes into the slot of a pass between the pass
+request and pass_done. No hardware interlock enforces this order. It holds
+while every pass ends before symbol m+8 reaches the delay line, which the pass
+bound below and the symbol timing decide.
+
+The combiner is proved with two branches. A beat is admitted exactly when its
+use bit, the VALID bit of its symbol's metadata entry and a valid, unerased
+delay-line word are all set. A beat that is not admitted reaches the products
+with every operand zero, and the cascade entry is zero unless the carrier's
+first beat had casc_rd_ok, in which case it equals the read data. Every carrier
+gives one cell 22 cycles after its last beat leaves the read alignment, with
+ERASURE, IMPULSE, CASCADE and the last flag recomputed from the ports. The data
+outputs are removed from the model, so the proof says nothing about cell values
+(the combiner test compares those with the model).
+
+The cascade gate takes its cascade symbol only at the handshake, only if the
+receiver reports it complete and the offer did not come from the deadline, and
+always in that case. It releases exactly at the handshake, holds a request at
+most CASC_DEADLINE cycles (one for a drain pass) and opens casc_window exactly
+while a non-drain request waits before its deadline. The receiver's have input
+is free. That only a whole symbol at the expected index is offered, and a copy
+only once, is a property of the cascade buffer (ool_casc_accept_checker): have
+requires a slot that received carriers 0 to K-1 in order for one slave index,
+whose index plus the learned offset is the queried symbol, and which no pass
+has taken since. casc_rd_ok is high only for the symbol of the last accepting
+release, and the offset changes only when a release learns it. The segments
+reaching the buffer have passed the CRC, which ool_casc_rx_checker checks in
+simulation. The acceptance proof is undecided: abc pdr proved one of its
+five properties and timed out on the others without a counterexample. The same
+properties hold in the cascade, cascade_loop and cascade_faults simulations. A
+second task (casc_read_zero) fails, because casc_rd_data is not zero in the
+first cycle after a reset that meets a read (see the known issues).
+
+A combine pass ends within a stated number of cycles. From its first setup
+cycle the sequencer issues the last beat within B + W + 6 + S cycles, where B
+is the budget loaded at the request (at most 2^24 - 1, zero while the symbol
+period is unknown), W = (16 + K) x NUM_BRANCHES is the number of beats and S is
+the number of cycles in which the pilot history holds a fetch back for a router
+write. The sink's pause is free, because a pause is taken only while budget is
+left. The channel estimator's pipeline then raises pass_done, which the
+simulation checks within 256 cycles of the last beat.
+
 
 Results
 -------
@@ -78,6 +146,36 @@ input free. Its depth counts solver steps, of which each clock edge takes at
 least two. The SECDED proof is combinational, so a single step covers every
 word and every pair of flipped bits.
 
+The cell-path proofs below were run one at a time with sby on a shared
+machine whose load average was near 36, so their times are upper figures.
+Time is the wall time that sby reports for the task.
+
+=============================================== ================= ================= ================ ================ ======= =======
+Property                                        Task              Size              Engine           Depth            Result  Time
+=============================================== ================= ================= ================ ================ ======= =======
+Followed cell reads back as last written,       delay_line_prove  2 branches, 2K    smtbmc bitwuzla  unbounded        pass    273 s
+unflagged, after exactly 3 cycles; one answer                                       (k-induction)    (induction 2)
+per read; flags only with data
+Admission equals use, VALID bit and a good      combiner_prove    2 branches        abc pdr          unbounded        RESULT1 TIME1
+delay-line word; unadmitted operands zero;
+cascade entry zero unless casc_rd_ok on the
+carrier's first beat, else the read data;
+cell flags and last as recomputed; first flag;
+no cell in slave mode
+One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        RESULT2 TIME2
+aligned beat                                                                        (k-induction)    (induction 24)
+Cascade entry taken only at the handshake for   casc_gate_prove   full              smtbmc yices     unbounded        pass    3 s
+a complete symbol offered in time, and always                                       (k-induction)    (induction 3)
+then; release at the handshake; wait at most
+CASC_DEADLINE (1 for drain); window
+have only for a whole, correctly indexed slot   casc_accept_prove 2K (K = 1,705)    abc pdr          unbounded        fail    481 s
+that no pass has taken; casc_rd_ok only for
+the last accepted symbol; offset only learned
+casc_rd_data zero while casc_rd_ok is low       casc_read_zero    2K (K = 1,705)    abc pdr          unbounded        fail    TIME4
+Last beat of a pass within its budget, beats,   pass_seq_prove    2 branches        smtbmc yices     unbounded        pass    12 s
+6 setup and held-fetch cycles, any pause                                            (k-induction)    (induction 3)
+=============================================== ================= ================= ================ ================ ======= =======
+
 Known failure
 -------------
 
@@ -106,3 +204,42 @@ formal/ool_output_props.sv     output
 The SECDED forms are deferred assertions, because the coder has no clock. In
 simulation they judge the flags by the distance between the codeword and the
 re-encoded output.
+
+The cell-path checkers in dv/checkers run in their unit tests and in both
+top-level testbenches (dv/top/files.f and dv/top/cascade/files.f).
+
+================================ ============================================ ==========================
+Checker                          Bound to                                     Unit tests
+================================ ============================================ ==========================
+ool_delay_line_checker           ool_delay_line                               delay_line
+ool_combiner_checker             ool_combiner                                 combiner, combiner_slave
+ool_pass_seq_checker             ool_pass_seq                                 chan_est tests
+ool_casc_gate_checker            ool_casc_gate                                cascade, cascade_loop
+ool_casc_accept_checker          ool_casc_rx_buffer (ool_casc_fault_cover on  cascade, cascade_loop
+                                 ool_casc_rx)
+ool_cell_path_checker            ool_top                                      none
+================================ ============================================ ==========================
+
+Their cover points are the following.
+
+======================== ======================= =========================================================
+Cover point              Checker                 Event
+======================== ======================= =========================================================
+c_branches_0 to          ool_combiner_checker    A carrier combined from 0, 1, 2, 3 or 4 admitted
+c_branches_4                                     branches without the cascade term
+c_branches_0_cascade to  ool_combiner_checker    The same with the cascade term
+c_branches_4_cascade
+c_release_accepted       ool_casc_gate_checker   A pass takes its cascade symbol
+c_release_late           ool_casc_gate_checker   A non-drain pass goes without a complete symbol
+c_release_after_deadline ool_casc_gate_checker   The symbol completes after the deadline offer
+c_release_drain          ool_casc_gate_checker   A drain pass is released
+c_fault_crc              ool_casc_fault_cover    A segment with a bad CRC, sync word or length
+c_fault_late             ool_casc_fault_cover    A pass without its cascade symbol (late)
+c_fault_incomplete       ool_casc_fault_cover    A pass without its cascade symbol (a carrier missed)
+c_fault_duplicate        ool_casc_fault_cover    A symbol dropped as resent, duplicate or early
+c_fault_index            ool_casc_fault_cover    A symbol dropped as misindexed
+c_secded_single          ool_delay_line_checker  A corrected single-bit error on a delay-line read
+c_secded_double          ool_delay_line_checker  An erased word on a delay-line read
+c_pass_paused            ool_pass_seq_checker    The sink pauses a pass
+c_fetch_stalled          ool_pass_seq_checker    A router write holds back a pass fetch
+======================== ======================= =========================================================

@@ -46,6 +46,16 @@ Hold buffers               The SDC applies the 50 ps clock uncertainty to hold a
                            the clock tree stage inserted about 112,000 hold buffers in the small
                            build (33 % more cells). A separate hold uncertainty was not run through
                            layout.
+casc_accept_prove (formal) The proof that the cascade buffer offers only whole, correctly indexed
+                           and unused symbols is undecided: abc pdr proved one of five properties
+                           and timed out on the rest after 480 s. No helper invariants relating
+                           the slot states to the checker's fill counts have been written.
+casc_read_zero (formal)    casc_rd_data is not zero in the first cycle after a core reset that meets
+                           a read of the accepted slot, although casc_rd_ok is low. The output
+                           register is not reset and takes the slot word when the read was enabled
+                           in the reset cycle. The proof fails one cycle after a reset held while
+                           read_ok_reg was high (data 0x8000 with casc_rd_ok low). The combiner
+                           adds the entry only with casc_rd_ok, so no cell changes.
 Netlist simulation         make gates runs reset_x and apb_regs on the synthesized small build and
                            both pass. acquire_cold runs at about 150 clk cycles a second on the
                            netlist and fails its 3,600 s time-out.
@@ -143,6 +153,21 @@ Cascade pacing             The slave paces at 15/16 of its measured period, so a
                            symbols in 15 periods.
 Transmit buffer proof      The formal check of the cascade transmit buffer is bounded to 16 cycles at
                            eight entries. Unbounded and at depth 24 it did not finish in 480 s.
+Delay-line ownership       No interlock keeps the cell router out of a slot that a pass still reads.
+                           Ownership holds only while each pass ends before symbol m+8 reaches the
+                           delay line, so it depends on the symbol timing, CASC_DEADLINE and the
+                           pass bound. It is checked in simulation (ool_cell_path_checker), not
+                           proved.
+Pass budget                The pause budget counts no cycle in which the pilot history holds a fetch
+                           back for a router write. The proved bound on a pass is its budget, its
+                           beats, six setup cycles and those held cycles. A 2K symbol at four
+                           branches brings about 570 scattered-pilot writes, against a margin of
+                           256 cycles. No test pauses a pass to the end of its budget while pilots
+                           are routed.
+Cell-path proofs           The combiner proof covers admission, operands, the cascade entry and the
+                           cell flags, not the cell values. The delay-line proof follows one cell at
+                           two branches of the 2K build. Proof times in Formal proofs were taken
+                           on a machine with a load average near 36.
 Surviving mutants          M022 and M028 survive beyond the two waivers
                            (dv/mutants/known_survivors.txt). Both change a reset value that no
                            reachable state reads, and no equivalence proof has closed on them.

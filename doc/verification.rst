@@ -103,6 +103,12 @@ The port rules are concurrent assertions in ``dv/top/ool_top_checker.sv``,
 bound to ool_top. The others live in the scoreboard class of
 ``dv/top/ool_tb_pkg.sv``.
 
+Both top-level testbenches also bind the cell-path checkers of the delay line,
+combiner, pass sequencer, cascade gate and cascade buffer, and
+``dv/checkers/ool_cell_path_checker.sv``, which checks delay-line slot ownership
+across units. Their properties and cover points are listed in Formal proofs,
+section Simulation forms.
+
 MER is measured against ``cells.hex`` over data cells. The output index and the
 transmitted symbol differ by a multiple of four, and the offset is chosen once
 per lock segment as the one with the smallest error on the segment's first
