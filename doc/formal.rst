@@ -97,10 +97,10 @@ cycle the sequencer issues the last beat within B + W + 6 + S cycles, where B
 is the budget loaded at the request (at most 2^24 - 1, zero while the symbol
 period is unknown), W = (16 + K) x NUM_BRANCHES is the number of beats and S is
 the number of cycles in which the pilot history holds a fetch back for a router
-write. The sink's pause is free, because a pause is taken only while budget is
-left. The channel estimator's pipeline then raises pass_done, which the
-simulation checks within 256 cycles of the last beat.
-
+write. The sink's pause input is free in the proof. The sequencer pauses only
+while budget is left, so every pause falls within B. The channel estimator's
+pipeline then raises pass_done, which the simulation checks within 256 cycles
+of the last beat.
 
 Results
 -------
@@ -162,8 +162,8 @@ cascade entry zero unless casc_rd_ok on the
 carrier's first beat, else the read data;
 cell flags and last as recomputed; first flag;
 no cell in slave mode
-One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        RESULT2 TIME2
-aligned beat                                                                        (k-induction)    (induction 24)
+One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        pass    14 s
+aligned beat                                                                        (k-induction)    (induction 28)
 Cascade entry taken only at the handshake for   casc_gate_prove   full              smtbmc yices     unbounded        pass    3 s
 a complete symbol offered in time, and always                                       (k-induction)    (induction 3)
 then; release at the handshake; wait at most
@@ -171,7 +171,7 @@ CASC_DEADLINE (1 for drain); window
 have only for a whole, correctly indexed slot   casc_accept_prove 2K (K = 1,705)    abc pdr          unbounded        fail    481 s
 that no pass has taken; casc_rd_ok only for
 the last accepted symbol; offset only learned
-casc_rd_data zero while casc_rd_ok is low       casc_read_zero    2K (K = 1,705)    abc pdr          unbounded        fail    TIME4
+casc_rd_data zero while casc_rd_ok is low       casc_read_zero    2K (K = 1,705)    abc pdr          unbounded        fail    13 s
 Last beat of a pass within its budget, beats,   pass_seq_prove    2 branches        smtbmc yices     unbounded        pass    12 s
 6 setup and held-fetch cycles, any pause                                            (k-induction)    (induction 3)
 =============================================== ================= ================= ================ ================ ======= =======

@@ -173,7 +173,7 @@ module ool_casc_gate_checker (
   assert property (@(posedge clk) disable iff (rst) casc_release == (gated && handshake))
   else $error("cascade release apart from the pass handshake");
 
-  // The cascade entry is taken only for a complete symbol offered in time, and once
+  // The cascade entry is taken exactly when a complete symbol was offered in time
   a_accept_complete :
   assert property (@(posedge clk) disable iff (rst) casc_accepted |-> casc_release && casc_have && !late_now)
   else $error("pass of symbol %0d took a cascade symbol that was late or not complete", m_pass_symbol);

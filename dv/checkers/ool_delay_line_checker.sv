@@ -44,8 +44,6 @@ module ool_delay_line_checker #(
 `endif
 );
 
-  localparam int Slots = 8;
-
   // Judge nothing before the first reset
   bit started_reg = 1'b0;
   wire live = started_reg && !rst;

@@ -29,7 +29,6 @@ module ool_pass_seq_checker #(
 
   localparam int Prologue = 16;
   localparam int SetupCycles = 6;
-  localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateSetup = 3'd1;
   localparam logic [2:0] StatePrologue = 3'd2;
   localparam logic [2:0] StateMain = 3'd3;
