@@ -160,8 +160,9 @@ Admission equals use, VALID bit and a good      combiner_prove    2 branches    
 delay-line word; unadmitted operands zero;
 cascade entry zero unless casc_rd_ok on the
 carrier's first beat, else the read data;
-cell flags and last as recomputed; first flag;
-no cell in slave mode
+first flag; no cell in slave mode
+ERASURE, IMPULSE, CASCADE and last of every     combiner_flags    2 branches        abc pdr          unbounded        RESULT3 TIME3
+cell as recomputed from the ports
 One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        pass    14 s
 aligned beat                                                                        (k-induction)    (induction 28)
 Cascade entry taken only at the handshake for   casc_gate_prove   full              smtbmc yices     unbounded        pass    3 s
@@ -243,3 +244,10 @@ c_secded_double          ool_delay_line_checker  An erased word on a delay-line 
 c_pass_paused            ool_pass_seq_checker    The sink pauses a pass
 c_fetch_stalled          ool_pass_seq_checker    A router write holds back a pass fetch
 ======================== ======================= =========================================================
+
+make coverage TEST=delay_line,combiner,cascade hit every cover point of the
+delay-line, combiner, gate and fault checkers at least once, except
+c_release_after_deadline, which no test reaches. The target itself failed on
+that run, because a subset of tests leaves most shipped files without coverage
+points. The pass sequencer's points were not counted, because the channel
+estimator tests were not in that run.

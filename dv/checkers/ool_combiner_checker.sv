@@ -183,13 +183,16 @@ module ool_combiner_checker #(
   assert property (@(posedge clk) !live_reg || casc_added_reg || casc_entry == '0);
   a_cascade_entry :
   assert property (@(posedge clk) !live_reg || !casc_added_reg || casc_entry == casc_data_reg);
+`ifdef CELL_FLAGS_PROOF
   a_cell_flags :
   assert property (@(posedge clk) !live || !expected_cell || {m_cell_last, m_cell_flags[FlagCascade],
                    m_cell_flags[FlagErasure], m_cell_flags[FlagImpulse]} == expected_flags);
+`else
   a_first_marks_start :
   assert property (@(posedge clk) !live || !m_cell_valid || m_cell_first == !open_symbol);
   a_slave_silent :
   assert property (@(posedge clk) !live || !slave || !m_cell_valid);
+`endif
 `endif
 `else
   // Exactly the valid branches are admitted
