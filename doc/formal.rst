@@ -156,7 +156,7 @@ Property                                        Task              Size          
 Followed cell reads back as last written,       delay_line_prove  2 branches, 2K    smtbmc bitwuzla  unbounded        pass    273 s
 unflagged, after exactly 3 cycles; one answer                                       (k-induction)    (induction 2)
 per read; flags only with data
-Admission equals use, VALID bit and a good      combiner_prove    2 branches        abc pdr          unbounded        RESULT1 TIME1
+Admission equals use, VALID bit and a good      combiner_prove    2 branches        abc pdr          unbounded        pass    151 s
 delay-line word; unadmitted operands zero;
 cascade entry zero unless casc_rd_ok on the
 carrier's first beat, else the read data;
