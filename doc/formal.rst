@@ -1,14 +1,16 @@
 Formal proofs
 =============
 
-The FIFOs, the cascade transmit buffer, the SECDED code and the output unit are
-proved with SymbiYosys at small sizes. The transmit buffer is a queue in two RAM
-banks and takes the FIFO's properties (formal/ool_fifo_props.sv) with a head
-latency of three cycles, because a read can wait one cycle behind a write to its
-bank. Each property sits in a wrapper under formal/ that is bound into
-its module, and it is written twice: as a clocked assertion of one expression
-for the proof, and as a concurrent assertion that the simulator checks. Run
-every proof with the following command.
+The FIFOs, the cascade transmit buffer, the SECDED code, the output unit and
+the cell path (delay line, combiner, pass sequencer, cascade gate and cascade
+buffer) are proved with SymbiYosys at small sizes. The transmit buffer is a
+queue in two RAM banks and takes the FIFO's properties (formal/ool_fifo_props.sv)
+with a head latency of three cycles, because a read can wait one cycle behind a
+write to its bank. Each property of the older proofs sits in a wrapper under
+formal/ that is bound into its module, and the cell-path properties sit in the
+bound checkers of dv/checkers. Every property is written twice: as a clocked
+assertion of one expression for the proof, and as a concurrent assertion that
+the simulator checks. Run every proof with the following command.
 
 .. code-block:: sh
 
@@ -18,7 +20,10 @@ Each task of every formal/*.sby file is started at once, with up to JOBS
 processes for each file. The target prints a PASS or FAIL line per task and a
 closing count, and it fails on any failed, timed-out or undecided task. A task
 stops after 480 s (900 s for the combiner, whose model takes several minutes
-to build). The work folders and logs are placed in build/formal/.
+to build). The work folders and logs are placed in build/formal/. Because every
+task starts at once, the target takes as long as its slowest task. The cell-path
+tasks were timed one at a time (see Results), and the whole target has not
+been timed with them.
 
 Free choices
 ------------
