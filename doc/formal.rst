@@ -152,7 +152,7 @@ least two. The SECDED proof is combinational, so a single step covers every
 word and every pair of flipped bits.
 
 The cell-path proofs below were run one at a time with sby on a shared
-machine whose load average was near 36, so their times are upper figures.
+machine whose load average was between 36 and 44, so their times are upper figures.
 Time is the wall time that sby reports for the task.
 
 =============================================== ================= ================= ================ ================ ======= =======
@@ -252,7 +252,7 @@ c_fetch_stalled          ool_pass_seq_checker    A router write holds back a pas
 
 make coverage TEST=delay_line,combiner,cascade hit every cover point of the
 delay-line, combiner, gate and fault checkers at least once, except
-c_release_after_deadline, which no test reaches. The target itself failed on
+c_release_after_deadline, which the cascade test does not reach. The target itself failed on
 that run, because a subset of tests leaves most shipped files without coverage
 points. The pass sequencer's points were not counted, because the channel
 estimator tests were not in that run.

@@ -217,9 +217,10 @@ Pass budget                The pause budget counts no cycle in which the pilot h
 Cell-path proofs           The combiner proof covers admission, operands, the cascade entry and the
                            cell flags, not the cell values. The delay-line proof follows one cell at
                            two branches of the 2K build. Proof times in Formal proofs were taken
-                           on a machine with a load average near 36.
+                           on a machine with a load average between 36 and 44.
 Cascade gate cover         c_release_after_deadline (a symbol that completes after its deadline
-                           offer, while the estimator is still busy) is reached by no test.
+                           offer, while the estimator is still busy) is not reached by the cascade
+                           test. Top-level tests are not counted by make coverage.
 Surviving mutants          M022 and M028 survive beyond the two waivers
                            (dv/mutants/known_survivors.txt). Both change a reset value that no
                            reachable state reads, and no equivalence proof has closed on them.
