@@ -151,24 +151,25 @@ input free. Its depth counts solver steps, of which each clock edge takes at
 least two. The SECDED proof is combinational, so a single step covers every
 word and every pair of flipped bits.
 
-The cell-path proofs below were run one at a time with sby on a shared
-machine whose load average was between 36 and 44, so their times are upper figures.
+The cell-path proofs below were run one file at a time, with make formal
+FORMAL_PROOFS=formal/FILE.sby, and the cascade buffer's two tasks with sby
+directly. The machine was shared and its load average was between 36 and 44.
 Time is the wall time that sby reports for the task.
 
 =============================================== ================= ================= ================ ================ ======= =======
 Property                                        Task              Size              Engine           Depth            Result  Time
 =============================================== ================= ================= ================ ================ ======= =======
-Followed cell reads back as last written,       delay_line_prove  2 branches, 2K    smtbmc bitwuzla  unbounded        pass    273 s
+Followed cell reads back as last written,       delay_line_prove  2 branches, 2K    smtbmc bitwuzla  unbounded        pass    328 s
 unflagged, after exactly 3 cycles; one answer                                       (k-induction)    (induction 2)
 per read; flags only with data
-Admission equals use, VALID bit and a good      combiner_prove    2 branches        abc pdr          unbounded        pass    151 s
+Admission equals use, VALID bit and a good      combiner_prove    2 branches        abc pdr          unbounded        pass    113 s
 delay-line word; unadmitted operands zero;
 cascade entry zero unless casc_rd_ok on the
 carrier's first beat, else the read data;
 first flag; no cell in slave mode
 ERASURE, IMPULSE, CASCADE and last of every     combiner_flags    2 branches        abc pdr          unbounded        pass    640 s
 cell as recomputed from the ports
-One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        pass    14 s
+One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        pass    10 s
 aligned beat                                                                        (k-induction)    (induction 28)
 Cascade entry taken only at the handshake for   casc_gate_prove   full              smtbmc yices     unbounded        pass    3 s
 a complete symbol offered in time, and always                                       (k-induction)    (induction 3)
