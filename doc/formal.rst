@@ -19,11 +19,11 @@ the simulator checks. Run every proof with the following command.
 Each task of every formal/*.sby file is started at once, with up to JOBS
 processes for each file. The target prints a PASS or FAIL line per task and a
 closing count, and it fails on any failed, timed-out or undecided task. A task
-stops after 480 s (900 s for the combiner, whose model takes several minutes
-to build, and whose flag task took 640 s). The work folders and logs are placed in build/formal/. Because every
-task starts at once, the target takes as long as its slowest task. The cell-path
-tasks were timed one at a time (see Results), and the whole target has not
-been timed with them.
+stops after 480 s, or 900 s for the combiner, whose model takes minutes to
+build and whose flag task took 716 s. The work folders and logs are placed in
+build/formal/. Because every task starts at once, the target takes as long as
+its slowest task. The cell-path tasks were timed one file at a time (see
+Results), and the whole target has not been timed with them.
 
 Free choices
 ------------
@@ -167,7 +167,7 @@ delay-line word; unadmitted operands zero;
 cascade entry zero unless casc_rd_ok on the
 carrier's first beat, else the read data;
 first flag; no cell in slave mode
-ERASURE, IMPULSE, CASCADE and last of every     combiner_flags    2 branches        abc pdr          unbounded        pass    640 s
+ERASURE, IMPULSE, CASCADE and last of every     combiner_flags    2 branches        abc pdr          unbounded        pass    716 s
 cell as recomputed from the ports
 One cell per carrier, 22 cycles after its last  combiner_cells    2 branches        smtbmc yices     unbounded        pass    10 s
 aligned beat                                                                        (k-induction)    (induction 28)
