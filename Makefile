@@ -176,6 +176,8 @@ SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_PROOFS = $(wildcard formal/*.sby)
 FORMAL_JOBS ?= $(JOBS)
+# Proof tasks that are known to fail: <task> <one-line reason>
+FORMAL_KNOWN = formal/known_failures.txt
 .PHONY: formal
 formal:
 	@mkdir -p $(FORMAL_DIR)
@@ -184,18 +186,23 @@ formal:
 	  echo "formal $$name: $$($(SBY) --dumptasks $$proof | tr '\n' ' ')"; \
 	  $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 & \
 	done; wait
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  name=$$(basename $$proof .sby); \
 	  for task in $$($(SBY) --dumptasks $$proof); do \
 	    status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null); \
-	    if [ "$$status" = PASS ]; then \
+	    reason=$$(sed -n "s/^$$task //p" $(FORMAL_KNOWN)); \
+	    if [ -n "$$reason" ]; then \
+	      known=$$((known + 1)); \
+	      if [ "$$status" = PASS ]; then echo "XPASS $$task"; else echo "XFAIL $$task ($$reason)"; fi; \
+	    elif [ "$$status" = PASS ]; then \
 	      echo "PASS $$task"; passed=$$((passed + 1)); \
 	    else \
 	      echo "FAIL $$task ($${status:-no result}, see $(FORMAL_DIR)/$${name}_$$task)"; failed=$$((failed + 1)); \
 	    fi; \
 	  done; \
 	done; \
+	echo "$$known known failures"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -94,8 +94,9 @@ reaching the buffer have passed the CRC, which ool_casc_rx_checker checks in
 simulation. The acceptance proof is undecided: abc pdr proved one of its
 five properties and timed out on the others without a counterexample. The same
 properties hold in the cascade, cascade_loop and cascade_faults simulations. A
-second task (casc_read_zero) fails, because casc_rd_data is not zero in the
-first cycle after a reset that meets a read (see the known issues).
+second task (casc_read_zero) shows that casc_rd_data is zero in every cycle in
+which casc_rd_ok is low, including the first cycle after a reset that meets a
+read.
 
 A combine pass ends within a stated number of cycles. From its first setup
 cycle the sequencer issues the last beat within B + W + 6 + S cycles, where B
@@ -178,7 +179,7 @@ CASC_DEADLINE (1 for drain); window
 have only for a whole, correctly indexed slot   casc_accept_prove 2K (K = 1,705)    abc pdr          unbounded        fail    481 s
 that no pass has taken; casc_rd_ok only for
 the last accepted symbol; offset only learned
-casc_rd_data zero while casc_rd_ok is low       casc_read_zero    2K (K = 1,705)    abc pdr          unbounded        fail    13 s
+casc_rd_data zero while casc_rd_ok is low       casc_read_zero    2K (K = 1,705)    abc pdr          unbounded        pass    2 s 
 Last beat of a pass within its budget, beats,   pass_seq_prove    2 branches        smtbmc yices     unbounded        pass    12 s
 6 setup and held-fetch cycles, any pause                                            (k-induction)    (induction 3)
 =============================================== ================= ================= ================ ================ ======= =======

@@ -110,12 +110,6 @@ casc_accept_prove (formal) The proof that the cascade buffer offers only whole, 
                            and unused symbols is undecided: abc pdr proved one of five properties
                            and timed out on the rest after 480 s. No helper invariants relating
                            the slot states to the checker's fill counts have been written.
-casc_read_zero (formal)    casc_rd_data is not zero in the first cycle after a core reset that meets
-                           a read of the accepted slot, although casc_rd_ok is low. The output
-                           register is not reset and takes the slot word when the read was enabled
-                           in the reset cycle. The proof fails one cycle after a reset held while
-                           read_ok_reg was high (data 0x8000 with casc_rd_ok low). The combiner
-                           adds the entry only with casc_rd_ok, so no cell changes.
 Netlist simulation         make gates runs reset_x and apb_regs on the synthesized small build and
                            both pass. acquire_cold runs at about 150 clk cycles a second on the
                            netlist and fails its 3,600 s time-out.

@@ -5,8 +5,6 @@ casc_read_zero
 # The 2K build, so a slot holds 1,705 carriers. The slot RAMs keep one watched
 # word each and the staging data are free, because acceptance never looks at
 # the data. Segments, releases, flushes and the period are free inputs.
-# casc_read_zero fails: casc_rd_data can be nonzero in the first cycle after
-# a reset that meets a read (see the known issues).
 [options]
 mode prove
 timeout 480

@@ -504,13 +504,15 @@ module ool_casc_rx_buffer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      read_hit_reg   <= 1'b0;
-      read_ok_reg    <= 1'b0;
-      casc_rd_ok_reg <= 1'b0;
+      read_hit_reg     <= 1'b0;
+      read_ok_reg      <= 1'b0;
+      casc_rd_ok_reg   <= 1'b0;
+      casc_rd_data_reg <= {ENTRY_W{1'b0}};
     end else begin
-      read_hit_reg   <= accept_valid_reg && (casc_rd_symbol == accept_symbol_reg);
-      read_ok_reg    <= read_enable;
-      casc_rd_ok_reg <= read_ok_reg;
+      read_hit_reg     <= accept_valid_reg && (casc_rd_symbol == accept_symbol_reg);
+      read_ok_reg      <= read_enable;
+      casc_rd_ok_reg   <= read_ok_reg;
+      casc_rd_data_reg <= read_ok_reg ? slot_rdata[read_out_slot_reg] : {ENTRY_W{1'b0}};
     end
   end
 
@@ -518,7 +520,6 @@ module ool_casc_rx_buffer #(
     read_slot_reg     <= casc_rd_symbol[0];
     read_addr_reg     <= casc_rd_carrier[SLOT_ADDR_W-1:0];
     read_out_slot_reg <= read_slot_reg;
-    casc_rd_data_reg  <= read_ok_reg ? slot_rdata[read_out_slot_reg] : {ENTRY_W{1'b0}};
   end
 
   // One RAM per slot, so the copy never meets the read of the other slot
