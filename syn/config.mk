@@ -27,7 +27,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+
+# Keep the RAM columns apart. With a 2 um halo the fakeram7_256x32 columns
+# were placed 2 um apart and detailed routing failed on M4 at their pins
+# beside the supply straps, so the macros get the platform's 10 um halo and
+# the rows and straps start 4 um from the pin edge.
+export MACRO_PLACE_HALO = 10 10
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 2
+
+# Repair hold to 5 ps above zero, because detailed routing moves hold slack
+# by a few ps after the last repair
+export HOLD_SLACK_MARGIN = 5
 
 export NUM_CORES ?= $(shell nproc)
 

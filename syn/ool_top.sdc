@@ -11,7 +11,13 @@ set casc_rx_period [expr {1.0e6 / 60.0}]
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name adc_clk -period $adc_period [get_ports adc_clk]
 create_clock -name casc_rx_clk -period $casc_rx_period [get_ports casc_rx_clk]
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty -setup 50 [all_clocks]
+
+# Hold takes its own, smaller uncertainty. Jitter does not move a same-edge
+# hold check, and the clock tree is propagated after CTS. The 50 ps setup
+# margin applied to hold made the clock tree stage insert about 112,000 hold
+# buffers, a third of the small build.
+set_clock_uncertainty -hold 10 [all_clocks]
 
 # The domains meet only through synchronizers and async FIFOs
 set_clock_groups -asynchronous -group {clk} -group {adc_clk} -group {casc_rx_clk}
@@ -28,7 +34,7 @@ proc port_delays {kind clock period ports} {
 set core_inputs [get_ports {rst_n s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr* \
   s_apb_pwdata* s_apb_pstrb* s_apb_pprot* m_axis_tready}]
 set core_outputs [get_ports {s_apb_pready s_apb_prdata* s_apb_pslverr m_axis_tvalid \
-  m_axis_tdata* m_axis_tlast m_axis_tuser* irq casc_tx_clk casc_tx_data* casc_tx_valid}]
+  m_axis_tdata* m_axis_tlast m_axis_tuser* irq}]
 port_delays input clk $core_period $core_inputs
 port_delays output clk $core_period $core_outputs
 port_delays input adc_clk $adc_period [get_ports {adc_rst_n adc_data*}]
@@ -46,6 +52,13 @@ set_input_delay -clock casc_rx_clk -min [expr {$casc_rx_period / 3.0}] $casc_rx_
 # synchronizers, so no path starts at them.
 set_false_path -from [get_ports {rst_n adc_rst_n casc_rx_rst_n}]
 
-# The forwarded cascade clock and its data leave from core registers. Data
-# change half-way between forwarded rising edges, so the receiver has three
-# core periods of setup and hold without a generated clock here.
+# Time the forwarded cascade clock and its data against clk
+#
+# casc_tx_clk is clk divided by 6 and leaves a core register like the data,
+# so no generated clock is declared. The data registers change on the clk edge
+# half-way between forwarded rising edges, three core periods from either
+# rising edge. Each output must change between 56 ps before and 2,222 ps
+# after its clk edge, so the skew between the clock and any data bit at the
+# pins stays under one core period, well inside the three periods of setup
+# and hold that the receiver sees.
+port_delays output clk $core_period [get_ports {casc_tx_clk casc_tx_data* casc_tx_valid}]
