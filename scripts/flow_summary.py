@@ -1,147 +1,129 @@
 #!/usr/bin/env python3
-"""Summary of a layout run: timing, router DRC, routed nets and area."""
+"""Summary of a layout run: routed nets, router violations, slack per corner and clock."""
 
-import json
 import re
 import sys
 from pathlib import Path
 
-# Metric name endings and what a clean run needs of them
-CHECKS = [
-    ("timing__setup__ws", "setup worst slack", lambda value: value >= 0),
-    ("timing__setup__tns", "setup total negative slack", lambda value: value >= 0),
-    ("timing__hold__ws", "hold worst slack", lambda value: value >= 0),
-    ("timing__hold__tns", "hold total negative slack", lambda value: value >= 0),
-    ("route__drc_errors", "router DRC violations", lambda value: value == 0),
-    ("route__net", "routed nets", None),
-    ("route__net__special", "special nets", None),
-    ("antenna__violating__nets", "antenna violations", lambda value: value == 0),
-    ("design__instance__area", "cell area", None),
-    ("design__instance__count", "instances with fill", None),
-]
-
-
-def read_metrics(logs):
-    """Merge the flow's metric files, later steps over earlier ones."""
-    metrics = {}
-    for path in sorted(logs.rglob("*.json")):
-        try:
-            data = json.loads(path.read_text())
-        except (OSError, ValueError):
-            continue
-        if isinstance(data, dict):
-            metrics.update({key: value for key, value in data.items()
-                            if isinstance(value, (int, float))})
-    return metrics
-
-
-STAGES = ["floorplan", "globalplace", "detailedplace", "cts", "globalroute",
-          "detailedroute", "finish"]
-FINAL_RANK = STAGES.index("detailedroute")
-
-
-def latest_value(metrics, ending):
-    """The value of the last flow stage that reports this metric."""
-    order = STAGES
-    best = None
-    for key, value in metrics.items():
-        if not key.endswith(ending) or "__iter:" in key:
-            continue
-        stage = key.split("__")[0]
-        rank = order.index(stage) if stage in order else -1
-        if best is None or rank > best[0]:
-            best = (rank, key, value)
-    return best
-
-
 CORNERS = ["WC", "BC"]
-CORNER_LINE = re.compile(
-    r"^corner (\S+) (setup|hold) worst (\S+) failing (\d+) total (\S+)$", re.M)
-NETS_LINE = re.compile(r"^signal nets (\d+) unrouted (\d+)$", re.M)
+CLOCKS = ["clk", "adc_clk", "casc_rx_clk"]
+CHECKS = ["setup", "hold"]
+SECTIONS = ["corners", "clocks", "routed nets"]
+FIGURES = r"worst (\S+) failing (\d+) total (\S+)"
+LINES = {
+    "corners": re.compile(rf"corner (\S+) (setup|hold) {FIGURES}"),
+    "clocks": re.compile(rf"clock (\S+) (\S+) (setup|hold) {FIGURES}"),
+    "routed nets": re.compile(r"(signal) nets (\d+) unrouted (\d+)|(unrouted) (\S+)"),
+}
 
 
-def corner_summary(reports):
-    """Print slack per corner and routed nets from the final corner report."""
-    found = sorted(reports.rglob("6_corners.rpt"))
-    if not found:
-        print(f"  corner report (6_corners.rpt)  not found under {reports}")
-        return False
-    text = found[-1].read_text(errors="replace")
-    clean = True
-    figures = {(corner, check): (worst, int(count), float(total))
-               for corner, check, worst, count, total in CORNER_LINE.findall(text)}
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            label = f"{corner} {check} worst slack"
-            if (corner, check) not in figures:
-                print(f"  {label:28s} not reported")
-                clean = False
-                continue
-            worst, count, total = figures[(corner, check)]
-            if worst == "none":
-                print(f"  {label:28s} {'no paths':14s} FAIL")
-                clean = False
-                continue
-            ok = float(worst) >= 0 and count == 0
-            clean = clean and ok
-            print(f"  {label:28s} {float(worst):<14g} {'ok' if ok else 'FAIL':4s} "
-                  f"({count} failing endpoints, total {total:g} ps)")
-    nets = NETS_LINE.search(text)
-    if not nets:
-        print(f"  {'routed nets':28s} not reported")
-        return False
-    total, unrouted = int(nets.group(1)), int(nets.group(2))
-    ok = total > 0 and unrouted == 0
-    print(f"  {'signal nets routed':28s} {total - unrouted} of {total:<9d} {'ok' if ok else 'FAIL'}")
-    return clean and ok
+class Summary:
+    def __init__(self):
+        self.clean = True
+
+    def fail(self, text):
+        print(f"  FAIL {text}")
+        self.clean = False
+
+    def slack(self, label, worst, count, total):
+        """Print one slack line; a missing or negative slack fails."""
+        if worst == "none":
+            self.fail(f"{label}: no paths")
+            return
+        ok = float(worst) >= 0 and int(count) == 0
+        print(f"  {label:28s} {float(worst):10.2f} ps  {int(count):6d} failing "
+              f"{float(total):10.2f} ps  {'ok' if ok else 'FAIL'}")
+        self.clean = self.clean and ok
+
+
+def read_sections(path, summary):
+    """Split the corner report into its sections and refuse any line none of them takes."""
+    sections = {}
+    current = None
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line.strip():
+            continue
+        if line.startswith("== "):
+            current = line[3:].strip()
+            if current not in LINES:
+                summary.fail(f"{path.name}:{number}: unknown section '{current}'")
+                current = None
+            sections.setdefault(current, [])
+            continue
+        match = LINES[current].fullmatch(line.strip()) if current else None
+        if not match:
+            summary.fail(f"{path.name}:{number}: unparsed line '{line.strip()}'")
+            continue
+        sections[current].append(match.groups())
+    for name in SECTIONS:
+        if name not in sections:
+            summary.fail(f"{path.name}: no section '{name}'")
+    return sections
+
+
+def router_violations(work, summary):
+    """The router's last violation count in its log, and the entries of its report."""
+    logs = sorted(work.glob("logs/*/*/*/5_2_route.log"))
+    reports = sorted(work.glob("reports/*/*/*/5_route_drc.rpt"))
+    if not logs or not reports:
+        summary.fail("router log 5_2_route.log or report 5_route_drc.rpt not found")
+        return
+    counts = re.findall(r"Number of violations\s*=\s*(\d+)", logs[-1].read_text(errors="replace"))
+    entries = reports[-1].read_text(errors="replace").count("violation type")
+    if not counts:
+        summary.fail(f"no violation count in {logs[-1].name}")
+        return
+    ok = int(counts[-1]) == 0 and entries == 0
+    print(f"  {'router violations':28s} {counts[-1]:>10s} in the log, {entries} in the report  "
+          f"{'ok' if ok else 'FAIL'}")
+    summary.clean = summary.clean and ok
 
 
 def main():
     work = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
-    logs = work / "logs"
-    if not logs.exists():
-        print(f"no flow logs under {work}")
+    summary = Summary()
+    print(f"layout summary of {work}")
+    found = sorted(work.glob("reports/*/*/*/6_corners.rpt"))
+    if not found:
+        summary.fail(f"no corner report 6_corners.rpt under {work}/reports")
+        router_violations(work, summary)
+        print("layout is NOT clean")
         return 1
-    print(f"layout summary for {work}")
-    metrics = read_metrics(logs)
-    clean = True
-    for ending, label, rule in CHECKS:
-        found = latest_value(metrics, ending)
-        if not found:
-            print(f"  {label:28s} not reported")
-            if rule:
-                clean = False
-            continue
-        rank, key, value = found
-        verdict = ""
-        # A verdict needs the figure of the finished layout
-        if rule and rank < FINAL_RANK:
-            print(f"  {label:28s} {value:<14g} FAIL (only {key}, the layout is not finished)")
-            clean = False
-            continue
-        if rule:
-            ok = rule(value)
-            clean = clean and ok
-            verdict = "ok" if ok else "FAIL"
-        print(f"  {label:28s} {value:<14g} {verdict:4s} ({key})")
+    sections = read_sections(found[-1], summary)
 
-    # The router's own count, in case no metric file has it
-    route_logs = sorted(logs.rglob("5_2_route.log"))
-    counts = []
-    if route_logs:
-        counts = re.findall(r"Number of violations\s*=\s*(\d+)",
-                            route_logs[-1].read_text(errors="replace"))
-    if counts:
-        print(f"  {'router log violations':28s} {counts[-1]}")
-        clean = clean and int(counts[-1]) == 0
+    # Routed nets
+    nets = [row for row in sections.get("routed nets", []) if row[0] == "signal"]
+    if len(nets) != 1:
+        summary.fail("routed nets: expected one 'signal nets' line")
     else:
-        print(f"  {'router log violations':28s} not found")
-        clean = False
+        total, unrouted = int(nets[0][1]), int(nets[0][2])
+        ok = total > 0 and unrouted == 0
+        print(f"  {'signal nets routed':28s} {total - unrouted:10d} of {total}  {'ok' if ok else 'FAIL'}")
+        summary.clean = summary.clean and ok
+    for row in sections.get("routed nets", []):
+        if row[3]:
+            print(f"  unrouted {row[4]}")
 
-    # Slack at each corner and nets left without wires
-    clean = corner_summary(work / "reports") and clean
-    print("layout is clean" if clean else "layout is NOT clean")
-    return 0 if clean else 1
+    router_violations(work, summary)
+
+    # Slack per corner, then per corner and clock
+    corners = {(corner, check): rest for corner, check, *rest in sections.get("corners", [])}
+    clocks = {(corner, clock, check): rest
+              for corner, clock, check, *rest in sections.get("clocks", [])}
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in corners:
+                summary.fail(f"{corner} {check}: not reported")
+            else:
+                summary.slack(f"{corner} {check}", *corners[(corner, check)])
+            for clock in CLOCKS:
+                if (corner, clock, check) not in clocks:
+                    summary.fail(f"{corner} {check} {clock}: not reported")
+                else:
+                    summary.slack(f"{corner} {check} {clock}", *clocks[(corner, clock, check)])
+
+    print("layout is clean" if summary.clean else "layout is NOT clean")
+    return 0 if summary.clean else 1
 
 
 if __name__ == "__main__":

@@ -1,36 +1,53 @@
-# Slack per corner and routed nets
+# Slack per corner and clock, and routed nets
 
 set report_path $::env(REPORTS_DIR)/6_corners.rpt
-set report [open $report_path w]
+set paths_path $::env(REPORTS_DIR)/6_worst_paths.rpt
 set path_limit 1000
 
-# Sum the failing endpoints of one corner and check kind
-proc corner_figures {scene kind limit} {
-  set paths [find_timing_paths -path_delay $kind -scenes $scene \
+# Worst slack, failing endpoints and their sum for one corner and check
+proc slack_figures {scene kind limit args} {
+  set failing [find_timing_paths -path_delay $kind -scenes $scene {*}$args \
     -group_path_count $limit -endpoint_path_count 1 -slack_max 0]
   set total 0.0
   set count 0
-  foreach path $paths {
+  foreach path $failing {
     set slack [get_property $path slack]
     if {$slack < 0} {
       set total [expr {$total + $slack}]
       incr count
     }
   }
-  set worst [find_timing_paths -path_delay $kind -scenes $scene -sort_by_slack]
+  set worst [find_timing_paths -path_delay $kind -scenes $scene {*}$args -sort_by_slack]
   if {[llength $worst] == 0} {
     return [list none 0 0.0]
   }
   return [list [get_property [lindex $worst 0] slack] $count $total]
 }
 
+set report [open $report_path w]
+
+# Whole corners
 puts $report "== corners"
 foreach scene [sta::scenes] {
   set name [$scene name]
   foreach kind {max min} check {setup hold} {
-    lassign [corner_figures $name $kind $path_limit] worst count total
+    lassign [slack_figures $name $kind $path_limit] worst count total
     puts $report [format "corner %s %s worst %s failing %d total %.3f" \
       $name $check $worst $count $total]
+  }
+}
+
+# Each clock at each corner, by the clock that captures
+puts $report "== clocks"
+foreach scene [sta::scenes] {
+  set name [$scene name]
+  foreach clock [all_clocks] {
+    set clock_name [get_property $clock name]
+    foreach kind {max min} check {setup hold} {
+      lassign [slack_figures $name $kind $path_limit -to $clock] worst count total
+      puts $report [format "clock %s %s %s worst %s failing %d total %.3f" \
+        $name $clock_name $check $worst $count $total]
+    }
   }
 }
 
@@ -54,16 +71,17 @@ puts $report "signal nets $signal_nets unrouted [llength $unrouted]"
 foreach name [lrange $unrouted 0 19] {
   puts $report "unrouted $name"
 }
-
-# Keep the worst paths of each corner for the record
-puts $report "== worst paths"
 close $report
+
+# Keep the worst paths of each corner in their own file
+set paths [open $paths_path w]
+close $paths
 foreach scene [sta::scenes] {
   set name [$scene name]
   foreach kind {max min} {
-    report_checks -path_delay $kind -scenes $name -group_path_count 5 -format end >> $report_path
+    report_checks -path_delay $kind -scenes $name -group_path_count 5 -format end >> $paths_path
+    report_checks -path_delay $kind -scenes $name -format full_clock_expanded >> $paths_path
   }
-  report_checks -path_delay max -scenes $name -format full_clock_expanded >> $report_path
-  report_checks -path_delay min -scenes $name -format full_clock_expanded >> $report_path
 }
 puts "corner report: $report_path"
+puts "worst paths: $paths_path"
