@@ -57,6 +57,9 @@ package ool_tb_pkg;
   localparam int StatusInterpBit = 8;
 
   // FORCE fields
+  localparam logic [31:0] ForceModeEn = 32'h1;
+  localparam logic [31:0] ForceGuardEn = 32'h4;
+  localparam int ForceGuardShift = 3;
   localparam logic [31:0] ForceInterpEn = 32'h20;
   localparam logic [31:0] ForceInterp = 32'h40;
 

@@ -507,6 +507,7 @@ module tb_top;
     case (test_name)
       "apb_regs": test_apb_regs();
       "acquire_cold": test_acquire_cold();
+      "cells_forced": test_cells_forced();
       "mer_2k", "mer_8k", "mer_8k_4b": test_mer();
       "mrc_gain": test_mrc_gain();
       "reset_core": test_reset_core();

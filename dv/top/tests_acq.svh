@@ -27,6 +27,34 @@
     check_mer(1, 0, 10.0, 1);
   endtask
 
+  // Mode, guard and linear interpolation forced, for the shortest way to the first cells
+  task automatic test_cells_forced();
+    bit ok;
+    int limit_symbols = 12;
+    real symbols;
+    void'($value$plusargs("acq_limit=%d", limit_symbols));
+    host.write(RegForce, ForceModeEn | ForceGuardEn | (guard_code(tc.guard_den) << ForceGuardShift) |
+               ForceInterpEn);
+    bring_up((1 << tc.branches) - 1);
+    wait_first_cell(cycle + limit_symbols * tc.symbol_clk(), ok);
+    symbols = (adc_model.sample_count - tc.start_adc[0]) / tc.symbol_adc();
+    if (!ok) begin
+      tb_error($sformatf("no output cells within %0d symbols of GO", limit_symbols));
+      read_history();
+      return;
+    end
+    $display("cells_forced: first valid cells out %.1f symbols after the signal starts, cycle %0d",
+             symbols, cycle);
+
+    // Two whole symbols after the first cells
+    wait_symbols(3, ok);
+    if (!ok) return;
+    $display("cells_forced: %0d symbols out at cycle %0d", sb.symbols_done, cycle);
+    read_history();
+    expect_events('{EventLock}, "cells_forced");
+    check_mer(1, 0, 10.0, 1);
+  endtask
+
   // Cold acquisition in 8K with the carrier offset at the integer search limit
   task automatic test_acquire_8k();
     bit ok;
