@@ -129,6 +129,10 @@ acquire_cold         One branch, 2K guard 1/4, mode     Target 4              Fi
                      unknown, +250 kHz, +150 ppm, 10                          symbols of the signal start, LOCK in
                      dB AWGN                                                  HISTORY, no LOSS, MER above 4 dB (the
                                                                               model reaches 8 dB)
+cells_forced         Two branches, 2K guard 1/32 with   Data path on the      First cell within 28 symbols of the
+                     mode, guard and linear             netlist               signal start, three symbols out, LOCK
+                     interpolation forced by FORCE, 0                         in HISTORY, MER above 10 dB over the
+                     Hz, 0 ppm, 20 dB AWGN                                    last two
 mer_2k               One branch, 2K guard 1/4, static   Target 1, TPS         MER no more than 0.3 dB below the
                      two-path at 25 dB, 10 symbols                            model, every TPS decision of the
                      after two skipped                                        measured symbols equal to the bit
@@ -335,6 +339,7 @@ Test                Case symbols Watchdog (cycles)   Run in CI, eight at a time
 =================== ============ =================== ===============================
 apb_regs            none         400,000             7 s
 acquire_cold        40           4,500,000           83 s
+cells_forced        32           3,000,000           74 s, run alone
 mer_2k              44           5,000,000           94 s
 mer_8k              50           18,500,000          250 s
 mer_8k_4b           56           21,000,000          264 s
@@ -395,8 +400,14 @@ Netlist tests
 make gates runs the synthesized netlist of the two-branch, 2K-only build with
 the cell models and without timing. reset_x (dv/gates) starts every flop at X,
 releases the three resets and checks that every control output is known in each
-of the next 2,000 core cycles. apb_regs and acquire_cold then run on the same
-netlist through the top-level testbench.
+of the next 2,000 core cycles. apb_regs, acquire_cold and cells_forced then run
+on the same netlist through the top-level testbench. cells_forced is the
+shortest case that sends cells through the whole data path. Even with mode,
+guard and interpolation forced, its first cells leave 23.2 symbols after the
+signal starts (1,939,316 clk cycles in the RTL), because acquisition, four
+tracked symbols and the delay line all come first. The netlist ran at about
+220 clk cycles a second on a loaded machine, so cells_forced needs roughly 2.7
+hours and make gates gives it a time-out of six hours. Neither it nor acquire_cold is in CI.
 
 Interpretations
 ---------------
