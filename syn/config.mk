@@ -30,10 +30,13 @@ export PLACE_DENSITY = 0.55
 
 # Keep the RAM columns apart. With a 2 um halo the fakeram7_256x32 columns
 # were placed 2 um apart and detailed routing failed on M4 at their pins
-# beside the supply straps, so the macros get the platform's 10 um halo and
-# the rows and straps start 4 um from the pin edge.
+# beside the supply straps, so the macros get the platform's 10 um halo.
 export MACRO_PLACE_HALO = 10 10
-export MACRO_ROWS_HALO_X = 4
+
+# Leave the whole halo beside the pin edge free of rows. The 212 pins of
+# fakeregfile_128x64 sit on every third M4 track, and with rows 4 um from the
+# edge the router left violations at those pins.
+export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 2
 
 # Repair hold to 5 ps above zero, because detailed routing moves hold slack
