@@ -33,9 +33,8 @@ export PLACE_DENSITY = 0.55
 # beside the supply straps, so the macros get the platform's 10 um halo.
 export MACRO_PLACE_HALO = 10 10
 
-# Leave the whole halo beside the pin edge free of rows. The 212 pins of
-# fakeregfile_128x64 sit on every third M4 track, and with rows 4 um from the
-# edge the router left violations at those pins.
+# Leave the whole halo beside the pin edge free of rows, so that the 212 pins
+# of fakeregfile_128x64, on every third M4 track, have its tracks to escape
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 2
 
