@@ -35,20 +35,24 @@ echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the 
                            acquisition's peak detector (edge_ref_reg, -61 and -26 ps, from a
                            denominator register with 21 loads) and one Farrow accumulator bit (-12
                            ps).
-Layout of the small build  make pnr takes the two-branch, 2K-only build (342,126 cells) whole.
-                           Detailed routing stopped with 1,109 violations, nearly all on M4 beside
-                           the supply straps at the pins of fakeram7_256x32 columns placed 2 um
-                           apart, and one open. The run has no final timing report. At global route
-                           the per-corner report gave setup +266.9 ps and hold -0.44 ps at WC, and
-                           setup +1,252.8 ps and hold -3.18 ps at BC. A larger macro halo was not
-                           tried.
-Hold buffers               The SDC applies the 50 ps clock uncertainty to hold as well as setup, so
-                           the clock tree stage inserted about 112,000 hold buffers in the small
-                           build (33 % more cells). A separate hold uncertainty was not run through
-                           layout.
+Layout of the small build  make pnr takes the two-branch, 2K-only build whole: 350,781 cells after
+                           synthesis, 451,515 after the clock tree, on a 665 um square die. With a
+                           10 um macro halo and rows 4 um from the pin edges, detailed routing ended
+                           with 1,577 violations, nearly all on M4 at the pin edges of the
+                           fakeregfile_128x64 macros (at most three at any fakeram). Extraction
+                           refused the layout for its 219 shorts, so the flow wrote no final timing
+                           report. A second run with rows kept out of the whole halo beside the pin
+                           edges ended with 1,507 violations at the same pins and 218 shorts, so it
+                           has no final timing report either. The second run took the same
+                           netlist through the flow alone.
 Netlist simulation         make gates runs reset_x and apb_regs on the synthesized small build and
-                           both pass. acquire_cold runs at about 150 clk cycles a second on the
-                           netlist and fails its 3,600 s time-out.
+                           both pass. cells_forced, the shortest case that sends cells through the
+                           data path, needs about 2,110,000 clk cycles. The netlist ran at 210 to
+                           260 clk cycles a second on a loaded machine, reached symbol 12.9 (about
+                           1,080,000 cycles, in TRACK, every status read equal to the RTL run's) in
+                           72 minutes and was stopped. No data-path test has passed on the netlist.
+                           acquire_cold was not run on this netlist and failed its 3,600 s
+                           time-out on an earlier one.
 ========================== ==========================================================================
 
 Not built yet
@@ -57,10 +61,11 @@ Not built yet
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-Routed equivalence         The equivalence check has not run on a routed netlist, because routing did
-                           not finish. It passed on the synthesized netlist and on the netlist after
-                           clock tree and global route, with unknown reference values taken as
-                           don't-care and with crossings and glitches unchecked.
+Routed equivalence         make equiv on the routed netlist of the first run above gave no answer
+                           within its 3,600 s budget (exit 2), which is a failure. On an earlier
+                           build it passed on the synthesized netlist and on the netlist after clock
+                           tree and global route, with unknown reference values taken as don't-care
+                           and with crossings and glitches unchecked.
 Later work                 ICI cancellation, the soft demapper, echoes beyond the guard, clock gating
                            of excluded branches and three-chip cascades, as the requirements defer
                            them.
