@@ -405,8 +405,8 @@ on the same netlist through the top-level testbench. cells_forced is the
 shortest case that sends cells through the whole data path. Even with mode,
 guard and interpolation forced, its first cells leave 23.2 symbols after the
 signal starts (1,939,316 clk cycles in the RTL), because acquisition, four
-tracked symbols and the delay line all come first. The netlist ran at about
-220 clk cycles a second on a loaded machine, so cells_forced needs roughly 2.7
+tracked symbols and the delay line all come first. The netlist ran at 210 to
+260 clk cycles a second on a loaded machine, so cells_forced needs about 2.5
 hours and make gates gives it a time-out of six hours. Neither it nor acquire_cold is in CI.
 
 Interpretations
