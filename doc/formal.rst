@@ -16,9 +16,11 @@ the simulator checks. Run every proof with the following command.
 
    make formal
 
-Each task of every formal/*.sby file is started at once, with up to JOBS
+Each task of every ``formal/*.sby`` file is started at once, with up to JOBS
 processes for each file. The target prints a PASS or FAIL line per task and a
 closing count, and it fails on any failed, timed-out or undecided task. A task
+named in ``formal/known_failures.txt`` is reported as XFAIL with its reason
+and not counted, and the known issues list it. A task
 stops after 480 s, or 900 s for the combiner, whose model takes minutes to
 build and whose flag task took 716 s. The work folders and logs are placed in
 build/formal/. Because every task starts at once, the target takes as long as
