@@ -344,6 +344,13 @@ def main():
         # Start the top-level tests first, because their build of the whole design is the longest
         tests.sort(key=lambda test: not test.folder.is_relative_to(ROOT / "dv" / "top"))
 
+    # Results of this run, one line a test; coverage reads the top-level tests' results
+    # from here, so a run that stops early leaves no file
+    args.work.mkdir(parents=True, exist_ok=True)
+    results_path = args.work / "results.txt"
+    results_path.unlink(missing_ok=True)
+    results = []
+
     # Run tests in parallel and report each as it ends
     print(f"running {len(tests)} tests with {args.sim}, seed {args.seed}, {args.jobs} at a time",
           flush=True)
@@ -359,19 +366,22 @@ def main():
             if test.name in known:
                 if reason:
                     expected += 1
-                    print(f"XFAIL {test.name} ({known[test.name]})", flush=True)
+                    line = f"XFAIL {test.name} ({known[test.name]})"
                 else:
                     unexpected += 1
-                    print(f"XPASS {test.name} ({elapsed:.1f} s)", flush=True)
+                    line = f"XPASS {test.name} ({elapsed:.1f} s)"
             elif reason:
                 failed += 1
-                print(f"FAIL {test.name} ({reason})", flush=True)
+                line = f"FAIL {test.name} ({reason})"
             else:
                 passed += 1
-                print(f"PASS {test.name} ({elapsed:.1f} s)", flush=True)
+                line = f"PASS {test.name} ({elapsed:.1f} s)"
+            print(line, flush=True)
+            results.append(line)
     if expected or unexpected:
         print(f"{expected + unexpected} known failures ({expected} XFAIL, {unexpected} XPASS)")
     print(f"{passed} passed, {failed} failed")
+    results_path.write_text("\n".join(results) + "\n")
     return 1 if failed else 0
 
 
