@@ -5,5 +5,6 @@ dv/top/ool_tb_if.sv
 dv/top/ool_tb_pkg.sv
 dv/top/ool_tb_adc.sv
 dv/top/ool_top_checker.sv
+dv/top/ool_top_cover.sv
 dv/top/ool_tb_ram_hook.sv
 dv/top/tb_top.sv

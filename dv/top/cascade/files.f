@@ -3,6 +3,7 @@
 dv/top/ool_tb_if.sv
 dv/top/ool_tb_pkg.sv
 dv/top/ool_tb_adc.sv
+dv/top/ool_top_cover.sv
 dv/top/cascade/ool_tb_casc_pkg.sv
 dv/top/cascade/ool_tb_casc_link.sv
 dv/top/cascade/ool_tb_casc_checker.sv
