@@ -55,6 +55,24 @@ module ool_acquisition_checker (
   c_int_fail :
   cover property (int_fail);
 
+  // Every mode and guard pair found
+  c_detect_2k_g4 :
+  cover property (det_valid && !det_mode && det_guard == 2'd3);
+  c_detect_2k_g8 :
+  cover property (det_valid && !det_mode && det_guard == 2'd2);
+  c_detect_2k_g16 :
+  cover property (det_valid && !det_mode && det_guard == 2'd1);
+  c_detect_2k_g32 :
+  cover property (det_valid && !det_mode && det_guard == 2'd0);
+  c_detect_8k_g4 :
+  cover property (det_valid && det_mode && det_guard == 2'd3);
+  c_detect_8k_g8 :
+  cover property (det_valid && det_mode && det_guard == 2'd2);
+  c_detect_8k_g16 :
+  cover property (det_valid && det_mode && det_guard == 2'd1);
+  c_detect_8k_g32 :
+  cover property (det_valid && det_mode && det_guard == 2'd0);
+
 endmodule
 
 module ool_acq_guard_checker (

@@ -31,7 +31,10 @@ module ool_chan_est_checker #(
     input logic        m_dlw_valid,
     input logic [12:0] m_dlw_carrier,
     input logic        m_cp_valid,
-    input logic        m_tps_valid
+    input logic        m_tps_valid,
+    input logic        force_interp_en,
+    input logic        force_interp,
+    input logic        interp_cubic
 );
 
   localparam int CarriersMax = 6817;
@@ -127,6 +130,17 @@ module ool_chan_est_checker #(
   c_inverse_wait :
   cover property (m_inv_valid && !m_inv_ready ##1 m_inv_valid && m_inv_ready);
 
+  // Time interpolation of a pass, chosen by the Doppler estimate or forced
+  wire pass_accept = s_pass_valid && s_pass_ready;
+  c_interp_linear_chosen :
+  cover property (pass_accept && !force_interp_en ##1 !interp_cubic);
+  c_interp_cubic_chosen :
+  cover property (pass_accept && !force_interp_en ##1 interp_cubic);
+  c_interp_linear_forced :
+  cover property (pass_accept && force_interp_en && !force_interp ##1 !interp_cubic);
+  c_interp_cubic_forced :
+  cover property (pass_accept && force_interp_en && force_interp ##1 interp_cubic);
+
 endmodule
 
 bind ool_chan_est ool_chan_est_checker #(
@@ -160,5 +174,8 @@ bind ool_chan_est ool_chan_est_checker #(
     .m_dlw_valid       (m_dlw_valid),
     .m_dlw_carrier     (m_dlw_carrier),
     .m_cp_valid        (m_cp_valid),
-    .m_tps_valid       (m_tps_valid)
+    .m_tps_valid       (m_tps_valid),
+    .force_interp_en   (force_interp_en),
+    .force_interp      (force_interp),
+    .interp_cubic      (interp_cubic)
 );
