@@ -1,34 +1,33 @@
 // Top-level cover points
 
 module ool_top_cover (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        adc_clk,
-    input logic        adc_rst_n,
-    input logic        casc_rx_clk,
-    input logic        casc_rx_rst_n,
-    input logic        casc_rx_valid,
-    input logic        s_apb_psel,
-    input logic        s_apb_penable,
-    input logic        m_axis_tvalid,
-    input logic        m_axis_tready,
-    input logic [63:0] m_axis_tdata,
-    input logic        m_axis_tlast,
-    input logic [17:0] m_axis_tuser,
-    input logic [ 2:0] gstate,
-    input logic [ 7:0] bstate,
-    input logic        det_valid,
-    input logic        det_mode,
-    input logic [ 1:0] det_guard,
-    input logic        force_detect,
-    input logic        pass_start,
-    input logic        interp_cubic,
-    input logic        force_interp_en,
-    input logic        force_interp,
+    input logic         clk,
+    input logic         rst_n,
+    input logic         adc_rst_n,
+    input logic         casc_rx_clk,
+    input logic         casc_rx_rst_n,
+    input logic         casc_rx_valid,
+    input logic         s_apb_psel,
+    input logic         s_apb_penable,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic [ 63:0] m_axis_tdata,
+    input logic         m_axis_tlast,
+    input logic [ 17:0] m_axis_tuser,
+    input logic [  2:0] gstate,
+    input logic [  7:0] bstate,
+    input logic         det_valid,
+    input logic         det_mode,
+    input logic [  1:0] det_guard,
+    input logic         force_detect,
+    input logic         pass_start,
+    input logic         interp_cubic,
+    input logic         force_interp_en,
+    input logic         force_interp,
     input logic [231:0] capture_status,
-    input logic        tps_overflow,
-    input logic        out_fifo_ready,
-    input logic        commit_pending
+    input logic         tps_overflow,
+    input logic         out_fifo_ready,
+    input logic         commit_pending
 );
 
   localparam logic [2:0] StateLocked = 3'd3;
@@ -94,7 +93,7 @@ module ool_top_cover (
     interp_cubic_forced_hits++;
 
   // Branch exclusion and readmission
-  int unsigned excluded_hits[4] = '{default: 0};
+  int unsigned excluded_hits  [4] = '{default: 0};
   int unsigned readmitted_hits[4] = '{default: 0};
 
   c_excluded_0 :
@@ -273,7 +272,6 @@ endmodule
 bind ool_top ool_top_cover top_cover (
     .clk            (clk),
     .rst_n          (rst_n),
-    .adc_clk        (adc_clk),
     .adc_rst_n      (adc_rst_n),
     .casc_rx_clk    (casc_rx_clk),
     .casc_rx_rst_n  (casc_rx_rst_n),
