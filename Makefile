@@ -38,8 +38,10 @@ VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user
 COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 COVERAGE_GOAL = 90
 # Coverage runs every unit test and the top-level tests below (make coverage TEST=... for
-# others). The other top-level tests run far too slowly in Verilator for the coverage run.
+# others). The other top-level tests run far too slowly in Verilator for the coverage run,
+# so their cover points are read from the logs of the last make test in the simulator.
 COVERAGE_TOP_TESTS = apb_regs
+COVERAGE_TOP_RESULTS = $(BUILD)/test/results.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
@@ -88,7 +90,8 @@ coverage_unit_tests = $(shell $(PYTHON) scripts/run_tests.py --list | \
   awk 'NR == FNR {known[$$1]; next} $$3 ~ /^dv\/unit\// && !($$1 in known) {print $$1}' dv/known_failures.txt -)
 coverage_tests = $(if $(TEST),$(TEST),$(subst $(eval) ,$(comma),$(strip $(coverage_unit_tests) $(COVERAGE_TOP_TESTS))))
 
-# A failed test fails the target, known failures as in make test; the report still runs
+# A failed test fails the target, known failures as in make test; the report still runs.
+# Run make test first, because the top-level cover points come from its logs.
 coverage:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
@@ -96,7 +99,8 @@ coverage:
 	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --build-cache --seed $(SEED) --jobs $(JOBS) \
 	  --work $(BUILD)/coverage/test --test $(coverage_tests) | tee $(BUILD)/coverage/tests.log || status=1; \
 	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test --results $(BUILD)/coverage/tests.log \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage || status=1; \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage \
+	  --top-results $(COVERAGE_TOP_RESULTS) || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
 	exit $$status
 

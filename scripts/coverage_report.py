@@ -1,11 +1,16 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the tests' Verilator coverage files.
+"""Line and branch coverage of rtl/ and the test plan's cover points.
 
 Only tests that passed are merged. A line counts as covered when a block or
 branch point that holds it was reached, as in Verilator's own line figures. A
 branch point is one arm of an if, else if, case or conditional operator, counted
-once per source position over all instances. Cover properties of the checkers are
-listed with their counts.
+once per source position over all instances.
+
+Cover properties are counted per checker module and label, summed over
+instances and over two sources: the Verilator coverage files of this run, and
+the COVER lines that the top-level checkers print at the end of each passing
+top-level test of the last make test. Every cover property must be reached or
+be listed as a known miss, and every point of the test plan's table must exist.
 """
 
 import argparse
@@ -88,6 +93,7 @@ def read_points(path):
     """Coverage points of a merged Verilator file, summed over instances."""
     points = defaultdict(int)
     spans = {}
+    modules = {}
     for number, row in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not row.startswith("C '"):
             if row.startswith("#") or not row.strip():
@@ -101,13 +107,102 @@ def read_points(path):
             if "\x02" in item:
                 key, value = item.split("\x02", 1)
                 fields[key] = value
-        page = fields.get("page", "").split("/")[0]
+        page, _, module = fields.get("page", "").partition("/")
         key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""), page,
                fields.get("o", ""))
+        if page == "v_user":
+            modules[key] = module
         points[key] += int(match.group(2))
         # An arm without statements holds its own line
         spans.setdefault(key, parse_span(fields.get("S"), key[1]))
     return points, spans
+
+
+def rst_table(path, heading):
+    """Rows of the first simple table under a heading, as lists of cell texts.
+
+    A row whose first cell is empty continues the row above it.
+    """
+    if not path.exists():
+        sys.exit(f"missing document {path}")
+    lines = path.read_text().splitlines()
+    for number in range(len(lines) - 1):
+        if lines[number].strip() == heading and re.fullmatch(r"[-=~^]{3,}", lines[number + 1].strip()):
+            break
+    else:
+        sys.exit(f"{path}: no section '{heading}'")
+    borders = []
+    for index in range(number + 2, len(lines)):
+        if re.fullmatch(r"=+( +=+)+", lines[index].strip()):
+            borders.append(index)
+            if len(borders) == 3:
+                break
+        elif not borders and re.fullmatch(r"[-=~^]{3,}", lines[index].strip()):
+            break
+    if len(borders) != 3:
+        sys.exit(f"{path}: no table under '{heading}'")
+    spans = [match.span() for match in re.finditer(r"=+", lines[borders[0]])]
+    rows = []
+    for text in lines[borders[1] + 1:borders[2]]:
+        if not text.strip():
+            continue
+        cells = [text[start:(spans[column + 1][0] if column + 1 < len(spans) else len(text))].strip()
+                 for column, (start, _) in enumerate(spans)]
+        if cells[0] or not rows:
+            rows.append(cells)
+        else:
+            rows[-1] = [" ".join(filter(None, pair)) for pair in zip(rows[-1], cells)]
+    return rows
+
+
+def named_points(rows, path, what):
+    """(checker, label) pairs of a table whose first columns are label and checker."""
+    points = {}
+    for row in rows:
+        label, checker = row[0], row[1] if len(row) > 1 else ""
+        if not re.fullmatch(r"c_\w+", label) or not re.fullmatch(r"ool_\w+", checker):
+            sys.exit(f"{path}: {what} row '{label}' needs a cover label and a checker module")
+        if (checker, label) in points:
+            sys.exit(f"{path}: {what} lists {checker} {label} twice")
+        points[(checker, label)] = row[-1]
+    return points
+
+
+def top_level_covers(results_path, work):
+    """Cover counts from the COVER lines of the passing top-level tests of make test."""
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests
+    names = [test.name for test in run_tests.read_tests(["dv/top/tests.txt", "dv/top/*/tests.txt"])]
+    counts = defaultdict(int)
+    problems = []
+    if not results_path.exists():
+        return counts, [f"no results of make test in {results_path}: run make test first"], []
+    results = {match.group(2): match.group(1)
+               for match in map(RESULT.match, results_path.read_text().splitlines()) if match}
+    counted = []
+    for name in names:
+        if name not in results:
+            problems.append(f"no result of top-level test {name} in {results_path}")
+            continue
+        if results[name] != "PASS":
+            continue
+        log = work / name / "sim.log"
+        if not log.exists():
+            problems.append(f"no log of top-level test {name} ({log})")
+            continue
+        lines = [line for line in log.read_text(errors="replace").splitlines()
+                 if line.startswith("COVER ")]
+        if not lines:
+            problems.append(f"no COVER lines in the log of top-level test {name}")
+            continue
+        for line in lines:
+            match = re.fullmatch(r"COVER (\w+) (c_\w+) (\d+)", line.strip())
+            if not match:
+                problems.append(f"{log}: unparsed line '{line}'")
+                continue
+            counts[(match.group(1), match.group(2))] += int(match.group(3))
+        counted.append(name)
+    return counts, problems, counted
 
 
 def main():
@@ -118,7 +213,16 @@ def main():
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--regions", type=int, default=25, help="uncovered regions to list")
+    parser.add_argument("--plan", type=Path, default=ROOT / "doc" / "verification.rst",
+                        help="test plan with the cover point table")
+    parser.add_argument("--known-issues", type=Path, default=ROOT / "doc" / "known_issues.rst")
+    parser.add_argument("--top-results", type=Path, default=ROOT / "build" / "test" / "results.txt",
+                        help="results.txt of the last make test; its folder holds the test logs")
     args = parser.parse_args()
+
+    plan_points = named_points(rst_table(args.plan, "Cover points"), args.plan, "cover point")
+    known_misses = named_points(rst_table(args.known_issues, "Cover points not reached"),
+                                args.known_issues, "known miss")
 
     data = sorted(args.tests.glob("*/coverage.dat"))
     if args.results:
@@ -142,7 +246,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(args.out / "annotated"), str(merged)],
                    check=True, capture_output=True)
-    points, spans = read_points(merged)
+    points, spans, modules = read_points(merged)
 
     units = unit_of_files()
     rules = read_exclusions(args.exclusions)
@@ -167,6 +271,7 @@ def main():
     line_hits = defaultdict(dict)
     branch_hits = defaultdict(dict)
     covers = {}
+    cover_counts = defaultdict(int)
     for key, count in points.items():
         path = Path(key[0]).resolve()
         try:
@@ -176,6 +281,7 @@ def main():
         page = key[3]
         if page == "v_user":
             covers[(name, key[1], key[2], key[4])] = count
+            cover_counts[(modules[key], key[4] or f"{Path(name).name}:{key[1]}")] += count
             continue
         if not name.startswith("rtl/") or page not in ("v_line", "v_branch"):
             continue
@@ -258,9 +364,31 @@ def main():
         summary.append(f"  {name}:{run[0]}-{run[-1]} ({len(run)} lines) {text[:60]}")
     summary.append("")
 
-    summary.append(f"Cover properties: {sum(1 for c in covers.values() if c)} of {len(covers)} reached")
-    for (name, line, column, comment), count in sorted(covers.items()):
-        summary.append(f"  {name}:{line} {comment or 'cover'}: {count}")
+    # Cover properties of both sources against the plan and the known misses
+    top_counts, top_problems, top_tests = top_level_covers(args.top_results, args.top_results.parent)
+    for point, count in top_counts.items():
+        cover_counts[point] += count
+    cover_failures = list(top_problems)
+    summary.append(f"Cover properties: {sum(1 for c in cover_counts.values() if c)} of "
+                   f"{len(cover_counts)} reached, over this run and {len(top_tests)} passing "
+                   f"top-level tests of {args.top_results}")
+    for (checker, label), count in sorted(cover_counts.items()):
+        note = ""
+        if (checker, label) in plan_points:
+            note = " (test plan)"
+        if not count and (checker, label) in known_misses:
+            note += " known miss"
+        elif not count:
+            cover_failures.append(f"{checker} {label} not reached and not a known miss")
+        elif (checker, label) in known_misses:
+            note += " reached, though listed as a known miss"
+        summary.append(f"  {checker} {label}: {count}{note}")
+    for checker, label in sorted(plan_points):
+        if (checker, label) not in cover_counts:
+            cover_failures.append(f"{checker} {label} of the test plan is in no checker that ran")
+    for checker, label in sorted(known_misses):
+        if (checker, label) not in cover_counts:
+            cover_failures.append(f"{checker} {label}, a known miss, is in no checker that ran")
     summary.append("")
 
     if structural:
@@ -277,8 +405,13 @@ def main():
         if value < args.goal:
             failed = True
             summary.append(f"FAIL {what} {value:.1f}% below the goal of {args.goal:.0f}%")
+    for problem in cover_failures:
+        failed = True
+        summary.append(f"FAIL cover points: {problem}")
     if not failed:
-        summary.append(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+        plan_hit = sum(1 for point in plan_points if cover_counts.get(point))
+        summary.append(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
+                       f"{plan_hit} of {len(plan_points)} test plan cover points reached")
 
     (args.out / "summary.txt").write_text("\n".join(summary) + "\n")
     print("\n".join(summary))
