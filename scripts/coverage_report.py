@@ -270,7 +270,6 @@ def main():
     # Lines and branches of rtl/, cover properties of the checkers
     line_hits = defaultdict(dict)
     branch_hits = defaultdict(dict)
-    covers = {}
     cover_counts = defaultdict(int)
     for key, count in points.items():
         path = Path(key[0]).resolve()
@@ -280,7 +279,6 @@ def main():
             continue
         page = key[3]
         if page == "v_user":
-            covers[(name, key[1], key[2], key[4])] = count
             cover_counts[(modules[key], key[4] or f"{Path(name).name}:{key[1]}")] += count
             continue
         if not name.startswith("rtl/") or page not in ("v_line", "v_branch"):
@@ -407,7 +405,7 @@ def main():
             summary.append(f"FAIL {what} {value:.1f}% below the goal of {args.goal:.0f}%")
     for problem in cover_failures:
         failed = True
-        summary.append(f"FAIL cover points: {problem}")
+        summary.append(f"FAIL coverage: {problem}")
     if not failed:
         plan_hit = sum(1 for point in plan_points if cover_counts.get(point))
         summary.append(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
