@@ -111,7 +111,8 @@ def read_points(path):
         key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""), page,
                fields.get("o", ""))
         if page == "v_user":
-            modules[key] = module
+            # Verilator names a parameterized module's copy <module>__<suffix>
+            modules[key] = module.split("__")[0]
         points[key] += int(match.group(2))
         # An arm without statements holds its own line
         spans.setdefault(key, parse_span(fields.get("S"), key[1]))
