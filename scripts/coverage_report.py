@@ -116,7 +116,7 @@ def read_points(path):
         points[key] += int(match.group(2))
         # An arm without statements holds its own line
         spans.setdefault(key, parse_span(fields.get("S"), key[1]))
-    return points, spans
+    return points, spans, modules
 
 
 def rst_table(path, heading):
