@@ -66,6 +66,37 @@ Later work                 ICI cancellation, the soft demapper, echoes beyond th
                            them.
 ========================== ==========================================================================
 
+Cover points not reached
+------------------------
+
+Every cover property that make coverage counts must be reached or be listed
+here. The top-level points are counted at seed 1.
+
+======================== ======================= =======================================================
+Cover point              Checker                 Reason
+======================== ======================= =======================================================
+c_detect_8k_g16          ool_top_cover           No top-level case runs 8K with guard 1/16. The
+                                                 acquisition unit tests acq_8k_g16_b2_minus_s and
+                                                 acq_8k_g16_b2_lag_edge detect it
+                                                 (ool_acquisition_checker c_detect_8k_g16).
+c_interp_linear_forced   ool_top_cover           Only doppler_fading forces linear interpolation at the
+                                                 top level, and it is a known failure, so its counts are
+                                                 not taken.
+c_interp_cubic_forced    ool_top_cover           No top-level test forces four-pilot interpolation.
+                                                 chan_est_cubic forces it at the unit
+                                                 (ool_chan_est_checker c_interp_cubic_forced).
+c_interp_linear_forced   ool_chan_est_checker    The unit testbench sets FORCE's enable and value
+                                                 together from +cubic, so it forces four-pilot or
+                                                 nothing.
+c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
+                                                 level tests, where a search can fail near the clock
+                                                 limit, do not bind the unit checkers.
+c_queue_deep             ool_acq_guard_checker   The engine takes eight cycles a sample and samples
+                                                 arrive at most once every ten cycles on average. In the
+                                                 unit tests no two samples arrive close enough together
+                                                 for the queue to hold two.
+======================== ======================= =======================================================
+
 Weaknesses
 ----------
 
@@ -151,11 +182,15 @@ Combiner area              The combiner grew from about 15,700 to 20,800 cells, 
 Synthesis warnings         Synthesis reports reads that can pass the end of an array in the host's
                            per-branch reads (ool_host.v) in the two-branch build. They are guarded by
                            the branch count, so their values are unused there.
-Cover points               The test plan names no cover points of its own, so make coverage counts
-                           only the checkers' cover properties. c_int_fail and c_queue_deep of the
-                           acquisition checker are never reached. Only apb_regs of the top-level
-                           tests runs under coverage, because the top-level testbench runs at about
-                           1,760 clk cycles a second in Verilator.
+Cover points               Only apb_regs of the top-level tests runs under make coverage, because
+                           the top-level testbench runs at about 1,760 clk cycles a second in
+                           Verilator. The other top-level cover points are counted from the logs of
+                           the last make test at one seed, so make coverage fails until a full make
+                           test has run. The points missed are listed under Cover points not
+                           reached. c_train_learned is reached in mrc_gain and cascade_8, whose
+                           cases hold no impulses. In mrc_gain the train is learned (IMPULSE
+                           interrupt) about 311,000 clk cycles after the start, while the AGC
+                           settles from code 96 and the ADC clips. Both tests still pass.
 Slack figures              The synthesis tool's own layout estimate and its path report give
                            different worst slacks for the same netlist, because the report counts
                            wire delay by fan-out alone, and both move by up to about 300 ps between

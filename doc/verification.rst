@@ -377,17 +377,156 @@ Coverage
 --------
 
 make coverage, which .ci/run calls last, runs every unit test that is not a
-known failure, and apb_regs, in Verilator with line, branch and cover-property counting. It merges only
-passing tests, excludes what dv/coverage_exclusions.txt lists with a reason
-(nothing today), and fails on a failed test, a shipped file without coverage
-points, or line or branch coverage below 90 %. On the design as it stands it
-reports 99.0 % of lines and 97.5 % of branches, and took 15.5 minutes with six
-jobs on a loaded machine. Verilator 5.052 keeps the first of two nonblocking
-writes to one variable from a process that waits, in one time step, where the
-standard makes the last one win, so a testbench process never clears and sets a
-signal in the same time step. The checkers' cover properties
-are counted. The other top-level tests run at about 1,760 clk cycles a second in
-Verilator, too slowly for the run.
+known failure, and apb_regs, in Verilator with line, branch and cover-property
+counting. It merges only passing tests, excludes what dv/coverage_exclusions.txt
+lists with a reason (nothing today), and fails on a failed test, a shipped file
+without coverage points, or line or branch coverage below 90 %. On the design
+as it stands it reports 99.0 % of lines and 97.5 % of branches, and took 15.5
+minutes with six jobs on a loaded machine. Verilator 5.052 keeps the first of
+two nonblocking writes to one variable from a process that waits, in one time
+step, where the standard makes the last one win, so a testbench process never
+clears and sets a signal in the same time step.
+
+The other top-level tests run at about 1,760 clk cycles a second in Verilator,
+too slowly for the run, so their cover points are counted in the simulator
+during make test instead. The simulator prints no cover results of its own.
+Every cover property of the top-level checker (``dv/top/ool_top_cover.sv``,
+bound to each ool_top) counts its matches in its pass action, and the checker
+prints one ``COVER <checker> <label> <count>`` line per point when the run
+ends. The test runner writes ``results.txt`` beside the tests' folders
+(``build/test/results.txt`` for make test). make coverage adds the counts of
+every top-level test that passed there to the counts of its own Verilator run,
+summed over instances, so you must run make test first, as .ci/run does. The
+counting adds no simulation time.
+
+The cover check fails in each of these cases:
+
+* ``build/test/results.txt`` is missing, or a top-level test has no result in
+  it;
+* a passing top-level test has no log, no COVER line or a COVER line that does
+  not parse;
+* a cover property of any checker that ran was not reached and is not listed
+  under "Cover points not reached" in the known issues;
+* a point of the table below, or a listed known miss, is in no checker that
+  ran.
+
+A known miss that is reached is reported and does not fail the run.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are the rows below. The unit rows are reached by
+the unit tests in make coverage, the top-level rows by the top-level tests of
+make test at seed 1. A point in a table row must be a labelled cover property
+of the checker named.
+
+======================== ======================= ======================================== ============================
+Cover point              Checker                 What it shows                            Reached by
+======================== ======================= ======================================== ============================
+c_detect_2k_g4           ool_top_cover           The search reports 2K with guard 1/4,    acquire_cold, branch_dies
+                                                 mode and guard not forced                and 20 more
+c_detect_2k_g8           ool_top_cover           The search reports 2K with guard 1/8,    doppler_static, firmware and
+                                                 mode and guard not forced                4 more
+c_detect_2k_g16          ool_top_cover           The search reports 2K with guard 1/16,   soak_random
+                                                 mode and guard not forced
+c_detect_2k_g32          ool_top_cover           The search reports 2K with guard 1/32,   impulse_straddle,
+                                                 mode and guard not forced                tps_overflow
+c_detect_8k_g4           ool_top_cover           The search reports 8K with guard 1/4,    acquire_8k_neg
+                                                 mode and guard not forced
+c_detect_8k_g8           ool_top_cover           The search reports 8K with guard 1/8,    cascade_8k, impulse and 3
+                                                 mode and guard not forced                more
+c_detect_8k_g16          ool_top_cover           The search reports 8K with guard 1/16,   None (known miss)
+                                                 mode and guard not forced
+c_detect_8k_g32          ool_top_cover           The search reports 8K with guard 1/32,   acquire_8k
+                                                 mode and guard not forced
+c_detect_2k_g4           ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_g4_b4_cold,
+                                                 guard 1/4                                acq_2k_restart,
+                                                                                          acq_small_2k_g4_b2
+c_detect_2k_g8           ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_forced, acq_2k_g8_b4,
+                                                 guard 1/8                                acq_2k_guard_change
+c_detect_2k_g16          ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_g16_b1_minus_s,
+                                                 guard 1/16                               acq_2k_reset
+c_detect_2k_g32          ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_g32_b2_plus_s
+                                                 guard 1/32
+c_detect_8k_g4           ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g4_b2
+                                                 guard 1/4
+c_detect_8k_g8           ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g8_b1_lag1,
+                                                 guard 1/8                                acq_8k_g8_b4_plus_s
+c_detect_8k_g16          ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g16_b2_lag_edge,
+                                                 guard 1/16                               acq_8k_g16_b2_minus_s
+c_detect_8k_g32          ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g32_b1
+                                                 guard 1/32
+c_interp_linear_chosen   ool_top_cover           Linear interpolation chosen by the       acquire_8k, acquire_8k_neg
+                                                 Doppler estimate, one cycle after a pass and 33 more
+                                                 starts
+c_interp_cubic_chosen    ool_top_cover           Four-pilot interpolation chosen by the   cascade_absent,
+                                                 Doppler estimate, one cycle after a pass cascade_carry and 2 more
+                                                 starts
+c_interp_linear_forced   ool_top_cover           Linear interpolation forced over FORCE,  None (known miss)
+                                                 one cycle after a pass starts
+c_interp_cubic_forced    ool_top_cover           Four-pilot interpolation forced over     None (known miss)
+                                                 FORCE, one cycle after a pass starts
+c_interp_linear_chosen   ool_chan_est_checker    Linear interpolation chosen by the       chan_est, chan_est_8k and 11
+                                                 Doppler estimate, at the unit            more
+c_interp_cubic_chosen    ool_chan_est_checker    Four-pilot interpolation chosen by the   chan_est_doppler,
+                                                 Doppler estimate, at the unit            chan_est_g4_snr2
+c_interp_linear_forced   ool_chan_est_checker    Linear interpolation forced over FORCE,  None (known miss)
+                                                 at the unit
+c_interp_cubic_forced    ool_chan_est_checker    Four-pilot interpolation forced over     chan_est_cubic
+                                                 FORCE, at the unit
+c_excluded_0             ool_top_cover           Branch 0 goes from VALID to LOST         acquire_cold, cascade_absent
+                                                                                          and 3 more
+c_excluded_1             ool_top_cover           Branch 1 goes from VALID to LOST         cascade_absent,
+                                                                                          cascade_carry and 3 more
+c_excluded_2             ool_top_cover           Branch 2 goes from VALID to LOST         branch_dies, cascade_absent
+                                                                                          and 2 more
+c_excluded_3             ool_top_cover           Branch 3 goes from VALID to LOST         cascade_absent,
+                                                                                          cascade_carry,
+                                                                                          cascade_faults
+c_readmitted_0           ool_top_cover           Branch 0 returns to VALID from LOST or   acquire_cold, cascade_carry,
+                                                 RECOVERING                               soak_random
+c_readmitted_1           ool_top_cover           Branch 1 returns to VALID from LOST or   cascade_carry, dropout,
+                                                 RECOVERING                               soak_random
+c_readmitted_2           ool_top_cover           Branch 2 returns to VALID from LOST or   cascade_carry
+                                                 RECOVERING
+c_readmitted_3           ool_top_cover           Branch 3 returns to VALID from LOST or   cascade_carry
+                                                 RECOVERING
+c_train_learned          ool_top_cover           A capture channel raises its learned     cascade_8, impulse, mrc_gain
+                                                 impulse train flag
+c_impulse_straddle       ool_top_cover           IMPULSE on the last beat of a symbol and dropout, impulse_straddle
+                                                 on the first beat of the next
+c_tps_overflow           ool_top_cover           A TPS entry is pushed while the TPS FIFO cascade_faults, impulse and
+                                                 is full                                  2 more
+c_commit_waiting         ool_top_cover           COMMIT_PENDING held for at least two     reset_casc, table_commit
+                                                 cycles while LOCKED, then cleared
+c_out_full_stalled       ool_top_cover           The output FIFO is full while TVALID     out_overflow
+                                                 waits for TREADY
+c_sink_overflow          ool_top_cover           A TLAST beat with OVERFLOW leaves, so a  out_overflow
+                                                 symbol lost cells
+c_core_reset_alone       ool_top_cover           rst_n falls alone while LOCKED           cascade_slave_reset,
+                                                                                          reset_core
+c_adc_reset_alone        ool_top_cover           adc_rst_n falls alone while LOCKED       cascade_absent,
+                                                                                          cascade_carry, reset_adc
+c_casc_reset_alone       ool_top_cover           casc_rx_rst_n falls alone while LOCKED   cascade_rx_reset, reset_casc
+c_casc_reset_in_word     ool_top_cover           casc_rx_rst_n falls while casc_rx_valid  cascade_rx_reset
+                                                 is high
+c_apb_after_core_reset   ool_top_cover           An APB setup phase in the first clk      reset_core
+                                                 cycle after a core reset alone ends
+c_apb_after_adc_reset    ool_top_cover           The same after an ADC reset alone        cascade_absent,
+                                                                                          cascade_carry, reset_adc
+c_apb_after_casc_reset   ool_top_cover           The same after a cascade receive reset   reset_casc
+                                                 alone
+c_casc_after_core_reset  ool_top_cover           casc_rx_valid in the first casc_rx_clk   reset_core
+                                                 cycle after a core reset alone ends
+c_casc_after_adc_reset   ool_top_cover           The same after an ADC reset alone        reset_adc
+c_casc_after_casc_reset  ool_top_cover           The same after a cascade receive reset   cascade_rx_reset, reset_casc
+                                                 alone
+======================== ======================= ======================================== ============================
+
+.. Rows of ool_delay_line_checker, ool_combiner_checker and
+   ool_casc_gate_checker (combiner branch counts per symbol with and without
+   the cascade, cascade fault kinds, SECDED single and double errors) are
+   added to the table above with their proofs.
 
 Netlist tests
 -------------
