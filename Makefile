@@ -47,7 +47,7 @@ COVERAGE_TOP_RESULTS = $(BUILD)/test/results.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
+.PHONY: all lint elab test coverage coverage-run coverage-report model-test mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
 
 all: lint test elab
 
@@ -88,6 +88,10 @@ test:
 	$(PYTHON) scripts/run_tests.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS) --work $(BUILD)/test \
 	  $(if $(TEST),--test $(TEST))
 
+# Reference model self-tests
+model-test:
+	$(PYTHON) model/test_model.py
+
 comma := ,
 # Known failures are left out, because only passing tests count towards coverage
 coverage_unit_tests = $(shell $(PYTHON) scripts/run_tests.py --list | \
@@ -96,17 +100,25 @@ coverage_tests = $(if $(TEST),$(TEST),$(subst $(eval) ,$(comma),$(strip $(covera
 
 # A failed test fails the target, known failures as in make test; the report still runs.
 # Run make test first, because the top-level cover points come from its logs.
+# coverage-run and coverage-report are its two halves, so that CI can run the
+# first beside make test.
 coverage:
-	rm -rf $(BUILD)/coverage
-	mkdir -p $(BUILD)/coverage
 	@start=$$(date +%s); status=0; \
-	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --build-cache --seed $(SEED) --jobs $(JOBS) \
-	  --work $(BUILD)/coverage/test --test $(coverage_tests) | tee $(BUILD)/coverage/tests.log || status=1; \
-	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test --results $(BUILD)/coverage/tests.log \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage \
-	  --top-results $(COVERAGE_TOP_RESULTS) || status=1; \
+	$(MAKE) --no-print-directory coverage-run || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
 	exit $$status
+
+coverage-run:
+	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --build-cache --seed $(SEED) --jobs $(JOBS) \
+	  --work $(BUILD)/coverage/test --test $(coverage_tests) | tee $(BUILD)/coverage/tests.log
+
+coverage-report:
+	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test --results $(BUILD)/coverage/tests.log \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage \
+	  --top-results $(COVERAGE_TOP_RESULTS)
 
 MUTANT_UNITS ?=
 mutants:
