@@ -105,8 +105,9 @@ coverage:
 	exit $$status
 
 MUTANT_UNITS ?=
+MUTANT_JOBS ?=
 mutants:
-	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--id $(MUTANT_IDS))
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--id $(MUTANT_IDS)) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --unit $(UNIT) --count $(COUNT)
