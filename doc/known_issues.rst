@@ -217,9 +217,6 @@ Cascade pacing             The slave paces at 15/16 of its measured period, so a
                            symbols in 15 periods.
 Transmit buffer proof      The formal check of the cascade transmit buffer is bounded to 16 cycles at
                            eight entries. Unbounded and at depth 24 it did not finish in 480 s.
-Surviving mutants          M022 and M028 survive beyond the two waivers
-                           (dv/mutants/known_survivors.txt). Both change a reset value that no
-                           reachable state reads, and no equivalence proof has closed on them.
 Combiner area              The combiner grew from about 15,700 to 20,800 cells, because every
                            multiply is split into byte parts with its own operand copies.
 Synthesis warnings         Synthesis reports reads that can pass the end of an array, and writes with
