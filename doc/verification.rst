@@ -402,6 +402,69 @@ releases the three resets and checks that every control output is known in each
 of the next 2,000 core cycles. apb_regs and acquire_cold then run on the same
 netlist through the top-level testbench.
 
+Mutants
+-------
+
+make mutants checks that the tests can fail. Every row of
+``dv/mutants/mutants.tsv`` is a deliberate test bug: one line of the RTL, its
+old text, its new text and the test that must catch it. The lines were drawn
+with shuf from each unit's files, half of them in control logic, and each
+operator was picked from a fixed list (make mutants-draw). Rows are only
+appended, and a row leaves the table only if it does not build or its line is
+gone. A row is applied to a copy of rtl/ in ``build/mutants/<id>/``, never to
+the tree, and its test runs on the copy with seed 1. Where
+``formal/mutants/<id>.eqy`` exists, the copy is proved equal to the tree
+instead. CI runs the mutants of the units named in ``dv/mutants/enabled.txt``.
+MUTANT_IDS and MUTANT_UNITS select rows, and MUTANT_JOBS sets how many run at
+once.
+
+============== ==================================================================
+Result         Meaning
+============== ==================================================================
+KILLED         The test failed on the copy, by a check or by its cycle watchdog
+EQUIVALENT     The equivalence proof passed
+WAIVED         The test passed, and dv/mutants/waived.txt gives the reason
+KNOWN-SURVIVOR The test passed, and the mutant is in the known-issues list
+SURVIVED       The test passed, and the target fails
+ERROR          A build error, a wall-clock time-out, no result or an undecided
+               proof, and the target fails
+============== ==================================================================
+
+At most two rows may be waived, and today these are M012 and M019.
+``dv/mutants/known_survivors.txt`` lists no mutant.
+
+A proof job reads the tree as gold and the copy as gate. Every partition is
+first tried by SAT induction to depth 3, and a partition that this leaves
+undecided goes to ABC's property-directed reachability through SymbiYosys.
+Gold registers start unknown, so the outputs are compared from the first reset
+on. A changed reset value cannot be proved with every register matched,
+because the proof needs an invariant that ties the register to the state that
+reads it. Such a job leaves the mutated register and the nets formed from it
+unmatched, and brings that state into the partitions that read them, with
+eqy's amend or by naming them into one partition.
+
+====== ================================== ================================================
+Mutant Change                             Why no output changes
+====== ================================== ================================================
+M022   The completed-symbol flag of the   Passes start only in LOCKED, and the step into
+       supervisor resets to one           TRACK on the way there clears the flag
+M028   The master's next symbol index in  The index is read only while the offset is
+       the cascade receive buffer resets  valid, and the release that sets the offset also
+       to all ones                        writes the index
+M033   A cascade slot's candidate bit is  The unlock empties the slot, and the bit is read
+       set at its unlock instead of       only for a complete slot. A slot leaves EMPTY
+       cleared                            only by a new segment or a finished copy, and
+                                          both write the bit
+====== ================================== ================================================
+
+make mutants MUTANT_IDS=M022,M028,M033 MUTANT_JOBS=1 reported all three
+EQUIVALENT in 3 min 42 s on a loaded eight-core machine, of which the proofs
+took 41 s (M022), 104 s (M028) and 69 s (M033). M004 and M026 have proof jobs
+as well, which passed in 206 s and 407 s. Each of the three jobs above was also
+run on a variant of both sides in which the change can be seen (the write that
+hides it removed, or made conditional), and there the proof fails with a
+counterexample.
+
 Interpretations
 ---------------
 
