@@ -330,9 +330,6 @@ Cell-path proofs           The combiner proof covers admission, operands, the ca
 Cascade gate cover         c_release_after_deadline (a symbol that completes after its deadline
                            offer, while the estimator is still busy) is not reached by the cascade
                            test. Top-level tests are not counted by make coverage.
-Surviving mutants          M022 and M028 survive beyond the two waivers
-                           (dv/mutants/known_survivors.txt). Both change a reset value that no
-                           reachable state reads, and no equivalence proof has closed on them.
 Combiner area              The combiner grew from about 15,700 to 20,800 cells, because every
                            multiply is split into byte parts with its own operand copies.
 Synthesis warnings         Synthesis reports reads that can pass the end of an array, and writes with
