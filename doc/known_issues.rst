@@ -157,6 +157,8 @@ c_interp_cubic_forced    ool_top_cover           No top-level test forces four-p
 c_interp_linear_forced   ool_chan_est_checker    The unit testbench sets FORCE's enable and value
                                                  together from +cubic, so it forces four-pilot or
                                                  nothing.
+c_release_after_deadline ool_casc_gate_checker   No cascade unit case completes a symbol after its
+                                                 deadline offer while the estimator is still busy.
 c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
                                                  level tests, where a search can fail near the clock
                                                  limit, do not bind the unit checkers.
