@@ -465,8 +465,8 @@ Entry pushed into a full HISTORY or TPS FIFO   Discarded, even if a read pops in
 ============================================== ======================================
 
 A counter counts at most one event per clk cycle. A HISTORY or TPS read
-that finds the FIFO empty in its first cycle can still pop an entry pushed in
-that cycle, which is then lost. This is listed in Known issues.
+pops exactly when the word it returns has VALID set. An entry pushed in the
+first cycle of a read that found the FIFO empty is kept for the next read.
 
 Register map
 ------------

@@ -230,11 +230,6 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
                            is not passed to the channel estimator, which takes it as a channel change
                            (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
                            review row AG-6).
-FIFO read at a push        A HISTORY or TPS read whose first access cycle finds the FIFO empty
-                           returns 0, but if an entry is pushed in that cycle the completing cycle
-                           pops it, so the entry is lost. The read data is taken in the first
-                           cycle and the pop is decided in the second from the FIFO level. Found
-                           by reading the host, no test shows it.
 Lost closing beat          A symbol whose closing beat finds the output FIFO full leaves without a
                            TLAST beat. This needs a sink that takes nothing from the moment the
                            previous closing beat filled the last entry until this symbol's last

@@ -678,8 +678,10 @@ module ool_host #(
     end
   end
 
-  // FIFO pops on completed reads
-  assign hist_pop = complete & ~s_apb_pwrite & (address == ADDR_HISTORY) & (hist_level != 6'd0);
-  assign tps_pop  = complete & ~s_apb_pwrite & (address == ADDR_TPS) & (tps_level != 7'd0);
+  // Pop only the entry the read returned
+  // The data is taken in the first cycle, so an entry pushed into an empty FIFO in that cycle
+  // was not returned and must stay for the next read.
+  assign hist_pop = complete & ~s_apb_pwrite & (address == ADDR_HISTORY) & rdata_reg[31];
+  assign tps_pop  = complete & ~s_apb_pwrite & (address == ADDR_TPS) & rdata_reg[31];
 
 endmodule

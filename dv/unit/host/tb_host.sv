@@ -970,6 +970,42 @@ module tb_host;
       if (hist_pops != 6) fail($sformatf("%0d pops after 6 back-to-back reads", hist_pops));
     end
 
+    // An entry pushed in the first cycle of a read at empty stays for the next read
+    for (int round = 0; round < 2; round++) begin
+      logic [15:0] fifo_reg;
+      logic [30:0] entry;
+      int pops;
+      fifo_reg = round == 0 ? RegHistory : RegTps;
+      note($sformatf("%s push in the first cycle of a read at empty", round == 0 ? "HISTORY" : "TPS"));
+      entry = 31'($urandom());
+      hist_pops = 0;
+      tps_pops = 0;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = fifo_reg;
+      pstrb = 4'd0;
+      @(negedge clk);
+      penable = 1'b1;
+      @(posedge clk);
+      if (round == 0) hist_queue.push_back(entry);
+      else tps_queue.push_back(entry);
+      @(posedge clk);
+      if (pready !== 1'b1) fail("no PREADY in the second access cycle");
+      if (prdata !== 32'd0)
+        fail($sformatf("read at empty returned 0x%08h, expected 0", prdata));
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      idle(2);
+      pops = round == 0 ? hist_pops : tps_pops;
+      if (pops != 0) fail($sformatf("%0d pops on a read that returned 0", pops));
+      check_read(fifo_reg, {1'b1, entry}, "entry pushed during the read at empty");
+      idle(1);
+      check_read(round == 0 ? RegHistoryLevel : RegTpsLevel, 32'd0, "FIFO level after the read");
+    end
+
     note("reset in mid-traffic");
     apb_write(RegAgc, 32'h0123_4567);
     apb_write(RegLfsr, 32'h0555_0333);
