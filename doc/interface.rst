@@ -489,12 +489,13 @@ Offset  Name             Access Fields (reset value)
                                 [4:3] GUARD (0). [5] INTERP_EN (0). [6] INTERP (0).
                                 [7] FIR_EN (0). [9:8] FIR set (0)
 0x014   SP_CFG           RW     [7:0] scattered-pilot spacing (12). [15:8] per-symbol
-                                offset (3). Other values set CFG_ERR and block GO
+                                offset (3). Other values set CFG_ERR and block GO and
+                                COMMIT
 0x018   LFSR             RW     [10:0] POLY (0). [26:16] SEED (0)
 0x01C   TABLE_COUNT      RW     [7:0] CP 2K count (0). [15:8] CP 8K count (0).
                                 [23:16] TPS 2K count (0). [31:24] TPS 8K count (0).
                                 Shadowed like the tables. A count above its table's
-                                size sets CFG_ERR and blocks GO
+                                size sets CFG_ERR and blocks GO and COMMIT
 0x020   ADC_RATE         RW     ADC sample rate in Hz (20368500)
 0x024   EL_RATE          RW     Elementary sample rate in Hz (9142857)
 0x028   IF_FREQ          RW     IF in Hz (4570000)
@@ -625,9 +626,8 @@ COMMIT and ABORT in one write                  An ABORT, and the COMMIT is ignor
 ABORT while a copy runs or a COMMIT is pending The copy goes on. A pending COMMIT
                                                takes effect at once, because the
                                                receiver leaves TRACK and LOCKED
-COMMIT while CFG_ERR is set                    Accepted, and the out-of-range count
-                                               becomes active (see Known issues). You
-                                               must not do this
+COMMIT while CFG_ERR is set                    Refused as a GO is. No effect, no error
+                                               response, and COMMIT_PENDING stays clear
 ============================================== ========================================
 
 The CP and TPS lists and the FIR sets are held in RAM. A list entry reads back
@@ -686,6 +686,8 @@ BRANCH_EN, and finally CTRL.GO.
 
 GO is accepted when STATE is IDLE and CFG_ERR is clear, and ABORT is not
 written with it. A GO that is refused has no effect and no error response.
+COMMIT is refused in the same way while CFG_ERR is set, so the active bank never
+holds a count above its table's size.
 CFG_ERR is set while SP_CFG is not spacing 12 and offset 3, while ADC_RATE or
 EL_RATE is 0, or while a count in the shadow TABLE_COUNT exceeds its table's
 size. It follows the register values in the same cycle and needs no COMMIT.

@@ -234,9 +234,6 @@ Lost closing beat          A symbol whose closing beat finds the output FIFO ful
                            TLAST beat. This needs a sink that takes nothing from the moment the
                            previous closing beat filled the last entry until this symbol's last
                            cell arrives. The sink can frame by the SYMBOL field.
-COMMIT with CFG_ERR        COMMIT does not check CFG_ERR, so a shadow TABLE_COUNT above its
-                           table's size becomes active, and the integer search then reads the 2K
-                           list with its index wrapped. GO refuses such counts.
 Cascade header word 3      The master ignores word 3 bits [15:8], so neither the slave's mode bit
                            nor the reserved bits are checked. A slave in the other mode is caught
                            only by f + n above K or by the index rules.

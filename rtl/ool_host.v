@@ -246,7 +246,7 @@ module ool_host #(
   wire        abort_request = ctrl_write & wdata[CTRL_ABORT];
   wire        go_request = ctrl_write & wdata[CTRL_GO] & ~wdata[CTRL_ABORT] &
                            (gstate == GST_IDLE) & ~cfg_err;
-  wire        commit_request = ctrl_write & wdata[CTRL_COMMIT] & ~wdata[CTRL_ABORT];
+  wire        commit_request = ctrl_write & wdata[CTRL_COMMIT] & ~wdata[CTRL_ABORT] & ~cfg_err;
   reg         go_wait_reg;
   reg         go_reg;
   reg         abort_reg;

@@ -1417,11 +1417,27 @@ module tb_host;
     apb_read(RegStatus, status);
     if (status[StatusCfgErr]) fail("CFG_ERR still set with SP_CFG 12/3 restored");
 
-    // Counts above the table sizes are not named by the interface, so only report them
+    note("COMMIT refused while CFG_ERR is set");
     apb_write(RegTableCount, 32'h0000_0041);
     apb_read(RegStatus, status);
-    note($sformatf("CP 2K count 65 gives CFG_ERR %b", status[StatusCfgErr]));
+    if (!status[StatusCfgErr]) fail("CFG_ERR clear with a CP 2K count of 65");
+
+    // Try it where COMMIT acts at once, then where it would wait for a boundary
+    apb_write(RegCtrl, CtrlCommit);
+    idle(ListCopyCycles);
+    check_active(active, "after COMMIT with CFG_ERR set", mismatches);
+    gstate = GST_LOCKED;
+    apb_write(RegCtrl, CtrlCommit);
+    apb_read(RegStatus, status);
+    if (status[StatusCommitPending]) fail("COMMIT_PENDING set by a COMMIT with CFG_ERR set");
+    bin_first_point(KIND_FORWARD, 2'd0, 16'd300);
+    idle(ListCopyCycles);
+    check_active(active, "after a symbol boundary, COMMIT with CFG_ERR set in LOCKED", mismatches);
+    gstate = GST_IDLE;
+
     apb_write(RegTableCount, count_model);
+    apb_read(RegStatus, status);
+    if (status[StatusCfgErr]) fail("CFG_ERR still set with the count restored");
 
     note("reset with a COMMIT pending and a read in flight");
     gstate = GST_LOCKED;
