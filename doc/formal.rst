@@ -62,7 +62,8 @@ Every double-bit error flagged               secded     complete                
 No TVALID in reset                           output     unbounded (pdr)               pass
 TVALID held and beat stable until TREADY     output     unbounded (pdr)               pass
 Cell accepted while the open entries last    output     unbounded (pdr)               pass
-Ordinary cells never take the last entry     output     unbounded (pdr)               pass
+Ordinary cells never take the last two       output     unbounded (pdr)               pass
+entries
 Closing beat written when an entry is free   output     unbounded (pdr)               pass
 overflow pulse after a symbol that lost      output     unbounded (pdr)               pass
 Head offered within 2 cycles                 output     unbounded (pdr)               pass
@@ -70,24 +71,15 @@ FIFO level, addresses and queue agree        output     unbounded (pdr)         
 Followed cell leaves in its position, with   output     16 cycles (bmc)               pass
 OVERFLOW exactly on a closing beat of a
 symbol that lost cells
-Closing beat always delivered                output     unbounded (pdr)               fail
+Closing beat written unless the previous     output     unbounded (pdr)               pass
+closing beat filled the last entry and no
+beat was taken since
 ============================================ ========== ============================= ==========
 
 The async FIFO runs with multiclock on, with both clocks, both resets and every
 input free. Its depth counts solver steps, of which each clock edge takes at
 least two. The SECDED proof is combinational, so a single step covers every
 word and every pair of flipped bits.
-
-Known failure
--------------
-
-The closing beat of a symbol is not always delivered (output_closing). The
-reserved entry is taken by the first closing beat that finds 511 beats in the
-FIFO, including the closing beat of a symbol that lost nothing. If the sink
-takes no beat before the next symbol ends, that symbol's cells are dropped
-and its closing beat finds the FIFO full, so no TLAST is sent for it, although
-the overflow pulse and counter still fire. The proof finds this at step 514
-with TREADY held low.
 
 Simulation forms
 ----------------

@@ -253,19 +253,21 @@ in every 24 clk cycles, measured over any 8,192 cycles, never loses a cell at
 the reset OUT_HWM.
 
 A slower sink loses cells by the following rules. Every data cell but a
-symbol's last is written only while the FIFO holds fewer than 511 beats, so
-the last entry is kept for a closing beat. Once a cell of a symbol finds no
-room, every later cell of that symbol except its last is dropped, even when
-room appears again. The symbol's last cell is written whenever the FIFO is not
+symbol's last is written only while the FIFO holds fewer than 510 beats, so
+two entries are kept for closing beats. Once a cell of a symbol finds no room,
+every later cell of that symbol except its last is dropped, even when room
+appears again. The symbol's last cell is written whenever the FIFO is not
 full, and it carries TLAST, with OVERFLOW set if the symbol lost cells. A
 symbol whose first cell is dropped therefore delivers only its closing beat,
 without SOS. The next symbol starts afresh.
 
-If the closing beat also finds the FIFO full, which happens only when the sink
-has taken nothing since the previous closing beat filled the last entry, it is
-dropped as well, and the symbol leaves without a TLAST beat. This is listed in
-Known issues. Every beat carries its SYMBOL index, so you can always tell
-where a symbol ends by a change of SYMBOL.
+A symbol that has written any beat always sends its closing beat, and the
+closing beat of a symbol that lost no cells finds at most 510 beats, so the
+last entry is left for the next symbol. A closing beat finds the FIFO full only
+when the previous closing beat filled the last entry and the sink has taken no
+beat since. It is then dropped, and its symbol sends no beat at all. When the
+sink stops taking beats while the FIFO holds fewer than 510, the next two
+symbols to end still send their closing beats.
 
 COUNT8 counts every cell not written, closing beats included. COUNT14 and the
 OUT_OVERFLOW interrupt count each symbol that lost at least one cell, once,

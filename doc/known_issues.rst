@@ -230,10 +230,6 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
                            is not passed to the channel estimator, which takes it as a channel change
                            (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
                            review row AG-6).
-Lost closing beat          A symbol whose closing beat finds the output FIFO full leaves without a
-                           TLAST beat. This needs a sink that takes nothing from the moment the
-                           previous closing beat filled the last entry until this symbol's last
-                           cell arrives. The sink can frame by the SYMBOL field.
 Cascade header word 3      The master ignores word 3 bits [15:8], so neither the slave's mode bit
                            nor the reserved bits are checked. A slave in the other mode is caught
                            only by f + n above K or by the index rules.

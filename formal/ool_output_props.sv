@@ -39,7 +39,7 @@ module ool_output_props (
 );
 
   localparam int Depth = 512;
-  localparam int OpenEntries = Depth - 1;
+  localparam int OpenEntries = Depth - 2;
   localparam int HeadLatency = 2;
   localparam int BeatWidth = 83;
 
@@ -152,16 +152,16 @@ module ool_output_props (
   wire tracked_reading = tracking_reg && fifo_in_flight && tracked_ahead_reg == 10'(fifo_queue_count);
   wire tracked_stored = tracking_reg && tracked_ahead_reg >= fifo_front;
 
-  // Sink progress since the last closing beat entered the FIFO
-  reg beat_taken_reg;
+  // Mark a closing beat that filled the last entry, until the sink takes a beat
+  reg last_entry_spent_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      beat_taken_reg <= 1'b1;
-    end else if (m_axis_tvalid && m_axis_tready) begin
-      beat_taken_reg <= 1'b1;
-    end else if (write && s_cell_last) begin
-      beat_taken_reg <= 1'b0;
+      last_entry_spent_reg <= 1'b0;
+    end else if (write && s_cell_last && level == Depth - 1 && !read) begin
+      last_entry_spent_reg <= 1'b1;
+    end else if (read) begin
+      last_entry_spent_reg <= 1'b0;
     end
   end
 
@@ -206,7 +206,7 @@ module ool_output_props (
 `endif
 `ifdef CLOSING_ALWAYS
   a_closing_delivered :
-  assert property (@(posedge clk) !live || !cell_in || !s_cell_last || !beat_taken_reg || write);
+  assert property (@(posedge clk) !live || !cell_in || !s_cell_last || last_entry_spent_reg || write);
 `endif
 `else
   // Simulation forms
@@ -256,7 +256,7 @@ module ool_output_props (
   assert property (@(posedge clk) live && tracked_in_queue |-> tracked_queued == tracked_beat_reg)
   else $error("followed cell changed in the output queue");
   a_closing_delivered :
-  assert property (@(posedge clk) live && cell_in && s_cell_last && beat_taken_reg |-> write)
+  assert property (@(posedge clk) live && cell_in && s_cell_last && !last_entry_spent_reg |-> write)
   else $error("closing beat of symbol %0d lost", s_cell_symbol);
 `endif
 

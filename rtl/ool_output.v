@@ -29,7 +29,7 @@ module ool_output (
   localparam integer LEVEL_W = DEPTH_LOG2 + 1;
   localparam integer HWM_W = 10;
   localparam integer ENTRY_W = AXIS_DATA_W + AXIS_USER_W + 1;
-  localparam [LEVEL_W-1:0] OPEN_ENTRIES = (1 << DEPTH_LOG2) - 1;
+  localparam [LEVEL_W-1:0] OPEN_ENTRIES = (1 << DEPTH_LOG2) - 2;
 
   input wire clk;
   input wire rst;
@@ -52,8 +52,9 @@ module ool_output (
   output wire m_axis_tlast;
   output wire [AXIS_USER_W-1:0] m_axis_tuser;
 
-  // Ordinary cells use all entries but the last, which is kept for the
-  // closing beat of a symbol that has lost cells
+  // Ordinary cells leave two entries free. A symbol that loses no cells closes
+  // within them, so the last entry stays for the next symbol's closing beat
+  // even when the sink takes nothing before that symbol ends.
   wire fifo_ready;
   wire [LEVEL_W-1:0] level;
   wire cell_in;

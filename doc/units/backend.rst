@@ -164,12 +164,13 @@ Cells enter a 512-entry FIFO (ool_fifo_sync on the register-file RAM) that
 feeds m_axis. An entry holds TDATA, TUSER and TLAST as laid out in the
 interface specification.
 
-Ordinary cells are accepted while the FIFO holds fewer than 511 beats. The
-last entry is kept for the closing beat of a symbol that has lost cells.
-Once a cell is dropped, every later cell of that symbol is dropped too,
-except the symbol's last data cell, which is written whenever any entry is
-free. That closing beat carries TLAST and has OVERFLOW set when the symbol
-lost cells.
+Ordinary cells are accepted while the FIFO holds fewer than 510 beats, which
+keeps two entries for closing beats. Once a cell is dropped, every later cell
+of that symbol is dropped too, except the symbol's last data cell, which is
+written whenever any entry is free. That closing beat carries TLAST and has
+OVERFLOW set when the symbol lost cells. A symbol that lost nothing closes in
+the first kept entry at the latest, so the last one stays free for the next
+symbol's closing beat while the sink takes nothing.
 
 ============ ================================================================
 Output       Behaviour
@@ -203,8 +204,10 @@ combiner_slave   The same vectors in slave mode, block sums exact
 combiner_recip   Every normalized mantissa through the reciprocal, within 2 LSB
 output           A sink ready one cycle in 23 with the pass held by pause loses
                  nothing, a sink ready one cycle in 200 with the pass running on
-                 gives the drop count and closing beats of the model, then a reset
-                 in mid-traffic and a cell in the first cycle after it
+                 gives the drop count and closing beats of the model, a sink that
+                 takes nothing across two symbol ends receives one TLAST beat
+                 with OVERFLOW for each, then a reset in mid-traffic and a cell
+                 in the first cycle after it
 ================ ===================================================================
 
 The combiner testbench runs gen_combiner.py through $system to write its

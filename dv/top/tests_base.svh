@@ -352,8 +352,8 @@
     if (!ok) return;
     wait_symbols(1, ok);
     if (!ok) return;
-    // Starve until the first symbol loses cells, because a sink starved for longer than one
-    // symbol would need more than the one reserved FIFO entry, which is not specified
+    // Starve until the first symbol loses cells, because a sink starved across more than two
+    // symbol ends would need more than the two kept FIFO entries
     $display("out_overflow: sink starved at cycle %0d", cycle);
     sink.starve = 1;
     status = 0;

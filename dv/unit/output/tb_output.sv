@@ -5,13 +5,14 @@ module tb_output;
   `include "ool_defs.vh"
 
   localparam int Capacity = 512;
-  localparam int OpenEntries = Capacity - 1;
+  localparam int OpenEntries = Capacity - 2;
   localparam int HighWater = 384;
   localparam int PauseDelay = 24;
   localparam int SinkFrame = 23;
   localparam int StarvedFrame = 200;
   localparam int CellsPerSymbol = 700;
   localparam int WatchdogCycles = 600000;
+  localparam int DrainCycles = 100000;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -83,6 +84,8 @@ module tb_output;
   int overflows_expected;
   int overflows_seen;
   int closing_beats;
+  int tlast_count[int];
+  int tlast_overflow[int];
 
   always @(posedge clk) begin
     if (dropped) drops_seen++;
@@ -113,6 +116,10 @@ module tb_output;
                  ));
         end
         if (tuser[USER_OVERFLOW]) closing_beats++;
+        if (tlast) begin
+          tlast_count[tuser[USER_SYMBOL_LSB+:SYM_W]]++;
+          if (tuser[USER_OVERFLOW]) tlast_overflow[tuser[USER_SYMBOL_LSB+:SYM_W]]++;
+        end
         beats_seen++;
       end
       if (cell_valid) begin
@@ -146,12 +153,13 @@ module tb_output;
 
   // Sink: one ready cycle at a random place in every frame
   int sink_frame = SinkFrame;
+  bit sink_stopped;
   int frame_position;
   int ready_position;
 
   always @(negedge clk) begin
     if (frame_position == 0) ready_position = $urandom_range(sink_frame - 1);
-    tready <= frame_position == ready_position;
+    tready <= !sink_stopped && frame_position == ready_position;
     frame_position = (frame_position + 1) % sink_frame;
   end
 
@@ -194,8 +202,15 @@ module tb_output;
 
   task automatic drain();
     int quiet = 0;
+    int waited = 0;
     while (quiet < 4 * sink_frame) begin
       quiet = (tvalid || queue.size() != 0) ? 0 : quiet + 1;
+      waited++;
+      if (waited > DrainCycles) begin
+        fail($sformatf("%0d beats expected but not sent after %0d cycles", queue.size(), waited));
+        queue.delete();
+        break;
+      end
       @(negedge clk);
     end
   endtask
@@ -220,6 +235,30 @@ module tb_output;
     sink_frame = 1;
     drain();
     if (overflows_expected == 0) fail("the starved sink lost no cells");
+
+    $display("stopped sink across two symbol ends");
+    begin
+      int first_symbol;
+      sink_frame = 1;
+      drain();
+      first_symbol = symbol_index;
+      tlast_count.delete();
+      tlast_overflow.delete();
+      sink_stopped = 1;
+      send_symbols(2);
+      repeat (8) @(negedge clk);
+      sink_stopped = 0;
+      drain();
+      for (int n = 0; n < 2; n++) begin
+        automatic int symbol = (first_symbol + n) & 16'hffff;
+        automatic int count = tlast_count.exists(symbol) ? tlast_count[symbol] : 0;
+        automatic int flagged = tlast_overflow.exists(symbol) ? tlast_overflow[symbol] : 0;
+        $display("  symbol %0d: %0d TLAST beats, %0d with OVERFLOW", symbol, count, flagged);
+        if (count != 1 || flagged != 1)
+          fail($sformatf("symbol %0d sent %0d TLAST beats with %0d OVERFLOW, expected 1 and 1",
+                         symbol, count, flagged));
+      end
+    end
 
     $display("reset in mid-traffic and a cell in the first cycle after it");
     sink_frame = SinkFrame;
