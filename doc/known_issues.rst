@@ -44,14 +44,19 @@ doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and 
                            In the first run nine of the ten symbols sent fall 2.3 to 4.8 dB below
                            the fixed-point model's MER of the same symbol, against a limit of 1.5
                            dB.
-commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
-                           search's list reads, gives DETECT -2, which neither list gives (15 on the
-                           old, 22 on the new). DETECT turns to 22 about three symbols later and the
-                           receiver locks on time. A COMMIT at the start of the reads gives 22. One
-                           20 ADC samples ahead of the decision gives 22 one symbol later (5,706
-                           samples), where a repeated pass allows 216. The interface specification
-                           on this branch does not yet state the list switch rule that the test
-                           follows (see List copy below).
+commit_search              The search end run fails (make test TEST=commit_search). Its COMMIT comes
+                           20 ADC samples before the calibration run's decision, and DETECT reads 22
+                           from the new list 5,706 ADC samples (one symbol) after that decision,
+                           against a limit of 216. The delay does not come from the list copy. In
+                           that run the integer search starts 512,821 clk cycles after the copy that
+                           GO starts, where the calibration run and the two other runs start it after
+                           412,069, so the COMMIT meets the search's accumulation and its correlation
+                           begins after the copy, as the interface specification states. This was
+                           seen with a monitor on the search state added to one run, which is not
+                           part of the repository. The test takes every run's decision time from the
+                           calibration run, and it should measure from the run's own search start
+                           instead. The mid-search and search start runs read 22 within 92 and 22 ADC
+                           samples of the calibrated decision.
 echo_guard_edge_7db        With the echo 7 dB above the first path at 0.9 G the window stays on the
                            echo (3.29 dB). The first path's late image is expected below the path
                            threshold of 1/8 of the peak, so the edge check never sees it. This is
