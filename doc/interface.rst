@@ -253,19 +253,21 @@ in every 24 clk cycles, measured over any 8,192 cycles, never loses a cell at
 the reset OUT_HWM.
 
 A slower sink loses cells by the following rules. Every data cell but a
-symbol's last is written only while the FIFO holds fewer than 511 beats, so
-the last entry is kept for a closing beat. Once a cell of a symbol finds no
-room, every later cell of that symbol except its last is dropped, even when
-room appears again. The symbol's last cell is written whenever the FIFO is not
+symbol's last is written only while the FIFO holds fewer than 510 beats, so
+two entries are kept for closing beats. Once a cell of a symbol finds no room,
+every later cell of that symbol except its last is dropped, even when room
+appears again. The symbol's last cell is written whenever the FIFO is not
 full, and it carries TLAST, with OVERFLOW set if the symbol lost cells. A
 symbol whose first cell is dropped therefore delivers only its closing beat,
 without SOS. The next symbol starts afresh.
 
-If the closing beat also finds the FIFO full, which happens only when the sink
-has taken nothing since the previous closing beat filled the last entry, it is
-dropped as well, and the symbol leaves without a TLAST beat. This is listed in
-Known issues. Every beat carries its SYMBOL index, so you can always tell
-where a symbol ends by a change of SYMBOL.
+A symbol that has written any beat always sends its closing beat, and the
+closing beat of a symbol that lost no cells finds at most 510 beats, so the
+last entry is left for the next symbol. A closing beat finds the FIFO full only
+when the previous closing beat filled the last entry and the sink has taken no
+beat since. It is then dropped, and its symbol sends no beat at all. When the
+sink stops taking beats while the FIFO holds fewer than 510, the next two
+symbols to end still send their closing beats.
 
 COUNT8 counts every cell not written, closing beats included. COUNT14 and the
 OUT_OVERFLOW interrupt count each symbol that lost at least one cell, once,
@@ -465,8 +467,8 @@ Entry pushed into a full HISTORY or TPS FIFO   Discarded, even if a read pops in
 ============================================== ======================================
 
 A counter counts at most one event per clk cycle. A HISTORY or TPS read
-that finds the FIFO empty in its first cycle can still pop an entry pushed in
-that cycle, which is then lost. This is listed in Known issues.
+pops exactly when the word it returns has VALID set. An entry pushed in the
+first cycle of a read that found the FIFO empty is kept for the next read.
 
 Register map
 ------------
@@ -489,12 +491,13 @@ Offset  Name             Access Fields (reset value)
                                 [4:3] GUARD (0). [5] INTERP_EN (0). [6] INTERP (0).
                                 [7] FIR_EN (0). [9:8] FIR set (0)
 0x014   SP_CFG           RW     [7:0] scattered-pilot spacing (12). [15:8] per-symbol
-                                offset (3). Other values set CFG_ERR and block GO
+                                offset (3). Other values set CFG_ERR and block GO and
+                                COMMIT
 0x018   LFSR             RW     [10:0] POLY (0). [26:16] SEED (0)
 0x01C   TABLE_COUNT      RW     [7:0] CP 2K count (0). [15:8] CP 8K count (0).
                                 [23:16] TPS 2K count (0). [31:24] TPS 8K count (0).
                                 Shadowed like the tables. A count above its table's
-                                size sets CFG_ERR and blocks GO
+                                size sets CFG_ERR and blocks GO and COMMIT
 0x020   ADC_RATE         RW     ADC sample rate in Hz (20368500)
 0x024   EL_RATE          RW     Elementary sample rate in Hz (9142857)
 0x028   IF_FREQ          RW     IF in Hz (4570000)
@@ -625,9 +628,8 @@ COMMIT and ABORT in one write                  An ABORT, and the COMMIT is ignor
 ABORT while a copy runs or a COMMIT is pending The copy goes on. A pending COMMIT
                                                takes effect at once, because the
                                                receiver leaves TRACK and LOCKED
-COMMIT while CFG_ERR is set                    Accepted, and the out-of-range count
-                                               becomes active (see Known issues). You
-                                               must not do this
+COMMIT while CFG_ERR is set                    Refused as a GO is. No effect, no error
+                                               response, and COMMIT_PENDING stays clear
 ============================================== ========================================
 
 The CP and TPS lists and the FIR sets are held in RAM. A list entry reads back
@@ -686,6 +688,8 @@ BRANCH_EN, and finally CTRL.GO.
 
 GO is accepted when STATE is IDLE and CFG_ERR is clear, and ABORT is not
 written with it. A GO that is refused has no effect and no error response.
+COMMIT is refused in the same way while CFG_ERR is set, so the active bank never
+holds a count above its table's size.
 CFG_ERR is set while SP_CFG is not spacing 12 and offset 3, while ADC_RATE or
 EL_RATE is 0, or while a count in the shadow TABLE_COUNT exceeds its table's
 size. It follows the register values in the same cycle and needs no COMMIT.

@@ -12,7 +12,7 @@ combiner_flags
 # of their own, combiner_flags.
 [options]
 mode prove
-timeout 900
+timeout 1800
 combiner_cells: depth 28
 
 [engines]

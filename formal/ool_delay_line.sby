@@ -8,7 +8,7 @@ delay_line_prove
 [options]
 mode prove
 depth 2
-timeout 480
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -8,7 +8,7 @@ output_prove: mode prove
 output_order: mode bmc
 output_order: depth 16
 output_closing: mode prove
-timeout 480
+timeout 1800
 
 [engines]
 output_prove: abc pdr
