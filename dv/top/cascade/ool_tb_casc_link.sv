@@ -2,7 +2,8 @@
 
 module ool_tb_casc_link #(
     parameter real SKEW_NS = 1.7,
-    parameter real SLAVE_CLK_NS = 2.777
+    parameter real INPUT_DELAY_MIN_NS = 5.556,
+    parameter real INPUT_DELAY_MAX_NS = 11.111
 ) (
     input  logic        tx_clk,
     input  logic [15:0] tx_data,
@@ -28,7 +29,18 @@ module ool_tb_casc_link #(
     longint due;
   } word_t;
 
+  // Where in the master's input window the words change
+  typedef enum int {
+    TimingMid,
+    TimingEarly,
+    TimingLate,
+    TimingAlternate,
+    TimingRandom
+  } link_timing_e;
+
   // Settings
+  real slave_clk_ns = 2.777;
+  link_timing_e timing = TimingMid;
   int k_active = 1705;
   int delay_words = 7500;
   int resend_gap_words = 3400;
@@ -83,6 +95,9 @@ module ool_tb_casc_link #(
   int copy_index = -1;
   bit last_valid;
   real last_change_ns;
+  longint early_changes;
+  longint late_changes;
+  longint inner_changes;
 
   function automatic logic [31:0] crc_step(logic [31:0] crc, logic [15:0] word);
     for (int b = 15; b >= 0; b--) begin
@@ -115,6 +130,48 @@ module ool_tb_casc_link #(
     fault_applied[index] = 0;
     $display("link: %s armed on slave symbol %0d (segment %0d, word %0d, mask %04h)",
              fault_name(kind), index, segment, word, mask);
+  endfunction
+
+  // Take the timing mode from its name
+  function automatic void set_timing(string name);
+    case (name)
+      "mid": timing = TimingMid;
+      "early": timing = TimingEarly;
+      "late": timing = TimingLate;
+      "alternate": timing = TimingAlternate;
+      "random": timing = TimingRandom;
+      default: tb_error($sformatf("link: unknown timing '%s'", name));
+    endcase
+    $display("link: master input changes %s in the window %.3f to %.3f ns after casc_rx_clk",
+             name, INPUT_DELAY_MIN_NS, INPUT_DELAY_MAX_NS);
+  endfunction
+
+  // Delay from a forwarded rising edge to the change of the next word
+  function automatic real change_delay(longint count);
+    bit late;
+    case (timing)
+      TimingEarly: late = 0;
+      TimingLate: late = 1;
+      TimingAlternate: late = count[0];
+      TimingRandom: begin
+        case ($urandom_range(2, 0))
+          0: late = 0;
+          1: late = 1;
+          default: begin
+            inner_changes++;
+            return INPUT_DELAY_MIN_NS +
+                (INPUT_DELAY_MAX_NS - INPUT_DELAY_MIN_NS) * $urandom_range(999, 1) / 1000.0;
+          end
+        endcase
+      end
+      default: begin
+        inner_changes++;
+        return (INPUT_DELAY_MIN_NS + INPUT_DELAY_MAX_NS) / 2.0;
+      end
+    endcase
+    if (late) late_changes++;
+    else early_changes++;
+    return late ? INPUT_DELAY_MAX_NS : INPUT_DELAY_MIN_NS;
   endfunction
 
   function automatic int segments_per_symbol();
@@ -344,7 +401,7 @@ module ool_tb_casc_link #(
       last_valid = (tx_valid === 1'b1);
       in_segment = 0;
     end else begin
-      if (tx_valid === 1'b1 && $realtime - last_change_ns < 2.0 * SLAVE_CLK_NS)
+      if (tx_valid === 1'b1 && $realtime - last_change_ns < 2.0 * slave_clk_ns)
         tb_error($sformatf("link: casc_tx_data changed %.2f ns before the forwarded edge",
                            $realtime - last_change_ns));
       if (tx_valid === 1'b1) begin
@@ -373,18 +430,22 @@ module ool_tb_casc_link #(
     end
   end
 
-  // Send to the master, one word per forwarded cycle, with an idle word between segments
-  always @(negedge rx_clk) begin
+  // Send to the master, one word per forwarded cycle, with an idle word between segments.
+  // Each word changes at a delay after the forwarded edge that lies inside the input window
+  // of the constraints, so the master's pins see the window's edges and not only its middle.
+  always @(posedge rx_clk) begin
+    real delay;
+    delay = change_delay(slot);
     if (queue.size() != 0 && queue[0].due <= slot && !(queue[0].start && out_last_valid))
     begin
       automatic word_t word = queue.pop_front();
-      rx_data <= word.data;
-      rx_valid <= 1;
+      rx_data <= #(delay) word.data;
+      rx_valid <= #(delay) 1'b1;
       out_last_valid = 1;
       words_out++;
     end else begin
-      rx_data <= '0;
-      rx_valid <= 0;
+      rx_data <= #(delay) '0;
+      rx_valid <= #(delay) 1'b0;
       out_last_valid = 0;
     end
   end

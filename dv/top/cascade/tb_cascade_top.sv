@@ -9,15 +9,16 @@ module tb_cascade_top;
   localparam int NumBranches = 4;
   localparam int FftLog2Max = 13;
 
-  // Half periods in ns. The slave's core clock runs about 360 ppm fast.
+  // Half periods of the master's clocks in ns
   localparam real ClkHalf = 1.389;
-  localparam real SlaveClkHalf = 1.3885;
   localparam real AdcHalf = 24.548;
   localparam real CascHalf = 8.333;
 
   logic clk = 0;
   logic slave_clk = 0;
   logic adc_clk = 0;
+  logic slave_own_adc_clk = 0;
+  logic slave_adc_clk;
   logic slave_rx_clk = 0;
   logic rst_n = 0;
   logic adc_rst_n = 0;
@@ -57,10 +58,14 @@ module tb_cascade_top;
   ool_axis_if slave_axis (.clk(slave_clk));
 
   int seed = 1;
+  int slave_clk_ppm = 360;
+  int slave_adc_ppm = 0;
+  string link_timing = "mid";
   string test_name = "";
+  string scenario = "";
   string root = ".";
   string case_name = "";
-  string slave_file = "adc_slave.hex";
+  string slave_file = "";
   longint cycle;
   longint watchdog;
 
@@ -81,24 +86,58 @@ module tb_cascade_top;
 
   // Clocks with unrelated phases
   function automatic real phase_of(int salt, real half);
-    return 2.0 * half * (((seed * 7919 + salt * 104729) % 997) / 997.0);
+    return 2.0 * half * (((test_seed() * 7919 + salt * 104729) % 997) / 997.0);
+  endfunction
+
+  // Seed of the test, which a test line can fix whatever seed the suite runs at
+  function automatic int test_seed();
+    int fixed;
+    int value = 1;
+    void'($value$plusargs("seed=%d", value));
+    if ($value$plusargs("test_seed=%d", fixed)) value = fixed;
+    return value;
   endfunction
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
     #(phase_of(1, ClkHalf));
     forever #(ClkHalf) clk = ~clk;
   end
 
+  // Place the slave's edges on an absolute timeline, because rounding each half period to the
+  // time precision would put the clock up to 70 ppm away from its offset.
   initial begin
-    #(phase_of(4, SlaveClkHalf) + 0.0003);
-    forever #(SlaveClkHalf) slave_clk = ~slave_clk;
+    real edge_ns;
+    real step;
+    void'($value$plusargs("slave_clk_ppm=%d", slave_clk_ppm));
+    step = ClkHalf / (1.0 + slave_clk_ppm * 1.0e-6);
+    edge_ns = phase_of(4, ClkHalf) + 0.0003;
+    forever begin
+      #(edge_ns - $realtime);
+      slave_clk = ~slave_clk;
+      edge_ns += step;
+    end
   end
 
   initial begin
     #(phase_of(2, AdcHalf) + 0.001);
     forever #(AdcHalf) adc_clk = ~adc_clk;
   end
+
+  // The slave's ADCs share the master's clock unless they are given an offset
+  initial begin
+    real edge_ns;
+    real step;
+    void'($value$plusargs("slave_adc_ppm=%d", slave_adc_ppm));
+    step = AdcHalf / (1.0 + slave_adc_ppm * 1.0e-6);
+    edge_ns = phase_of(5, AdcHalf) + 0.004;
+    if (slave_adc_ppm != 0)
+      forever begin
+        #(edge_ns - $realtime);
+        slave_own_adc_clk = ~slave_own_adc_clk;
+        edge_ns += step;
+      end
+  end
+  assign slave_adc_clk = (slave_adc_ppm != 0) ? slave_own_adc_clk : adc_clk;
 
   initial begin
     #(phase_of(3, CascHalf) + 0.002);
@@ -157,7 +196,7 @@ module tb_cascade_top;
   ) slave (
       .clk(slave_clk),
       .rst_n(slave_rst_n),
-      .adc_clk(adc_clk),
+      .adc_clk(slave_adc_clk),
       .adc_rst_n(slave_adc_rst_n),
       .adc_data(slave_adc),
       .tuner_gain(slave_gain),
@@ -197,14 +236,12 @@ module tb_cascade_top;
   ool_tb_adc #(
       .NUM_BRANCHES(NumBranches)
   ) slave_adc_replay (
-      .adc_clk(adc_clk),
+      .adc_clk(slave_adc_clk),
       .tuner_gain(slave_gain),
       .adc_data(slave_adc_model)
   );
 
-  ool_tb_casc_link #(
-      .SLAVE_CLK_NS(2.0 * SlaveClkHalf)
-  ) link (
+  ool_tb_casc_link link (
       .tx_clk(slave_tx_clk),
       .tx_data(slave_tx_data),
       .tx_valid(slave_tx_valid),
@@ -260,6 +297,8 @@ module tb_cascade_top;
     sb.close();
     $display("summary: %0d clk cycles, %0d ADC samples, %0d beats, %0d symbols, %0d link words",
              cycle, master_adc_replay.sample_count, sb.beats, sb.symbols_done, link.words_out);
+    $display("summary: link changes %0d at the window's start, %0d at its end, %0d inside",
+             link.early_changes, link.late_changes, link.inner_changes);
     if (error_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors, first: %s", test_name, error_count, first_error);
     $finish;
@@ -277,9 +316,14 @@ module tb_cascade_top;
     fork
       begin
         repeat ($urandom_range(2, 0)) @(posedge adc_clk);
-        @(posedge adc_clk) begin
-          adc_rst_n <= 1;
-          slave_adc_rst_n <= 1;
+        if (slave_adc_ppm == 0)
+          @(posedge adc_clk) begin
+            adc_rst_n <= 1;
+            slave_adc_rst_n <= 1;
+          end
+        else begin
+          @(posedge adc_clk) adc_rst_n <= 1;
+          @(posedge slave_adc_clk) slave_adc_rst_n <= 1;
         end
       end
       begin
@@ -1325,15 +1369,31 @@ module tb_cascade_top;
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("root=%s", root));
-    case_name = test_name;
+
+    // A test can run another's scenario under other clocks or link timing
+    scenario = test_name;
+    void'($value$plusargs("scenario=%s", scenario));
+    seed = test_seed();
+    case_name = (seed == 1) ? test_name : $sformatf("%s_s%0d", test_name, seed);
     void'($value$plusargs("case=%s", case_name));
+    void'($value$plusargs("slave_clk_ppm=%d", slave_clk_ppm));
+    void'($value$plusargs("slave_adc_ppm=%d", slave_adc_ppm));
+
+    // The slave's antennas come sampled on its own ADC clock when it has an offset
+    slave_file = (slave_adc_ppm == 0) ? "adc_slave.hex" :
+        $sformatf("adc_slave_%0dppm.hex", slave_adc_ppm);
     void'($value$plusargs("slave_file=%s", slave_file));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("link_timing=%s", link_timing));
     void'($urandom(seed));
     $display("test %s, seed %0d, two chips of %0d branches, case %s", test_name, seed,
              NumBranches, case_name);
+    $display("clocks: slave core %0d ppm, slave ADC %0d ppm against the master's%s",
+             slave_clk_ppm, slave_adc_ppm, slave_adc_ppm == 0 ? " (shared clock)" : "");
+    link.slave_clk_ns = 2.0 * ClkHalf / (1.0 + slave_clk_ppm * 1.0e-6);
+    link.set_timing(link_timing);
 
-    if (test_name == "cascade_absent") slave_file = "";
+    if (scenario == "cascade_absent") slave_file = "";
     tc = new();
     void'(tc.load_cascade(root, case_name, slave_file));
     link.k_active = tc.k_active;
@@ -1348,11 +1408,12 @@ module tb_cascade_top;
       sink.run();
     join_none
     master_adc_replay.start({tc.folder, "/adc.hex"}, tc.fs_adc);
-    if (test_name != "cascade_absent") slave_adc_replay.start(tc.slave_adc, tc.fs_adc);
-    slave_held = (test_name == "cascade_absent" || test_name == "cascade_8");
+    if (scenario != "cascade_absent") slave_adc_replay.start(tc.slave_adc, tc.fs_adc);
+    slave_held = (scenario == "cascade_absent" || scenario == "cascade_8");
 
     reset_all();
-    case (test_name)
+    if (scenario != test_name) $display("test %s runs scenario %s", test_name, scenario);
+    case (scenario)
       "cascade_8": test_cascade_8();
       "cascade_8k": test_cascade_8k();
       "cascade_faults": test_cascade_faults();
@@ -1360,7 +1421,7 @@ module tb_cascade_top;
       "cascade_absent": test_cascade_absent();
       "cascade_carry": test_cascade_carry();
       "cascade_slave_reset": test_cascade_slave_reset();
-      default: tb_error($sformatf("unknown test '%s'", test_name));
+      default: tb_error($sformatf("unknown scenario '%s'", scenario));
     endcase
     if (slave_beats != 0) tb_error($sformatf("slave sent %0d cells", slave_beats));
     finish_test();
