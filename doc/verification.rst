@@ -272,51 +272,105 @@ Two-chip tests
 --------------
 
 The tests in ``dv/top/cascade/`` run two ool_top instances. The slave
-(CTRL.SLAVE and CASC_EN) replays the case's branches 4 to 7 from
-``adc_slave.hex`` on its own core clock, about 360 ppm fast, and shares
-adc_clk with the master. A link model between the slave's transmitter and the
-master's receiver forwards the clock with a 1.7 ns skew and can flip bits in a
-chosen segment, delay a symbol past the deadline, drop a symbol, resend a
-segment or a whole symbol after use, rewrite the index (early or misindexed,
-with a fresh CRC) and cut a segment at a slave reset. It also checks the
-slave's own stream: sync word, header, length, CRC-32, carrier coverage and
-word timing against the forwarded edge. Each slave symbol is matched to its
-transmitted symbol from its sums, so the CASCADE expectation comes from the
-generator's truth. Every test checks that the slave sends no cell.
+(CTRL.SLAVE and CASC_EN) replays the case's branches 4 to 7 on its own core
+clock, at its own start phase. A link model between the slave's transmitter
+and the master's receiver forwards the clock with a 1.7 ns skew and can flip
+bits in a chosen segment, delay a symbol past the deadline, drop a symbol,
+resend a segment or a whole symbol after use, rewrite the index (early or
+misindexed, with a fresh CRC) and cut a segment at a slave reset. It also
+checks the slave's own stream: sync word, header, length, CRC-32, carrier
+coverage and word timing against the forwarded edge. Each slave symbol is
+matched to its transmitted symbol from its sums, so the CASCADE expectation
+comes from the generator's truth. Every test checks that the slave sends no
+cell.
 
-=================== ================================== ===================== ====================================
-Test                What it shows                      Covers                Pass criterion
-=================== ================================== ===================== ====================================
-cascade_8           Two chips, eight branches, 2K      Target 2 over the     Eight-branch MER within 0.5 dB of
-                    guard 1/4, AWGN 15 dB each. Master cascade, cascade link the one-branch MER plus 10·log10(8)
-                    alone on branch 0, ABORT, then                           and at most 0.3 dB below the model's
-                    both chips on all branches                               eight-branch MER, CASCADE on every
-                                                                             measured cell, COUNT16 zero, slave
-                                                                             sends no cell
-cascade_8k          Eight branches, 8K guard 1/8,      Target 1 over the     At most 0.3 dB below the model,
-                    static two-path 25 dB,             cascade, 8K link      CASCADE on every cell, no CRC error
-                    CASC_DEADLINE 200,000
-cascade_faults      Link model: header and payload bit Cascade faults, DR-6  Counters equal the injected faults
-                    flips, delay past the deadline,                          exactly, CASCADE clear on exactly
-                    drop, resent segment, symbol                             the faulted symbols, no missing or
-                    resent after use, index two ahead,                       repeated cell, the draining slave
-                    misindexed, four drops in a row,                         starts symbols at least 15/16 of a
-                    then the slave loses its branches                        period apart
-cascade_rx_reset    casc_rx_rst_n in mid-segment       Clocks and resets     Symbol in flight without the
-                                                                             cascade, back within three symbols,
-                                                                             late plus incomplete equal to the
-                                                                             symbols without, no LOSS
-cascade_slave_reset Slave core reset in mid-segment,   Clocks and resets     CRC count 1, late plus incomplete
-                    slave brought up again                                   equal to the symbols without, no
-                                                                             LOSS
-cascade_absent      CASC_EN with the slave in reset,   DR-7                  One late count per pass, no CASCADE,
-                    all branches zeroed, then the ADC                        DRAIN ends within 10 symbol periods
-                    held in reset                                            of LOSS, three locks
-cascade_carry       All master branches dead for eight Loss rule, DR-7       No LOSS, CASCADE on every cell,
-                    symbols while the slave sends,                           output equal to the slave's sums
-                    then a master ADC reset                                  within 0.3 dB, branches readmitted,
-                                                                             drain ends in bound
-=================== ================================== ===================== ====================================
+The clocks of the two chips and the link timing are set by plusargs on the
+test's line in ``dv/top/cascade/tests.txt``.
+
+====================== ========= ==========================================================
+Plusarg                Default   Meaning
+====================== ========= ==========================================================
+``+slave_clk_ppm=N``   360       The slave's clk runs N ppm above the master's (a negative N
+                                 runs it slower)
+``+slave_adc_ppm=N``   0         The slave's ADCs run on their own clock, N ppm above the
+                                 master's adc_clk. At 0 they share adc_clk
+``+link_timing=T``     mid       Where casc_rx_data and casc_rx_valid change after each
+                                 rising edge of casc_rx_clk: ``early`` at 5,556 ps and
+                                 ``late`` at 11,111 ps (the input delays of the constraints),
+                                 ``mid`` at 8,333 ps, ``alternate`` early and late on
+                                 alternate words, ``random`` early, late or uniformly in
+                                 between, drawn per word
+``+scenario=S``        the test  The test task to run, so that a line can repeat another
+                                 test under other clocks or timing
+``+test_seed=N``       ``SEED``  The seed of the case and of the testbench, whatever seed
+                                 the suite runs at
+====================== ========= ==========================================================
+
+With an ADC offset the slave must see the same transmitter as the master does,
+only through a slower or faster sample clock. The tests with an offset
+therefore prepare their case with ``dv/top/cascade/make_cascade_case.py``,
+which makes the case as ``make_case.py`` does and then runs the generator a
+second time with the same options and seed and the ADC rate moved by N ppm
+(``--fs-adc``). It keeps the second run's branches 4 to 7 as
+``adc_slave_<N>ppm.hex`` and refuses the case unless both runs carry the same
+transmitted cells. The slave's firmware still writes the nominal ADC rate, so
+its sample-clock loop sees the transmitter N ppm off, as on a board. The noise
+on the slave's branches is a second draw of the same level, and the
+eight-branch model MER comes from the first run, where all eight branches share
+one ADC clock.
+
+Note that the simulation has no setup or hold times. Moving the change of the
+cascade words within the input window therefore finds logic that samples them
+at another moment than the rising edge of casc_rx_clk (its falling edge or the
+core clock), but it does not check the timing of the receive registers. That
+is left to the constraints.
+
+======================== ================================== ===================== ====================================
+Test                     What it shows                      Covers                Pass criterion
+======================== ================================== ===================== ====================================
+cascade_8                Two chips, eight branches, 2K      Target 2 over the     Eight-branch MER within 0.5 dB of
+                         guard 1/4, AWGN 15 dB each. Master cascade, cascade link the one-branch MER plus 10·log10(8)
+                         alone on branch 0, ABORT, then                           and at most 0.3 dB below the model's
+                         both chips on all branches                               eight-branch MER, CASCADE on every
+                                                                                  measured cell, COUNT16 zero, slave
+                                                                                  sends no cell
+cascade_8k               Eight branches, 8K guard 1/8,      Target 1 over the     At most 0.3 dB below the model,
+                         static two-path 25 dB,             cascade, 8K link      CASCADE on every cell, no CRC error
+                         CASC_DEADLINE 200,000
+cascade_faults           Link model: header and payload bit Cascade faults, DR-6  Counters equal the injected faults
+                         flips, delay past the deadline,                          exactly, CASCADE clear on exactly
+                         drop, resent segment, symbol                             the faulted symbols, no missing or
+                         resent after use, index two ahead,                       repeated cell, the draining slave
+                         misindexed, four drops in a row,                         starts symbols at least 15/16 of a
+                         then the slave loses its branches                        period apart
+cascade_8_clocks         cascade_8 with the slave's clk at  Cascade clocks and    As cascade_8
+                         +300 ppm and its ADCs at -150 ppm, link timing, target 2
+                         words changing early in the window
+cascade_8_clocks_s2      cascade_8 at seed 2, slave's clk   As above              As cascade_8
+                         at -300 ppm and ADCs at +150 ppm,
+                         words changing late in the window
+cascade_faults_clocks    cascade_faults with the slave's    Cascade clocks and    As cascade_faults
+                         clk at +300 ppm and ADCs at        link timing, faults
+                         -150 ppm, words changing late
+cascade_faults_clocks_s2 cascade_faults at seed 2, slave's  As above              As cascade_faults
+                         clk at -300 ppm and ADCs at
+                         +150 ppm, words changing early,
+                         late or between, drawn per word
+cascade_rx_reset         casc_rx_rst_n in mid-segment       Clocks and resets     Symbol in flight without the
+                                                                                  cascade, back within three symbols,
+                                                                                  late plus incomplete equal to the
+                                                                                  symbols without, no LOSS
+cascade_slave_reset      Slave core reset in mid-segment,   Clocks and resets     CRC count 1, late plus incomplete
+                         slave brought up again                                   equal to the symbols without, no
+                                                                                  LOSS
+cascade_absent           CASC_EN with the slave in reset,   DR-7                  One late count per pass, no CASCADE,
+                         all branches zeroed, then the ADC                        DRAIN ends within 10 symbol periods
+                         held in reset                                            of LOSS, three locks
+cascade_carry            All master branches dead for eight Loss rule, DR-7       No LOSS, CASCADE on every cell,
+                         symbols while the slave sends,                           output equal to the slave's sums
+                         then a master ADC reset                                  within 0.3 dB, branches readmitted,
+                                                                                  drain ends in bound
+======================== ================================== ===================== ====================================
 
 Run time
 --------
@@ -423,10 +477,13 @@ Not yet tested
 * A write to IRQ_STATUS or a counter in the same cycle as its event, at the top
   level (host_regs covers it at the unit).
 * Forced modes at the top level (acq_2k_forced covers them at the unit).
-* The cascade port timing windows, which the link model samples exactly half
-  way between forwarded edges, and two chips on separate ADC clocks.
+* The setup and hold of the cascade receive registers, which a simulation
+  without timing cannot show.
+* The two-chip tests other than cascade_8 and cascade_faults with the slave's
+  ADCs on their own clock or with link words at the edges of the window, and
+  cascade_8k with the slave on other clocks.
 * Seeds other than 1 for the 8K tests and the two-chip tests, except
-  cascade_faults at seed 2.
+  cascade_faults at seed 2 and the two-chip tests whose names end in _s2.
 * Every top-level test but apb_regs in Verilator; they run in the simulator
   named in tools/README.rst only.
 

@@ -641,6 +641,7 @@ module tb_cascade_top;
     bit ok;
     int skip = 2;
     int count = 10;
+    int first;
     int measured[2];
     real mer[2];
     real gain;
@@ -683,13 +684,21 @@ module tb_cascade_top;
     bring_up_pair(4'hF, 4'hF);
     wait_lock(40, 1, ok);
     if (!ok) return;
-    wait_symbols(skip + count, ok);
+
+    // Measure from the first symbol with the slave's sums, because a slave on its own clocks
+    // can lock several symbols after the master
+    wait_cascade(1, 12, ok);
     if (!ok) return;
-    mer[1] = sb.measure(skip, count, 1, measured[1]);
+    first = sb.symbols_done - 1;
+    if (first < skip) first = skip;
+    $display("cascade_8: eight-branch MER from output symbol %0d of the run", first);
+    if (first + count > sb.symbols_done) wait_symbols(first + count - sb.symbols_done, ok);
+    if (!ok) return;
+    mer[1] = sb.measure(first, count, 1, measured[1]);
     $display("cascade_8: eight-branch MER %.2f dB over %0d symbols", mer[1], measured[1]);
 
     // Every measured cell carries the slave's sums
-    for (int d = skip; d < sb.done_index.size() && d < skip + count; d++)
+    for (int d = first; d < sb.done_index.size() && d < first + count; d++)
       if (sb.done_cascade[d] != sb.done_count[d])
         tb_error($sformatf("symbol %0d: CASCADE on %0d of %0d cells", sb.done_index[d],
                            sb.done_cascade[d], sb.done_count[d]));
