@@ -685,13 +685,13 @@ module tb_cascade_top;
     wait_lock(40, 1, ok);
     if (!ok) return;
 
-    // Measure from the first symbol with the slave's sums, because a slave on its own clocks
-    // can lock several symbols after the master
+    // Skip from the first symbol with the slave's sums, because a slave on its own clocks can
+    // lock several symbols after the master and its first sums are still settling
     wait_cascade(1, 12, ok);
     if (!ok) return;
-    first = sb.symbols_done - 1;
-    if (first < skip) first = skip;
-    $display("cascade_8: eight-branch MER from output symbol %0d of the run", first);
+    first = sb.symbols_done - 1 + skip;
+    $display("cascade_8: first CASCADE on output symbol %0d of the run, MER from symbol %0d",
+             first - skip, first);
     if (first + count > sb.symbols_done) wait_symbols(first + count - sb.symbols_done, ok);
     if (!ok) return;
     mer[1] = sb.measure(first, count, 1, measured[1]);
