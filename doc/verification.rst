@@ -331,9 +331,10 @@ Test                     What it shows                      Covers              
 cascade_8                Two chips, eight branches, 2K      Target 2 over the     Eight-branch MER within 0.5 dB of
                          guard 1/4, AWGN 15 dB each. Master cascade, cascade link the one-branch MER plus 10·log10(8)
                          alone on branch 0, ABORT, then                           and at most 0.3 dB below the model's
-                         both chips on all branches                               eight-branch MER, CASCADE on every
-                                                                                  measured cell, COUNT16 zero, slave
-                                                                                  sends no cell
+                         both chips on all branches. The                          eight-branch MER, CASCADE on every
+                         eight-branch MER is measured from                        measured cell, COUNT16 zero, slave
+                         the second symbol after the first                        sends no cell
+                         one with CASCADE
 cascade_8k               Eight branches, 8K guard 1/8,      Target 1 over the     At most 0.3 dB below the model,
                          static two-path 25 dB,             cascade, 8K link      CASCADE on every cell, no CRC error
                          CASC_DEADLINE 200,000
@@ -384,48 +385,52 @@ synthesis ran on the same machine. The times
 below were measured there, eight tests at a time. A case takes 3 to 7 s to
 generate, and the model adds 2 to 20 s to the cases that use it.
 
-=================== ============ =================== ===============================
-Test                Case symbols Watchdog (cycles)   Run in CI, eight at a time
-=================== ============ =================== ===============================
-apb_regs            none         400,000             7 s
-acquire_cold        40           4,500,000           83 s
-mer_2k              44           5,000,000           94 s
-mer_8k              50           18,500,000          250 s
-mer_8k_4b           56           21,000,000          264 s
-mrc_gain            44           10,000,000          147 s
-reset_core          60           7,000,000           127 s
-reset_adc           90           11,500,000          151 s
-reset_casc          44           5,000,000           85 s
-random_init         36           4,000,000           44 s
-out_overflow        40           4,500,000           76 s
-dropout             60           7,000,000           136 s
-acquire_8k          44           16,000,000          143 s
-acquire_8k_neg      40           17,500,000          191 s
-mode_switch         108          21,500,000          280 s
-echo_guard_edge     56           6,500,000           113 s
-impulse             76           28,500,000          374 s
-impulse_straddle    44           5,000,000           89 s
-doppler_static      40           4,500,000           76 s
-doppler_fading      40           30,000,000          known failure, not timed
-firmware            116          11,500,000          208 s
-secded              50           5,500,000           117 s
-mrc_unequal         44           4,500,000           92 s
-branch_dies         40           4,500,000           107 s
-cascade_8           44           10,000,000          246 s
-cascade_faults      92           9,500,000           261 s
-cascade_rx_reset    44           5,000,000           150 s
-cascade_absent      124          13,000,000          256 s
-cascade_carry       64           7,000,000           192 s
-cascade_slave_reset 64           7,000,000           186 s
-cascade_8k          56           22,000,000          386 s
-echo_guard_edge_0db 56           6,500,000           97 s
-echo_guard_edge_6db 56           6,500,000           known failure, not timed
-secded_multi        56           6,500,000           118 s
-table_commit        56           6,500,000           94 s
-tps_overflow        112          9,500,000           137 s
-soak_random         3 x 52       20,000,000          232 s
-soak_pinned         2 x 44       9,000,000           133 s
-=================== ============ =================== ===============================
+======================== ============ =================== ===============================
+Test                     Case symbols Watchdog (cycles)   Run in CI, eight at a time
+======================== ============ =================== ===============================
+apb_regs                 none         400,000             7 s
+acquire_cold             40           4,500,000           83 s
+mer_2k                   44           5,000,000           94 s
+mer_8k                   50           18,500,000          250 s
+mer_8k_4b                56           21,000,000          264 s
+mrc_gain                 44           10,000,000          147 s
+reset_core               60           7,000,000           127 s
+reset_adc                90           11,500,000          151 s
+reset_casc               44           5,000,000           85 s
+random_init              36           4,000,000           44 s
+out_overflow             40           4,500,000           76 s
+dropout                  60           7,000,000           136 s
+acquire_8k               44           16,000,000          143 s
+acquire_8k_neg           40           17,500,000          191 s
+mode_switch              108          21,500,000          280 s
+echo_guard_edge          56           6,500,000           113 s
+impulse                  76           28,500,000          374 s
+impulse_straddle         44           5,000,000           89 s
+doppler_static           40           4,500,000           76 s
+doppler_fading           40           30,000,000          known failure, not timed
+firmware                 116          11,500,000          208 s
+secded                   50           5,500,000           117 s
+mrc_unequal              44           4,500,000           92 s
+branch_dies              40           4,500,000           107 s
+cascade_8                44           10,000,000          246 s
+cascade_faults           92           9,500,000           261 s
+cascade_rx_reset         44           5,000,000           150 s
+cascade_absent           124          13,000,000          256 s
+cascade_carry            64           7,000,000           192 s
+cascade_slave_reset      64           7,000,000           186 s
+cascade_8k               56           22,000,000          386 s
+cascade_8_clocks         44           10,000,000          not in CI, see below
+cascade_8_clocks_s2      44           10,000,000          not in CI, see below
+cascade_faults_clocks    92           9,500,000           not in CI, see below
+cascade_faults_clocks_s2 92           9,500,000           not in CI, see below
+echo_guard_edge_0db      56           6,500,000           97 s
+echo_guard_edge_6db      56           6,500,000           known failure, not timed
+secded_multi             56           6,500,000           118 s
+table_commit             56           6,500,000           94 s
+tps_overflow             112          9,500,000           137 s
+soak_random              3 x 52       20,000,000          232 s
+soak_pinned              2 x 44       9,000,000           133 s
+======================== ============ =================== ===============================
 
 Coverage
 --------
