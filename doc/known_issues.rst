@@ -23,6 +23,16 @@ echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the 
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
                            The first path is found while the echo is at most about 5 dB stronger at
                            0.9 G and 4.4 dB at 0.5 G (review row WL-2).
+cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave sees
+                           the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on the
+                           link read 17.0 to 18.7 dB (symbols 20 to 31). The model gives 19.15 dB
+                           for four branches seen that way (ool_gen.py with the case's options and
+                           --sfo 150 --cfo 685, then ool_model.py --skip 2 --count 10, at 0 ppm
+                           19.27 dB). The eight-branch MER reads 21.44 dB,
+                           0.70 dB below the model's 22.14 dB, and the combining gain 8.32 dB against
+                           9.03 dB (make test TEST=cascade_8_clocks). With the offsets the other way
+                           (cascade_8_clocks_s2) the slave's sums read 18.9 to 19.3 dB and the test
+                           passes.
 360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
                            negative slack 99 ps), while the tool's own layout estimate meets the
                            clock with 177 ps to spare. 422,393 cells. This is the best of ten
@@ -72,6 +82,22 @@ Weaknesses
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
+Two-chip model MER         The eight-branch model MER of the tests with the slave on its own ADC
+                           clock comes from the case with all eight branches on one clock. The
+                           slave's branches are sampled again at the offset rate, with the same
+                           cells and a second noise draw of the same level.
+First cascade symbol       The first master symbol with CASCADE after the slave locks shows no
+                           combining gain in cascade_8_clocks and cascade_8_clocks_s2 (19.11 and
+                           19.34 dB against about 19.1 dB from the master's own branches, with the
+                           slave's sums at 18.7 and 18.9 dB), and the gain appears from the next
+                           symbol on. cascade_8 therefore measures from the second symbol after it,
+                           as it skips two symbols after the master's lock, and prints the first
+                           one's MER.
+Cascade input window       The simulation has no setup or hold times. The link model moves the
+                           change of casc_rx_data and casc_rx_valid to both ends of the input
+                           window, which finds logic that samples them at any moment other than the
+                           rising edge of casc_rx_clk, but the receive registers' timing rests on
+                           the constraints alone.
 Clock loop before settling Until the clock loop has settled it sums every branch that has sums, so a
                            dead branch can still feed it. After settling it sums the admitted
                            branches only and holds without any (review row CR-4).

@@ -697,6 +697,19 @@ module tb_cascade_top;
     mer[1] = sb.measure(first, count, 1, measured[1]);
     $display("cascade_8: eight-branch MER %.2f dB over %0d symbols", mer[1], measured[1]);
 
+    // Report the first symbol with CASCADE, which the measurement leaves out
+    begin
+      int d = first - skip;
+      int t = sb.to_tx(sb.done_index[d]);
+      real error;
+      real power;
+      if (t >= 0) begin
+        sb.symbol_error(d, t, error, power);
+        $display("cascade_8: first symbol with CASCADE, output %0d (tx %0d): %.2f dB",
+                 sb.done_index[d], t, 10.0 * $log10(power / (error > 0.0 ? error : 1e-30)));
+      end
+    end
+
     // Every measured cell carries the slave's sums
     for (int d = first; d < sb.done_index.size() && d < first + count; d++)
       if (sb.done_cascade[d] != sb.done_count[d])
