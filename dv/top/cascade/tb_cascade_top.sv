@@ -104,7 +104,7 @@ module tb_cascade_top;
   end
 
   // Place the slave's edges on an absolute timeline, because rounding each half period to the
-  // time precision would put the clock up to 70 ppm away from its offset.
+  // time precision of 100 fs would put the clock up to 36 ppm away from its offset.
   initial begin
     real edge_ns;
     real step;
