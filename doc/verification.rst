@@ -432,6 +432,12 @@ soak_random              3 x 52       20,000,000          232 s
 soak_pinned              2 x 44       9,000,000           133 s
 ======================== ============ =================== ===============================
 
+The tests that run the slave on its own clocks have not run in CI yet. With
+make test running two at a time on a machine loaded by other runs,
+cascade_faults_clocks took 444 s, cascade_faults_clocks_s2 567 s and
+cascade_8_clocks_s2 504 s, while cascade_8 took 469 s and cascade_faults 524 s
+there.
+
 Coverage
 --------
 
