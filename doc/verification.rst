@@ -357,6 +357,10 @@ cascade_faults_clocks_s2 cascade_faults at seed 2, slave's  As above            
                          clk at -300 ppm and ADCs at
                          +150 ppm, words changing early,
                          late or between, drawn per word
+cascade_8_adc_slow       cascade_8 with the slave's clk at  Tells the two clock   As cascade_8
+                         -300 ppm and ADCs at -150 ppm,     offsets apart
+                         words changing early and late on
+                         alternate words
 cascade_rx_reset         casc_rx_rst_n in mid-segment       Clocks and resets     Symbol in flight without the
                                                                                   cascade, back within three symbols,
                                                                                   late plus incomplete equal to the
@@ -423,6 +427,7 @@ cascade_8_clocks         44           10,000,000          not in CI, see below
 cascade_8_clocks_s2      44           10,000,000          not in CI, see below
 cascade_faults_clocks    92           9,500,000           not in CI, see below
 cascade_faults_clocks_s2 92           9,500,000           not in CI, see below
+cascade_8_adc_slow       44           10,000,000          not in CI, see below
 echo_guard_edge_0db      56           6,500,000           97 s
 echo_guard_edge_6db      56           6,500,000           known failure, not timed
 secded_multi             56           6,500,000           118 s
