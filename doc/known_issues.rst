@@ -33,6 +33,12 @@ cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 pp
                            9.03 dB (make test TEST=cascade_8_clocks). With the offsets the other way
                            (cascade_8_clocks_s2) the slave's sums read 18.9 to 19.3 dB and the test
                            passes.
+cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words
+                           alternating between the ends of the input window gives the same slave
+                           sums, symbol for symbol, and the same 21.44 dB, so the loss follows the
+                           slave's ADC offset and not its core clock or the link timing (make test
+                           TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
+                           with the model has not been run.
 360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
                            negative slack 99 ps), while the tool's own layout estimate meets the
                            clock with 177 ps to spare. 422,393 cells. This is the best of ten
