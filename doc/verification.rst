@@ -440,7 +440,7 @@ soak_pinned              2 x 44       9,000,000           133 s
 The tests that run the slave on its own clocks have not run in CI yet. With
 make test running two at a time on a machine loaded by other runs,
 cascade_faults_clocks took 444 s, cascade_faults_clocks_s2 567 s and
-cascade_8_clocks_s2 504 s. The older two-chip tests took 1.5 to 2.6 times
+cascade_8_clocks_s2 504 s. The older two-chip tests took 1.9 to 2.6 times
 their CI time there (cascade_8 469 s, cascade_faults 524 s, cascade_8k 731 s).
 
 Coverage
