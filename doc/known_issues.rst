@@ -8,16 +8,50 @@ in ``make test`` and are reported as known failures (dv/known_failures.txt).
 Failing tests and missed targets
 --------------------------------
 
+The figures of a failing test come from ``make test TEST=<test>`` with seed 1.
+
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 on the quarter clock
-                           detector, but the first five symbols after lock read 4.2 to -7.8 dB
-                           against the model's 14.1 dB, two of them with IMPULSE on every cell, and
-                           two of eight Doppler readings fall outside their limits. While TRACKING
-                           the AGC code creeps up in the fades (81 to 92 against 65 after start-up),
-                           so fade peaks clip, and each isolated clipped sample is blanked as an
-                           impulse with 8 samples on either side.
+doppler_fading             In 8K at 80 Hz the receiver locks at symbol 18.1 and chooses four-pilot
+                           interpolation on all eight measured symbols with no IMPULSE flag, and
+                           four-pilot gains 1.45 dB against the model's 2.39 dB (1 dB allowed). Three
+                           of eight Doppler readings fall outside their limits (D 161, 190 and 230
+                           against truths of 54.5, 71.7 and 155.8, each +/-72.3), and the own choice
+                           reads 9.99 dB MER against the model's 14.06 dB (make test
+                           TEST=doppler_fading). The estimator is not at fault. Its D equals the
+                           value formed from the nodes it read, and each branch's own correlation is
+                           within 19 of the channel's. The misses come from the carrier loops'
+                           pull-in gears (integral shifts 2, 4 and 6), which follow each branch's
+                           fading. The loop words swing by up to 59 Hz, in opposite directions on the
+                           two branches, so at symbol 25 the products of the branches turn by +1.2
+                           and -0.8 rad over four symbols and their sum across branches loses its
+                           coherence. A local variant of the test with the register's integral shift
+                           from the first update read D within 14 of the channel on every symbol and
+                           11.56 dB MER, but it still fails against the test's reference on two
+                           counts (symbol 24 outside its limit, four-pilot on 7 of 8 symbols). The
+                           truth takes the channel at the start of each symbol's guard, 0.55 symbol
+                           before the centre of the FFT window, which moves it by up to 73 (symbol 24
+                           reads 171.1 where the channel averaged over the window gives 97.9, and
+                           that variant read 93). Over the window the channel also falls to D 41.5 at
+                           symbol 25, below the threshold back to linear (48), so a right estimate
+                           turns pass 26 to linear. The truth should use the channel averaged over
+                           each FFT window, and the choice should be checked against the thresholds
+                           applied to that truth. The capture does not cause the misses. With the
+                           AGC's tracking loop frozen, or with both tuner codes held at 72 through
+                           TRACKING, the readings at symbols 25 and 26 were 163 and 187, and 148 and
+                           183.
+                           In the first run nine of the ten symbols sent fall 2.3 to 4.8 dB below
+                           the fixed-point model's MER of the same symbol, against a limit of 1.5
+                           dB.
+commit_search              A COMMIT 90 ADC samples ahead of the decision, in the middle of the
+                           search's list reads, gives DETECT -2, which neither list gives (15 on the
+                           old, 22 on the new). DETECT turns to 22 about three symbols later and the
+                           receiver locks on time. A COMMIT at the start of the reads gives 22. One
+                           20 ADC samples ahead of the decision gives 22 one symbol later (5,706
+                           samples), where a repeated pass allows 216. The interface specification
+                           on this branch does not yet state the list switch rule that the test
+                           follows (see List copy below).
 echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
                            guard correlation reads the first path about 200 samples late, beyond the
                            window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
@@ -39,17 +73,38 @@ cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and t
                            slave's ADC offset and not its core clock or the link timing (make test
                            TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
                            with the model has not been run.
-360 MHz at full size       make synth misses 2,778 ps by 61 ps in its path report (3 endpoints, total
-                           negative slack 99 ps), while the tool's own layout estimate meets the
-                           clock with 177 ps to spare. 422,393 cells. This is the best of ten
-                           full-size runs (the others -350, -219, -274, -89, -299, -103, -77, -313
-                           and -70 ps). Between runs the tracking loop filter's gain products, the
-                           guard correlator's 8K lag products and the interpolator's Doppler products
-                           were split into stages, every resampler coefficient bit was given its own
-                           select copy, and the noise estimator's residual squares and sum were
-                           split. The failing endpoints are the leading-edge compare of the
-                           acquisition's peak detector (edge_ref_reg, -61 and -26 ps, from a
-                           denominator register with 21 loads) and one Farrow accumulator bit (-12
+capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
+                           to 111 against 96, one code past its band of 20 codes, which comes from a
+                           floating-point model of the loop's rules (-14 to +16). No attack, clip rate
+                           4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
+                           of 256 gave 83 to 102 but broke the return-from-null case of capture.
+360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
+                           seed, on one endpoint: the middle part product of the Farrow
+                           interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
+                           ha_mu_i_reg[1][8]), whose final adder synthesis builds as a ripple chain
+                           behind a mu fan-out of 12 to 19. On the same RTL make synth SYNTH_SEED=1
+                           meets the clock with 81.4 ps to spare (frequency FIR, t3_q_reg[0][0] to
+                           t4_q_reg[0][34]), and SYNTH_SEED=2 misses it by 8.0 ps (hb_mid_q_reg[27]).
+                           The layout estimate meets the clock at all three seeds, by 180, 306 and
+                           162 ps. 425,651 cells at the default seed. Two rounds of RTL fixes were
+                           made and the work stopped there. They covered the endpoints under 100 ps
+                           in the runs before them (the earlier runs, and seeds 0 and 1 of the
+                           unchanged RTL), except the FIR's last adder level, which already holds one
+                           add per stage. They split the peak detector's leading-edge products over
+                           two stages and gave its candidate products their own operands, read the
+                           guard correlator's moving sums and the last peak count a stage early,
+                           split the Horner product into three parts, gave the Farrow accumulators
+                           per-byte first flags, kept the half-band sum in carry-save form,
+                           simplified the resampler's output-instant test, gave the clock detector's
+                           pair vote a stage, and shortened the noise divider's and the combiner's
+                           high reciprocal cones. The first round's one-stage sum of the six half-
+                           band terms missed by 266 ps and was taken back. Endpoints still under 100
+                           ps at seeds 0 to 2 are the Horner part products (hb_mid_i_reg and
+                           hb_mid_q_reg, -26.3 to 92 ps, hb_low_i_reg and hb_low_q_reg, 62 and 69
+                           ps), the cascade receive buffer's count_index_reg (29 ps) and
+                           count_duplicate_reg (50 ps), the FIR's last adder level (77 to 96 ps), the
+                           integer search's margin_low_reg (67 to 92 ps), the combiner's high
+                           reciprocal products (84 and 98 ps) and the supervisor's pass_ptr_reg (97
                            ps).
 Layout of the small build  make pnr takes the two-branch, 2K-only build (342,126 cells) whole.
                            Detailed routing stopped with 1,109 violations, nearly all on M4 beside
@@ -116,6 +171,13 @@ Carrier loops in pull-in   A symbol gives no carrier update while its residual d
                            sample (49 ppm at 8K guard 1/4), and the first closed symbol gives none,
                            because the continual pilots across the band no longer add coherently
                            (review row CR-7).
+Carrier gears in fading    While a carrier loop steps through its integral shifts of 2, 4 and 6 (48
+                           updates) it follows its branch's fading. In doppler_fading the loop words
+                           swing by up to 59 Hz in opposite directions on the two branches, which
+                           turns each branch's pilots apart, raises the Doppler estimate and costs
+                           MER (9.99 dB, where a local variant with the register's shift from the
+                           first update gave 11.56 dB, make test TEST=doppler_fading). The reference
+                           model has no gears.
 Detector constants         The quarter and half-band gains and the carrier-angle correction use the
                            project's continual-pilot table. Another table changes the loop gain and
                            leaves a carrier bias of the mean-carrier difference times the residual
@@ -152,15 +214,48 @@ Impulse trains             The train tolerance (32 samples) and window margin (6
                            register fields. Trains spaced under 2,048 samples (100 us) are never
                            learned, and a train is found only while three of its starts are among the
                            last four bursts.
-AGC in fades               While TRACKING the code creeps up in Rayleigh fades, because the window
-                           mean sits below the dead band more often than above, and the
-                           sparse-clipping step-down moves one code per period. Isolated clips, fewer
-                           than eight bursts in 4,096 samples, are blanked as impulses, so a branch
-                           can pass BLANK_LIMIT (doppler_fading).
+AGC in fades               While TRACKING the code follows the power averaged over about 14 ms.
+                           Through two-ray fading at 80 Hz it stays within 3 codes (capture), but on
+                           flat Rayleigh fading it follows the slower part of the power: 75 to 111
+                           against 96 in 0.5 s (capture_rayleigh). Outside TRACKING the dead-band
+                           loop still follows a fade down by up to 1 dB in 1,024 samples, so the code
+                           can enter TRACKING several dB hot (66 to 92 during acquisition in
+                           doppler_fading), and the tracking loop then removes it at one code a
+                           symbol at most (review rows AG-1, AG-7).
+Slow tracking response     A lasting drop of 12 dB while TRACKING takes 1,146,880 samples (56 ms) to
+                           reach the dead band (capture), and a rise under 9 dB is only stepped down
+                           one code a symbol at most.
+Sparks                     A spark that clips one to three samples while the power is at the target
+                           is not blanked, because the clip hides its amplitude and the wanted signal
+                           clips the same way. It puts up to -15 dB of a 2K symbol's energy into the
+                           FFT with full CSI (review row AG-3).
+Signal clipping clusters   Four clipped samples of the wanted signal within 16 are taken as an
+                           impulse and blanked, until the clipped-burst count declares an overload.
+Return after a trough      A loss right after a trough leaves the detector reference at the trough,
+                           and the return is blanked for about 1,050 samples until it becomes an
+                           overload (1,048 in capture), which can leave the branch out of one symbol
+                           (review row AG-2).
+Impulse start              The learner takes the sample at which a burst becomes an impulse as its
+                           start. A burst whose first clips are sparse decides later than a dense
+                           burst of the same train, and isolated clips more than 23 samples ahead of
+                           the decision are neither blanked nor kept out of the power windows (review
+                           row AG-5).
+Gain steps                 A tracking step, an attack or a restore can fall anywhere in a symbol and
+                           is not passed to the channel estimator, which takes it as a channel change
+                           (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
+                           review row AG-6).
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
                            GO or COMMIT. An immediate COMMIT during an integer search can mix old and
                            new continual-pilot entries for that long, and a read that meets a copy
-                           write returns the previous word.
+                           write returns the previous word. commit_search shows it.
+AGC band                   highway takes the band of the gain code from the front-end note's model
+                           figure for flat Rayleigh fading, while the generator fades two paths. The
+                           note's stated band of 3 codes is for two-ray fading, which no top-level
+                           case generates.
+Impulse reach              The fading tests allow IMPULSE on a symbol when a burst starts in it,
+                           straddles into it or comes within the blanking reach of its window. The
+                           reach takes the window at BACKOFF samples ahead of the useful part and
+                           does not follow the window loop.
 FIR set change             No unit test changes the FIR set between two passes. Every chan_est case
                            runs one guard, because its testbench checks H against a model built for a
                            single guard. table_commit changes the sets at the top level.
@@ -180,9 +275,17 @@ Surviving mutants          M022 and M028 survive beyond the two waivers
                            reachable state reads, and no equivalence proof has closed on them.
 Combiner area              The combiner grew from about 15,700 to 20,800 cells, because every
                            multiply is split into byte parts with its own operand copies.
-Synthesis warnings         Synthesis reports reads that can pass the end of an array in the host's
-                           per-branch reads (ool_host.v) in the two-branch build. They are guarded by
-                           the branch count, so their values are unused there.
+Synthesis warnings         Synthesis reports reads that can pass the end of an array, and writes with
+                           an index wider than the array, in the two-branch and one-branch builds
+                           (make elab). They are in the tracking loops (ool_tracking.v,
+                           ool_tracking_filter.v, ool_tracking_window.v, ool_tracking_halfband.v),
+                           the supervisor (ool_supervisor_meta.v, ool_supervisor_branch.v) and the
+                           cell router, in the two-branch build also the delay line, and in the one-
+                           branch build also the FIR, the interpolator, the pilot history and the
+                           noise estimator. Each indexes a per-branch array with the 2-bit branch
+                           number, or with a one-bit index in the one-branch build, and branch
+                           numbers never reach NUM_BRANCHES, so the values past the end are never
+                           used. The host's per-branch reads no longer have them in any build.
 Cover points               The test plan names no cover points of its own, so make coverage counts
                            only the checkers' cover properties. c_int_fail and c_queue_deep of the
                            acquisition checker are never reached. Only apb_regs of the top-level
@@ -190,11 +293,15 @@ Cover points               The test plan names no cover points of its own, so ma
                            1,760 clk cycles a second in Verilator.
 Slack figures              The synthesis tool's own layout estimate and its path report give
                            different worst slacks for the same netlist, because the report counts
-                           wire delay by fan-out alone, and both move by up to about 300 ps between
-                           runs as synthesis picks other adder forms. The README quotes the path
-                           report.
-One-branch build           The one-branch tests use the four-branch build with one branch enabled. A
-                           NUM_BRANCHES = 1 build is not linted or simulated.
+                           wire delay by fan-out alone. Both move by up to about 300 ps between runs
+                           as synthesis picks other adder forms. make synth SYNTH_SEED=n draws the
+                           cells anew as a change of the text does, and on one RTL seeds 0, 1 and 2
+                           gave -26.3, 81.4 and -8.0 ps in the path report. The README quotes the
+                           path report.
+One-branch build           make lint and make elab cover NUM_BRANCHES = 1 with FFT_LOG2_MAX = 13, and
+                           acquire_cold_1b runs acquire_cold on that build. The other one-branch
+                           tests (mer_2k, mer_8k) still use the four-branch build with one branch
+                           enabled, and the one-branch build is not synthesized.
 CI run time                .ci/run took about 28 minutes on eight cores without its coverage step
                            (tests 21, formal proofs 2, mutants 5), against the aim of ten and of half
                            an hour once coverage is in. make coverage took another 15.5 minutes with
@@ -208,5 +315,6 @@ Reference model            The model does not model the AGC, DC removal, TPS dem
                            forward sums. It finds a mode switch through the loss rule, not the
                            background mode monitor. It measures the 8K drift from the halves, applies
                            no carrier-angle correction, and its impulse flags follow the earlier
-                           capture rules.
+                           capture rules, which flag every clipped sample where the capture now
+                           flags only bursts with a level hit or 4 clipped samples in 16.
 ========================== ==========================================================================

@@ -468,6 +468,7 @@ module tb_top;
   `include "tests_firmware.svh"
   `include "tests_tables.svh"
   `include "tests_soak.svh"
+  `include "tests_highway.svh"
 
   // Test selection
   initial begin
@@ -506,7 +507,7 @@ module tb_top;
       foreach (ram_names[i]) $display("ram %0d: %s", i, ram_names[i]);
     case (test_name)
       "apb_regs": test_apb_regs();
-      "acquire_cold": test_acquire_cold();
+      "acquire_cold", "acquire_cold_1b": test_acquire_cold();
       "mer_2k", "mer_8k", "mer_8k_4b": test_mer();
       "mrc_gain": test_mrc_gain();
       "reset_core": test_reset_core();
@@ -529,6 +530,8 @@ module tb_top;
       "secded_multi": test_secded_multi();
       "tps_overflow": test_tps_overflow();
       "table_commit": test_table_commit();
+      "commit_search": test_commit_search();
+      "highway", "highway_s2": test_highway();
       "soak_random", "soak_pinned": test_soak_random();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
