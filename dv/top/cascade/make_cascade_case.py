@@ -41,6 +41,12 @@ def make_slave_antennas(test, folder, seed, ppm):
     target = folder / f"adc_slave_{ppm}ppm.hex"
     stamp = folder / f"adc_slave_{ppm}ppm.txt"
     options = shlex.split((ROOT / "dv" / "tests" / "cases" / f"{test}.args").read_text().strip())
+
+    # Count the seed on from one in the args file, as the case itself does
+    if "--seed" in options:
+        at = options.index("--seed")
+        seed = int(options[at + 1]) + seed - 1
+        del options[at:at + 2]
     fs_adc = float(read_meta(folder)["fs_adc"]) * (1.0 + ppm * 1.0e-6)
     work = folder / "slave_clock"
     generate = [sys.executable, str(ROOT / "model" / "ool_gen.py"), *options,
