@@ -59,25 +59,20 @@ echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the 
                            0.9 G and 4.4 dB at 0.5 G (review row WL-2).
 cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave sees
                            the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on the
-                           link read 17.0 to 18.7 dB (symbols 20 to 31). The model gives 19.15 dB
+                           link read 16.9 to 18.3 dB (symbols 19 to 30). The model gives 19.15 dB
                            for four branches seen that way (ool_gen.py with the case's options and
                            --sfo 150 --cfo 685, then ool_model.py --skip 2 --count 10, at 0 ppm
-                           19.27 dB). The eight-branch MER reads 21.44 dB,
-                           0.70 dB below the model's 22.14 dB, and the combining gain 8.32 dB against
-                           9.03 dB (make test TEST=cascade_8_clocks). With the offsets the other way
+                           19.27 dB). The eight-branch MER reads 21.30 dB, 0.84 dB below the model's
+                           22.14 dB, and the combining gain 8.18 dB against 9.03 dB (make test
+                           TEST=cascade_8_clocks). With the offsets the other way
                            (cascade_8_clocks_s2) the slave's sums read 18.9 to 19.3 dB and the test
                            passes.
 cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words
                            alternating between the ends of the input window gives the same slave
-                           sums, symbol for symbol, and the same 21.44 dB, so the loss follows the
-                           slave's ADC offset and not its core clock or the link timing (make test
-                           TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
-                           with the model has not been run.
-capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
-                           to 111 against 96, one code past its band of 20 codes, which comes from a
-                           floating-point model of the loop's rules (-14 to +16). No attack, clip rate
-                           4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
-                           of 256 gave 83 to 102 but broke the return-from-null case of capture.
+                           sums, symbol for symbol, and the same eight-branch MER, so the loss
+                           follows the slave's ADC offset and not its core clock or the link timing
+                           (make test TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that
+                           compares MER with the model has not been run.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
@@ -147,13 +142,13 @@ Two-chip model MER         The eight-branch model MER of the tests with the slav
                            clock comes from the case with all eight branches on one clock. The
                            slave's branches are sampled again at the offset rate, with the same
                            cells and a second noise draw of the same level.
-First cascade symbol       The first master symbol with CASCADE after the slave locks shows no
-                           combining gain in cascade_8_clocks and cascade_8_clocks_s2 (19.11 and
-                           19.34 dB against about 19.1 dB from the master's own branches, with the
-                           slave's sums at 18.7 and 18.9 dB), and the gain appears from the next
-                           symbol on. cascade_8 therefore measures from the second symbol after it,
-                           as it skips two symbols after the master's lock, and prints the first
-                           one's MER.
+First cascade symbol       The first master symbol with CASCADE after the slave locks gains nothing,
+                           or loses, against the master's own branches (about 19.1 dB). It reads
+                           19.32 dB in cascade_8_clocks_s2 with the slave's sums at 18.9 dB, and
+                           17.75 dB in cascade_8_clocks with them at 17.3 dB. The gain appears from
+                           the next symbol on. cascade_8 therefore measures from the second symbol
+                           after it, as it skips two symbols after the master's lock, and prints
+                           the first one's MER.
 Cascade input window       The simulation has no setup or hold times. The link model moves the
                            change of casc_rx_data and casc_rx_valid to both ends of the input
                            window, which finds logic that samples them at any moment other than the
