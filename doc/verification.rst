@@ -507,8 +507,8 @@ cascade_slave_reset      64           7,000,000           186 s
 cascade_8k               56           22,000,000          386 s
 cascade_8_clocks         44           10,000,000          known failure, not timed
 cascade_8_clocks_s2      44           10,000,000          379 s two at a time
-cascade_faults_clocks    92           9,500,000           444 s two at a time
-cascade_faults_clocks_s2 92           9,500,000           567 s two at a time
+cascade_faults_clocks    92           9,500,000           273 s two at a time
+cascade_faults_clocks_s2 92           9,500,000           303 s two at a time
 cascade_8_adc_slow       44           10,000,000          known failure, not timed
 echo_guard_edge_0db      56           6,500,000           97 s
 echo_guard_edge_6db      56           6,500,000           known failure, not timed
@@ -523,9 +523,11 @@ commit_search            4 x 40       14,000,000          known failure, 374 s t
 ======================== ============ =================== ===============================
 
 The times given as two at a time were not measured in CI. They come from
-``make test TEST=... JOBS=2``, case and model included. Run that way on a
-loaded machine, the older two-chip tests took 1.9 to 2.6 times their CI time
-(cascade_8 469 s, cascade_faults 524 s, cascade_8k 731 s).
+``make test TEST=... JOBS=2``, case and model included. The load of the
+machine varies a great deal. Run that way under a heavy load, the older
+two-chip tests took 1.9 to 2.6 times their CI time (cascade_8 469 s,
+cascade_faults 524 s, cascade_8k 731 s), and cascade_8 took 242 s under a
+lighter one.
 
 Coverage
 --------
