@@ -69,10 +69,10 @@ cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 pp
                            passes.
 cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words
                            alternating between the ends of the input window gives the same slave
-                           sums, symbol for symbol, and the same eight-branch MER, so the loss
-                           follows the slave's ADC offset and not its core clock or the link timing
-                           (make test TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that
-                           compares MER with the model has not been run.
+                           sums, each within 0.01 dB, and the same 21.30 dB, so the loss follows the
+                           slave's ADC offset and not its core clock or the link timing (make test
+                           TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
+                           with the model has not been run.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
