@@ -40,8 +40,10 @@ VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user
 COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 COVERAGE_GOAL = 90
 # Coverage runs every unit test and the top-level tests below (make coverage TEST=... for
-# others). The other top-level tests run far too slowly in Verilator for the coverage run.
+# others). The other top-level tests run far too slowly in Verilator for the coverage run,
+# so their cover points are read from the logs of the last make test in the simulator.
 COVERAGE_TOP_TESTS = apb_regs
+COVERAGE_TOP_RESULTS = $(BUILD)/test/results.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
@@ -92,7 +94,8 @@ coverage_unit_tests = $(shell $(PYTHON) scripts/run_tests.py --list | \
   awk 'NR == FNR {known[$$1]; next} $$3 ~ /^dv\/unit\// && !($$1 in known) {print $$1}' dv/known_failures.txt -)
 coverage_tests = $(if $(TEST),$(TEST),$(subst $(eval) ,$(comma),$(strip $(coverage_unit_tests) $(COVERAGE_TOP_TESTS))))
 
-# A failed test fails the target, known failures as in make test; the report still runs
+# A failed test fails the target, known failures as in make test; the report still runs.
+# Run make test first, because the top-level cover points come from its logs.
 coverage:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
@@ -100,7 +103,8 @@ coverage:
 	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --build-cache --seed $(SEED) --jobs $(JOBS) \
 	  --work $(BUILD)/coverage/test --test $(coverage_tests) | tee $(BUILD)/coverage/tests.log || status=1; \
 	$(PYTHON) scripts/coverage_report.py --tests $(BUILD)/coverage/test --results $(BUILD)/coverage/tests.log \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage || status=1; \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage \
+	  --top-results $(COVERAGE_TOP_RESULTS) || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
 	exit $$status
 
@@ -176,6 +180,8 @@ SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_PROOFS = $(wildcard formal/*.sby)
 FORMAL_JOBS ?= $(JOBS)
+# Proof tasks that are known to fail: <task> <one-line reason>
+FORMAL_KNOWN = formal/known_failures.txt
 .PHONY: formal
 formal:
 	@mkdir -p $(FORMAL_DIR)
@@ -184,18 +190,23 @@ formal:
 	  echo "formal $$name: $$($(SBY) --dumptasks $$proof | tr '\n' ' ')"; \
 	  $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 & \
 	done; wait
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  name=$$(basename $$proof .sby); \
 	  for task in $$($(SBY) --dumptasks $$proof); do \
 	    status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null); \
-	    if [ "$$status" = PASS ]; then \
+	    reason=$$(sed -n "s/^$$task //p" $(FORMAL_KNOWN)); \
+	    if [ -n "$$reason" ]; then \
+	      known=$$((known + 1)); \
+	      if [ "$$status" = PASS ]; then echo "XPASS $$task"; else echo "XFAIL $$task ($$reason)"; fi; \
+	    elif [ "$$status" = PASS ]; then \
 	      echo "PASS $$task"; passed=$$((passed + 1)); \
 	    else \
 	      echo "FAIL $$task ($${status:-no result}, see $(FORMAL_DIR)/$${name}_$$task)"; failed=$$((failed + 1)); \
 	    fi; \
 	  done; \
 	done; \
+	echo "$$known known failures"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -52,11 +52,21 @@ commit_search              A COMMIT 90 ADC samples ahead of the decision, in the
                            samples), where a repeated pass allows 216. The interface specification
                            on this branch does not yet state the list switch rule that the test
                            follows (see List copy below).
-echo_guard_edge_6db        With the echo 6 dB above the first path at 0.9 G the leading edge of the
-                           guard correlation reads the first path about 200 samples late, beyond the
-                           window loop's margin of 9G/32, so the window stays on the echo (2.0 dB).
-                           The first path is found while the echo is at most about 5 dB stronger at
-                           0.9 G and 4.4 dB at 0.5 G (review row WL-2).
+echo_guard_edge_7db        With the echo 7 dB above the first path at 0.9 G the window stays on the
+                           echo (3.29 dB). The first path's late image is expected below the path
+                           threshold of 1/8 of the peak, so the edge check never sees it. This is
+                           the window loop's limit at 0.9 G, where 6 dB works
+                           (echo_guard_edge_6db).
+echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
+                           echo (4.14 dB). The lead is expected to read the first path beyond the
+                           early range's margin of 9G/32, which no probe has confirmed. This is the
+                           window loop's limit at 0.5 G, where 7 dB works (echo_guard_edge_half_7db,
+                           with 17 samples of that margin left).
+capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
+                           to 111 against 96, one code past its band of 20 codes, which comes from a
+                           floating-point model of the loop's rules (-14 to +16). No attack, clip rate
+                           4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
+                           of 256 gave 83 to 102 but broke the return-from-null case of capture.
 cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave sees
                            the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on the
                            link read 16.9 to 18.3 dB (symbols 19 to 30). The model gives 19.15 dB
@@ -101,20 +111,28 @@ cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and t
                            integer search's margin_low_reg (67 to 92 ps), the combiner's high
                            reciprocal products (84 and 98 ps) and the supervisor's pass_ptr_reg (97
                            ps).
-Layout of the small build  make pnr takes the two-branch, 2K-only build (342,126 cells) whole.
-                           Detailed routing stopped with 1,109 violations, nearly all on M4 beside
-                           the supply straps at the pins of fakeram7_256x32 columns placed 2 um
-                           apart, and one open. The run has no final timing report. At global route
-                           the per-corner report gave setup +266.9 ps and hold -0.44 ps at WC, and
-                           setup +1,252.8 ps and hold -3.18 ps at BC. A larger macro halo was not
-                           tried.
-Hold buffers               The SDC applies the 50 ps clock uncertainty to hold as well as setup, so
-                           the clock tree stage inserted about 112,000 hold buffers in the small
-                           build (33 % more cells). A separate hold uncertainty was not run through
-                           layout.
+Layout of the small build  make pnr takes the two-branch, 2K-only build whole: 350,781 cells after
+                           synthesis, 451,515 after the clock tree, on a 665 um square die. With a
+                           10 um macro halo and rows 4 um from the pin edges, detailed routing ended
+                           with 1,577 violations, nearly all on M4 at the pin edges of the
+                           fakeregfile_128x64 macros (at most three at any fakeram). Extraction
+                           refused the layout for its 219 shorts, so the flow wrote no final timing
+                           report. A second run with rows kept out of the whole halo beside the pin
+                           edges ended with 1,507 violations at the same pins and 218 shorts, so it
+                           has no final timing report either. The second run took the same
+                           netlist through the flow alone.
+casc_accept_prove (formal) The proof that the cascade buffer offers only whole, correctly indexed
+                           and unused symbols is undecided: abc pdr proved one of five properties
+                           and timed out on the rest after 480 s. No helper invariants relating
+                           the slot states to the checker's fill counts have been written.
 Netlist simulation         make gates runs reset_x and apb_regs on the synthesized small build and
-                           both pass. acquire_cold runs at about 150 clk cycles a second on the
-                           netlist and fails its 3,600 s time-out.
+                           both pass. cells_forced, the shortest case that sends cells through the
+                           data path, needs about 2,110,000 clk cycles. The netlist ran at 210 to
+                           260 clk cycles a second on a loaded machine, reached symbol 12.9 (about
+                           1,080,000 cycles, in TRACK, every status read equal to the RTL run's) in
+                           72 minutes and was stopped. No data-path test has passed on the netlist.
+                           acquire_cold was not run on this netlist and failed its 3,600 s
+                           time-out on an earlier one.
 ========================== ==========================================================================
 
 Not built yet
@@ -123,14 +141,46 @@ Not built yet
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-Routed equivalence         The equivalence check has not run on a routed netlist, because routing did
-                           not finish. It passed on the synthesized netlist and on the netlist after
-                           clock tree and global route, with unknown reference values taken as
-                           don't-care and with crossings and glitches unchecked.
+Routed equivalence         make equiv on the routed netlist of the first run above gave no answer
+                           within its 3,600 s budget (exit 2), which is a failure. On an earlier
+                           build it passed on the synthesized netlist and on the netlist after clock
+                           tree and global route, with unknown reference values taken as don't-care
+                           and with crossings and glitches unchecked.
 Later work                 ICI cancellation, the soft demapper, echoes beyond the guard, clock gating
                            of excluded branches and three-chip cascades, as the requirements defer
                            them.
 ========================== ==========================================================================
+
+Cover points not reached
+------------------------
+
+Every cover property that make coverage counts must be reached or be listed
+here. The top-level points are counted at seed 1.
+
+======================== ======================= =======================================================
+Cover point              Checker                 Reason
+======================== ======================= =======================================================
+c_detect_8k_g16          ool_top_cover           No top-level case runs 8K with guard 1/16. The
+                                                 acquisition unit tests acq_8k_g16_b2_minus_s and
+                                                 acq_8k_g16_b2_lag_edge detect it
+                                                 (ool_acquisition_checker c_detect_8k_g16).
+c_interp_linear_forced   ool_top_cover           Only doppler_fading forces linear interpolation at the
+                                                 top level, and it is a known failure, so its counts are
+                                                 not taken.
+c_interp_cubic_forced    ool_top_cover           No top-level test forces four-pilot interpolation.
+                                                 chan_est_cubic forces it at the unit
+                                                 (ool_chan_est_checker c_interp_cubic_forced).
+c_interp_linear_forced   ool_chan_est_checker    The unit testbench sets FORCE's enable and value
+                                                 together from +cubic, so it forces four-pilot or
+                                                 nothing.
+c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
+                                                 level tests, where a search can fail near the clock
+                                                 limit, do not bind the unit checkers.
+c_queue_deep             ool_acq_guard_checker   The engine takes eight cycles a sample and samples
+                                                 arrive at most once every ten cycles on average. In the
+                                                 unit tests no two samples arrive close enough together
+                                                 for the queue to hold two.
+======================== ======================= =======================================================
 
 Weaknesses
 ----------
@@ -192,12 +242,25 @@ MER estimate, first passes Until nodes at m - 4 and m + 4 are both usable only t
                            is used, and with the guard 1/4 set it reads up to 8 dB low.
 Drain timeout              A drain pass withdrawn after DRAIN_TIMEOUT (1,048,576 clk cycles) leaves
                            its symbol and the rest of the drain unsent.
-Window loop range          The window loop sees N/32 early and N/4 + N/32 late, and with an
-                           acquisition lead above N/32 up to G + N/32 early and P - 2 - E late. A
-                           noise lead just above N/32 with a late echo near P - 9G/32 - lead can pull
-                           the window onto the echo's alias (8 samples of margin at 461 with a lead
-                           of 70). The check of the early range against taps seen late (review row
-                           WL-1) is not built.
+Window loop range          The loop sees N/32 early and N/4 + N/32 late, and with an acquisition lead
+                           above N/32 up to G + N/32 early and P - 2 - E late. The edge check (review
+                           row WL-1) reads a late tap as early whenever det_lead is G/4 or more and
+                           fits, and drops a late echo's image from the early range only when the
+                           echo leaves a tail of G/4 or more. A lead that noise puts above G/4 on a
+                           channel with a weak late echo whose tail stays below G/4 can still pull
+                           the window onto the echo's early image. Found by reasoning, no test shows
+                           it.
+Edge check bias            The bias of a tap comes from the branch's own tap powers, while the edges
+                           come from the correlation summed over branches, so on branches that fade
+                           apart the bias can be wrong. The tail reads up to about G/4 late at 10
+                           and 20 dB, and up to L on guards under 256 samples with one or two
+                           branches, which makes the check keep taps on their own side.
+Later window moves         A move later waits for a response taken at the current offset, so after a
+                           run of moves the window follows a later first path by at most G/8 per
+                           round trip of about eight symbols.
+Edge check timing          The edge check adds ten 43-bit compares and 16-bit adds per tap to the
+                           window loop. Synthesis was not run on it, so its timing and area at full
+                           size are not known.
 Long impulses              A clipping burst longer than 1,024 samples (50 us) is taken as an
                            overload. Its samples past the first 1,024 are neither blanked nor flagged
                            (475 of 1,500 in the capture test), and the attacks lower the code until
@@ -240,10 +303,26 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
                            is not passed to the channel estimator, which takes it as a channel change
                            (a 0.25 dB step gives errors up to -30.7 dB, an attack up to -14.2 dB,
                            review row AG-6).
+FIFO read at a push        A HISTORY or TPS read whose first access cycle finds the FIFO empty
+                           returns 0, but if an entry is pushed in that cycle the completing cycle
+                           pops it, so the entry is lost. The read data is taken in the first
+                           cycle and the pop is decided in the second from the FIFO level. Found
+                           by reading the host, no test shows it.
+Lost closing beat          A symbol whose closing beat finds the output FIFO full leaves without a
+                           TLAST beat. This needs a sink that takes nothing from the moment the
+                           previous closing beat filled the last entry until this symbol's last
+                           cell arrives. The sink can frame by the SYMBOL field.
+COMMIT with CFG_ERR        COMMIT does not check CFG_ERR, so a shadow TABLE_COUNT above its
+                           table's size becomes active, and the integer search then reads the 2K
+                           list with its index wrapped. GO refuses such counts.
+Cascade header word 3      The master ignores word 3 bits [15:8], so neither the slave's mode bit
+                           nor the reserved bits are checked. A slave in the other mode is caught
+                           only by f + n above K or by the index rules.
 List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
-                           GO or COMMIT. An immediate COMMIT during an integer search can mix old and
-                           new continual-pilot entries for that long, and a read that meets a copy
-                           write returns the previous word. commit_search shows it.
+                           GO or COMMIT. An integer search whose correlation meets the copy runs
+                           it again, which costs up to one pass (2,931 clk cycles in 2K, 44,787 in
+                           8K), and a GO or COMMIT repeated during the copy delays the search by
+                           another copy each time, without a bound (review row HT-2).
 AGC band                   highway takes the band of the gain code from the front-end note's model
                            figure for flat Rayleigh fading, while the generator fades two paths. The
                            note's stated band of 3 codes is for two-ray fading, which no top-level
@@ -266,6 +345,24 @@ Cascade pacing             The slave paces at 15/16 of its measured period, so a
                            symbols in 15 periods.
 Transmit buffer proof      The formal check of the cascade transmit buffer is bounded to 16 cycles at
                            eight entries. Unbounded and at depth 24 it did not finish in 480 s.
+Delay-line ownership       No interlock keeps the cell router out of a slot that a pass still reads.
+                           Ownership holds only while each pass ends before symbol m+8 reaches the
+                           delay line, so it depends on the symbol timing, CASC_DEADLINE and the
+                           pass bound. It is checked in simulation (ool_cell_path_checker), not
+                           proved.
+Pass budget                The pause budget counts no cycle in which the pilot history holds a fetch
+                           back for a router write. The proved bound on a pass is its budget, its
+                           beats, six setup cycles and those held cycles. A 2K symbol at four
+                           branches brings about 570 scattered-pilot writes, against a margin of
+                           256 cycles. No test pauses a pass to the end of its budget while pilots
+                           are routed.
+Cell-path proofs           The combiner proof covers admission, operands, the cascade entry and the
+                           cell flags, not the cell values. The delay-line proof follows one cell at
+                           two branches of the 2K build. Proof times in Formal proofs were taken
+                           on a machine with a load average between 36 and 44.
+Cascade gate cover         c_release_after_deadline (a symbol that completes after its deadline
+                           offer, while the estimator is still busy) is not reached by the cascade
+                           test. Top-level tests are not counted by make coverage.
 Surviving mutants          M022 and M028 survive beyond the two waivers
                            (dv/mutants/known_survivors.txt). Both change a reset value that no
                            reachable state reads, and no equivalence proof has closed on them.
@@ -281,12 +378,18 @@ Synthesis warnings         Synthesis reports reads that can pass the end of an a
                            noise estimator. Each indexes a per-branch array with the 2-bit branch
                            number, or with a one-bit index in the one-branch build, and branch
                            numbers never reach NUM_BRANCHES, so the values past the end are never
-                           used. The host's per-branch reads no longer have them in any build.
-Cover points               The test plan names no cover points of its own, so make coverage counts
-                           only the checkers' cover properties. c_int_fail and c_queue_deep of the
-                           acquisition checker are never reached. Only apb_regs of the top-level
-                           tests runs under coverage, because the top-level testbench runs at about
-                           1,760 clk cycles a second in Verilator.
+                           used. The host's per-branch reads no longer have them in any build. The
+                           window loop's four, for its peak level and position, are indexed by a
+                           transform's branch, which stays below NUM_BRANCHES.
+Cover points               Only apb_regs of the top-level tests runs under make coverage, because
+                           the top-level testbench runs at about 1,760 clk cycles a second in
+                           Verilator. The other top-level cover points are counted from the logs of
+                           the last make test at one seed, so make coverage fails until a full make
+                           test has run. The points missed are listed under Cover points not
+                           reached. c_train_learned is reached in mrc_gain and cascade_8, whose
+                           cases hold no impulses. In mrc_gain the train is learned (IMPULSE
+                           interrupt) about 311,000 clk cycles after the start, while the AGC
+                           settles from code 96 and the ADC clips. Both tests still pass.
 Slack figures              The synthesis tool's own layout estimate and its path report give
                            different worst slacks for the same netlist, because the report counts
                            wire delay by fan-out alone. Both move by up to about 300 ps between runs
@@ -305,12 +408,16 @@ CI run time                .ci/run took about 28 minutes on eight cores without 
                            by other runs during both. The 8K and two-chip tests run 2 to 6.5 minutes
                            each. On two cores it will take several times longer, within the two-hour
                            limit.
-Reference model            The model does not model the AGC, DC removal, TPS demodulation or the
-                           Farrow and half-band filters (it resamples ideally), and its fixed-point
-                           FFT still halves in every stage where the design now keeps the last three
-                           forward sums. It finds a mode switch through the loss rule, not the
-                           background mode monitor. It measures the 8K drift from the halves, applies
-                           no carrier-angle correction, and its impulse flags follow the earlier
-                           capture rules, which flag every clipped sample where the capture now
-                           flags only bursts with a level hit or 4 clipped samples in 16.
+Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
+                           and half-band filters (it resamples ideally), the background mode monitor
+                           (it finds a mode switch through the loss rule), the 8K guard correlation
+                           at lags other than N with the clock seed from the best lag, and the time
+                           noise estimate of the channel estimator. Its impulse flags follow an
+                           earlier set of the capture's rules, which flag every clipped sample where
+                           the capture now flags only bursts with a level hit or 4 clipped samples
+                           in 16. At +150 ppm in 8K (one branch, guard 1/8, 25 dB) it takes the
+                           signal for 2K and never locks. Two of its fixed-point choices (the
+                           rounding of timing_drift and the width of the quarter detector's weighted
+                           sum) are not stated in the control note, whose 2K gain of 570 does not
+                           follow from its own S of 923 carriers.
 ========================== ==========================================================================

@@ -103,6 +103,12 @@ The port rules are concurrent assertions in ``dv/top/ool_top_checker.sv``,
 bound to ool_top. The others live in the scoreboard class of
 ``dv/top/ool_tb_pkg.sv``.
 
+Both top-level testbenches also bind the cell-path checkers of the delay line,
+combiner, pass sequencer, cascade gate and cascade buffer, and
+``dv/checkers/ool_cell_path_checker.sv``, which checks delay-line slot ownership
+across units. Their properties and cover points are listed in Formal proofs,
+section Simulation forms.
+
 MER is measured against ``cells.hex`` over data cells. The output index and the
 transmitted symbol differ by a multiple of four, and the offset is chosen once
 per lock segment as the one with the smallest error on the segment's first
@@ -133,6 +139,10 @@ acquire_cold_1b      As acquire_cold, on a              Target 4, build       As
                      NUM_BRANCHES = 1 build, which      parameters
                      dv/top/files_1b.f selects through
                      the testbench's TB_BRANCHES
+cells_forced         Two branches, 2K guard 1/32 with   Data path on the      First cell within 28 symbols of the
+                     mode, guard and linear             netlist               signal start, three symbols out, LOCK
+                     interpolation forced by FORCE, 0                         in HISTORY, MER above 10 dB over the
+                     Hz, 0 ppm, 20 dB AWGN                                    last two
 mer_2k               One branch, 2K guard 1/4, static   Target 1, TPS         MER no more than 0.3 dB below the
                      two-path at 25 dB, 10 symbols                            model, every TPS decision of the
                      after two skipped                                        measured symbols equal to the bit
@@ -227,6 +237,8 @@ echo_guard_edge_0db  One branch, 2K guard 1/4, static   Echo at the guard     As
 echo_guard_edge_6db  One branch, 2K guard 1/4, static   Stronger echo beyond  As echo_guard_edge, and a settled MER
                      echo 6 dB above the first path at  the lead's margin,    of at least 15 dB
                      0.9 G                              WL-2
+echo_guard_edge_7db  As echo_guard_edge_6db at 7 dB     Limit of the window   As echo_guard_edge_6db (known failure)
+                                                        loop at 0.9 G
 secded_multi         Four branches, 2K guard 1/4, AWGN  SECDED, erasure       COUNT9 = 1, COUNT10 = 7, SECDED
                      20 dB: a single error and three    beside valid          interrupt, a one-branch double error
                      double errors in one branch's      branches              leaves its cell unerased and near the
@@ -276,6 +288,12 @@ commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT Fi
                      middle, at the start and at the
                      end of the search's list reads
 ==================== ================================== ===================== ======================================
+
+echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
+echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB
+above the first path. They check the same as echo_guard_edge_6db, with the
+settled MER due by the 12th symbol sent. The 8 dB case and echo_guard_edge_7db
+find the limit of the window loop and are known failures.
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
@@ -476,6 +494,7 @@ Test                     Case symbols Watchdog (cycles)   Run in CI, eight at a 
 ======================== ============ =================== ===============================
 apb_regs                 none         400,000             7 s
 acquire_cold             40           4,500,000           83 s
+cells_forced             32           3,000,000           74 s, run alone
 mer_2k                   44           5,000,000           94 s
 mer_8k                   50           18,500,000          250 s
 mer_8k_4b                56           21,000,000          264 s
@@ -511,7 +530,8 @@ cascade_faults_clocks    92           9,500,000           273 s two at a time
 cascade_faults_clocks_s2 92           9,500,000           303 s two at a time
 cascade_8_adc_slow       44           10,000,000          known failure, not timed
 echo_guard_edge_0db      56           6,500,000           97 s
-echo_guard_edge_6db      56           6,500,000           known failure, not timed
+echo_guard_edge_6db      56           6,500,000           not timed in CI
+echo_guard_edge_7db      56           6,500,000           known failure, not timed
 secded_multi             56           6,500,000           118 s
 table_commit             56           6,500,000           94 s
 tps_overflow             112          9,500,000           137 s
@@ -529,21 +549,166 @@ two-chip tests took 1.9 to 2.6 times their CI time (cascade_8 469 s,
 cascade_faults 524 s, cascade_8k 731 s), and cascade_8 took 242 s under a
 lighter one.
 
+echo_guard_edge_half_5db, echo_guard_edge_half_6db, echo_guard_edge_half_7db and
+echo_guard_edge_half_8db (56 symbols, 6,500,000 cycles each, the last a known
+failure) were not timed in CI. Alone, with other
+work on the machine, echo_guard_edge_6db took 134 s and the half cases 128 to
+198 s.
+
 Coverage
 --------
 
 make coverage, which .ci/run calls last, runs every unit test that is not a
-known failure, and apb_regs, in Verilator with line, branch and cover-property counting. It merges only
-passing tests, excludes what dv/coverage_exclusions.txt lists with a reason
-(nothing today), and fails on a failed test, a shipped file without coverage
-points, or line or branch coverage below 90 %. On the design as it stands it
-reports 99.0 % of lines and 97.5 % of branches, and took 15.5 minutes with six
-jobs on a loaded machine. Verilator 5.052 keeps the first of two nonblocking
-writes to one variable from a process that waits, in one time step, where the
-standard makes the last one win, so a testbench process never clears and sets a
-signal in the same time step. The checkers' cover properties
-are counted. The other top-level tests run at about 1,760 clk cycles a second in
-Verilator, too slowly for the run.
+known failure, and apb_regs, in Verilator with line, branch and cover-property
+counting. It merges only passing tests, excludes what dv/coverage_exclusions.txt
+lists with a reason (nothing today), and fails on a failed test, a shipped file
+without coverage points, or line or branch coverage below 90 %. On the design
+as it stands it reports 99.0 % of lines and 97.5 % of branches, and took 15.5
+minutes with six jobs on a loaded machine. Verilator 5.052 keeps the first of
+two nonblocking writes to one variable from a process that waits, in one time
+step, where the standard makes the last one win, so a testbench process never
+clears and sets a signal in the same time step.
+
+The other top-level tests run at about 1,760 clk cycles a second in Verilator,
+too slowly for the run, so their cover points are counted in the simulator
+during make test instead. The simulator prints no cover results of its own.
+Every cover property of the top-level checker (``dv/top/ool_top_cover.sv``,
+bound to each ool_top) counts its matches in its pass action, and the checker
+prints one ``COVER <checker> <label> <count>`` line per point when the run
+ends. The test runner writes ``results.txt`` beside the tests' folders
+(``build/test/results.txt`` for make test). make coverage adds the counts of
+every top-level test that passed there to the counts of its own Verilator run,
+summed over instances, so you must run make test first, as .ci/run does. The
+counting adds no simulation time.
+
+The cover check fails in each of these cases:
+
+* ``build/test/results.txt`` is missing, or a top-level test has no result in
+  it;
+* a passing top-level test has no log, no COVER line or a COVER line that does
+  not parse;
+* a cover property of any checker that ran was not reached and is not listed
+  under "Cover points not reached" in the known issues;
+* a point of the table below, or a listed known miss, is in no checker that
+  ran.
+
+A known miss that is reached is reported and does not fail the run.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are the rows below. The unit rows are reached by
+the unit tests in make coverage, the top-level rows by the top-level tests of
+make test at seed 1. A point in a table row must be a labelled cover property
+of the checker named.
+
+======================== ======================= ======================================== ============================
+Cover point              Checker                 What it shows                            Reached by
+======================== ======================= ======================================== ============================
+c_detect_2k_g4           ool_top_cover           The search reports 2K with guard 1/4,    acquire_cold, branch_dies
+                                                 mode and guard not forced                and 20 more
+c_detect_2k_g8           ool_top_cover           The search reports 2K with guard 1/8,    doppler_static, firmware and
+                                                 mode and guard not forced                4 more
+c_detect_2k_g16          ool_top_cover           The search reports 2K with guard 1/16,   soak_random
+                                                 mode and guard not forced
+c_detect_2k_g32          ool_top_cover           The search reports 2K with guard 1/32,   impulse_straddle,
+                                                 mode and guard not forced                tps_overflow
+c_detect_8k_g4           ool_top_cover           The search reports 8K with guard 1/4,    acquire_8k_neg
+                                                 mode and guard not forced
+c_detect_8k_g8           ool_top_cover           The search reports 8K with guard 1/8,    cascade_8k, impulse and 3
+                                                 mode and guard not forced                more
+c_detect_8k_g16          ool_top_cover           The search reports 8K with guard 1/16,   None (known miss)
+                                                 mode and guard not forced
+c_detect_8k_g32          ool_top_cover           The search reports 8K with guard 1/32,   acquire_8k
+                                                 mode and guard not forced
+c_detect_2k_g4           ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_g4_b4_cold,
+                                                 guard 1/4                                acq_2k_restart,
+                                                                                          acq_small_2k_g4_b2
+c_detect_2k_g8           ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_forced, acq_2k_g8_b4,
+                                                 guard 1/8                                acq_2k_guard_change
+c_detect_2k_g16          ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_g16_b1_minus_s,
+                                                 guard 1/16                               acq_2k_reset
+c_detect_2k_g32          ool_acquisition_checker The acquisition unit reports 2K with     acq_2k_g32_b2_plus_s
+                                                 guard 1/32
+c_detect_8k_g4           ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g4_b2
+                                                 guard 1/4
+c_detect_8k_g8           ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g8_b1_lag1,
+                                                 guard 1/8                                acq_8k_g8_b4_plus_s
+c_detect_8k_g16          ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g16_b2_lag_edge,
+                                                 guard 1/16                               acq_8k_g16_b2_minus_s
+c_detect_8k_g32          ool_acquisition_checker The acquisition unit reports 8K with     acq_8k_g32_b1
+                                                 guard 1/32
+c_interp_linear_chosen   ool_top_cover           Linear interpolation chosen by the       acquire_8k, acquire_8k_neg
+                                                 Doppler estimate, one cycle after a pass and 33 more
+                                                 starts
+c_interp_cubic_chosen    ool_top_cover           Four-pilot interpolation chosen by the   cascade_absent,
+                                                 Doppler estimate, one cycle after a pass cascade_carry and 2 more
+                                                 starts
+c_interp_linear_forced   ool_top_cover           Linear interpolation forced over FORCE,  None (known miss)
+                                                 one cycle after a pass starts
+c_interp_cubic_forced    ool_top_cover           Four-pilot interpolation forced over     None (known miss)
+                                                 FORCE, one cycle after a pass starts
+c_interp_linear_chosen   ool_chan_est_checker    Linear interpolation chosen by the       chan_est, chan_est_8k and 11
+                                                 Doppler estimate, at the unit            more
+c_interp_cubic_chosen    ool_chan_est_checker    Four-pilot interpolation chosen by the   chan_est_doppler,
+                                                 Doppler estimate, at the unit            chan_est_g4_snr2
+c_interp_linear_forced   ool_chan_est_checker    Linear interpolation forced over FORCE,  None (known miss)
+                                                 at the unit
+c_interp_cubic_forced    ool_chan_est_checker    Four-pilot interpolation forced over     chan_est_cubic
+                                                 FORCE, at the unit
+c_excluded_0             ool_top_cover           Branch 0 goes from VALID to LOST         acquire_cold, cascade_absent
+                                                                                          and 3 more
+c_excluded_1             ool_top_cover           Branch 1 goes from VALID to LOST         cascade_absent,
+                                                                                          cascade_carry and 3 more
+c_excluded_2             ool_top_cover           Branch 2 goes from VALID to LOST         branch_dies, cascade_absent
+                                                                                          and 2 more
+c_excluded_3             ool_top_cover           Branch 3 goes from VALID to LOST         cascade_absent,
+                                                                                          cascade_carry,
+                                                                                          cascade_faults
+c_readmitted_0           ool_top_cover           Branch 0 returns to VALID from LOST or   acquire_cold, cascade_carry,
+                                                 RECOVERING                               soak_random
+c_readmitted_1           ool_top_cover           Branch 1 returns to VALID from LOST or   cascade_carry, dropout,
+                                                 RECOVERING                               soak_random
+c_readmitted_2           ool_top_cover           Branch 2 returns to VALID from LOST or   cascade_carry
+                                                 RECOVERING
+c_readmitted_3           ool_top_cover           Branch 3 returns to VALID from LOST or   cascade_carry
+                                                 RECOVERING
+c_train_learned          ool_top_cover           A capture channel raises its learned     cascade_8, impulse, mrc_gain
+                                                 impulse train flag
+c_impulse_straddle       ool_top_cover           IMPULSE on the last beat of a symbol and dropout, impulse_straddle
+                                                 on the first beat of the next
+c_tps_overflow           ool_top_cover           A TPS entry is pushed while the TPS FIFO cascade_faults, impulse and
+                                                 is full                                  2 more
+c_commit_waiting         ool_top_cover           COMMIT_PENDING held for at least two     reset_casc, table_commit
+                                                 cycles while LOCKED, then cleared
+c_out_full_stalled       ool_top_cover           The output FIFO is full while TVALID     out_overflow
+                                                 waits for TREADY
+c_sink_overflow          ool_top_cover           A TLAST beat with OVERFLOW leaves, so a  out_overflow
+                                                 symbol lost cells
+c_core_reset_alone       ool_top_cover           rst_n falls alone while LOCKED           cascade_slave_reset,
+                                                                                          reset_core
+c_adc_reset_alone        ool_top_cover           adc_rst_n falls alone while LOCKED       cascade_absent,
+                                                                                          cascade_carry, reset_adc
+c_casc_reset_alone       ool_top_cover           casc_rx_rst_n falls alone while LOCKED   cascade_rx_reset, reset_casc
+c_casc_reset_in_word     ool_top_cover           casc_rx_rst_n falls while casc_rx_valid  cascade_rx_reset
+                                                 is high
+c_apb_after_core_reset   ool_top_cover           An APB setup phase in the first clk      reset_core
+                                                 cycle after a core reset alone ends
+c_apb_after_adc_reset    ool_top_cover           The same after an ADC reset alone        cascade_absent,
+                                                                                          cascade_carry, reset_adc
+c_apb_after_casc_reset   ool_top_cover           The same after a cascade receive reset   reset_casc
+                                                 alone
+c_casc_after_core_reset  ool_top_cover           casc_rx_valid in the first casc_rx_clk   reset_core
+                                                 cycle after a core reset alone ends
+c_casc_after_adc_reset   ool_top_cover           The same after an ADC reset alone        reset_adc
+c_casc_after_casc_reset  ool_top_cover           The same after a cascade receive reset   cascade_rx_reset, reset_casc
+                                                 alone
+======================== ======================= ======================================== ============================
+
+.. Rows of ool_delay_line_checker, ool_combiner_checker and
+   ool_casc_gate_checker (combiner branch counts per symbol with and without
+   the cascade, cascade fault kinds, SECDED single and double errors) are
+   added to the table above with their proofs.
 
 Netlist tests
 -------------
@@ -551,8 +716,14 @@ Netlist tests
 make gates runs the synthesized netlist of the two-branch, 2K-only build with
 the cell models and without timing. reset_x (dv/gates) starts every flop at X,
 releases the three resets and checks that every control output is known in each
-of the next 2,000 core cycles. apb_regs and acquire_cold then run on the same
-netlist through the top-level testbench.
+of the next 2,000 core cycles. apb_regs, acquire_cold and cells_forced then run
+on the same netlist through the top-level testbench. cells_forced is the
+shortest case that sends cells through the whole data path. Even with mode,
+guard and interpolation forced, its first cells leave 23.2 symbols after the
+signal starts (1,939,316 clk cycles in the RTL), because acquisition, four
+tracked symbols and the delay line all come first. The netlist ran at 210 to
+260 clk cycles a second on a loaded machine, so cells_forced needs about 2.5
+hours and make gates gives it a time-out of six hours. Neither it nor acquire_cold is in CI.
 
 Interpretations
 ---------------
@@ -607,12 +778,17 @@ measurements at +/-200 ppm and at 210 ppm with one quarter turned, and no
 carrier update from the first closed symbol (tracking), the 8K quarter
 detector on 80 Hz fading at +150 and -200 ppm (tracking_fading_8k), the
 carrier loops during an 8K pull-in (tracking_realistic_cp), a first path ahead
-of a stronger echo and the pair reversed (tracking), the beat queue when a full
+of a stronger echo and the pair reversed, a first path 6 dB below an echo seen
+only at its late image, a late echo with a false lead and a tail, and responses
+from before the window moves (tracking), the trailing edge of an echo 3 dB and
+2 dB below the first path (acq_2k_g4_late_echo), a list copy in the middle of
+the integer search's correlation (acq_2k_table_swap), the beat queue when a full
 bridge FIFO drains at one beat every eight cycles (resampler_burst), the drift sign of
 the cell router (router_drift), the FFT's SQNR over the AGC range (fft_sweep),
 the cascade offset learned from a symbol completed before its pass, resends
 after use, expired candidates and slave pacing under a burst (cascade,
 cascade_loop), COUNT16 and DOPPLER_EST (host_regs) list writes during the
 list copy, and FIR and list accesses and a GO during the fill of the built-in
-FIR sets after reset (host_tables), and filter tap loads abandoned and repeated
+FIR sets after reset (host_tables), counts that change only under cp_busy (every
+host test), and filter tap loads abandoned and repeated
 when the active sets change (chan_est_fir_busy).
