@@ -67,14 +67,14 @@ capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the trackin
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate
                            4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
                            of 256 gave 83 to 102 but broke the return-from-null case of capture.
-cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave sees
-                           the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on the
-                           link read 16.9 to 18.3 dB (symbols 19 to 30). The model gives 19.15 dB
-                           for four branches seen that way (ool_gen.py with the case's options and
-                           --sfo 150 --cfo 685, then ool_model.py --skip 2 --count 10, at 0 ppm
-                           19.27 dB). The eight-branch MER reads 21.30 dB, 0.84 dB below the model's
-                           22.14 dB, and the combining gain 8.18 dB against 9.03 dB (make test
-                           TEST=cascade_8_clocks). With the offsets the other way
+cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave
+                           sees the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on
+                           the link read 16.9 to 18.3 dB (symbols 19 to 30). Before its latest change
+                           the model gave 19.15 dB for four branches seen that way (ool_gen.py with
+                           the case's options and --sfo 150 --cfo 685, then ool_model.py --skip 2
+                           --count 10, and 19.27 dB at 0 ppm). The eight-branch MER reads 21.30 dB,
+                           0.83 dB below the model's 22.13 dB, and the combining gain 8.18 dB against
+                           9.03 dB (make test TEST=cascade_8_clocks). With the offsets the other way
                            (cascade_8_clocks_s2) the slave's sums read 18.9 to 19.3 dB and the test
                            passes.
 cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words

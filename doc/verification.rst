@@ -525,7 +525,7 @@ cascade_carry            64           7,000,000           192 s
 cascade_slave_reset      64           7,000,000           186 s
 cascade_8k               56           22,000,000          386 s
 cascade_8_clocks         44           10,000,000          known failure, not timed
-cascade_8_clocks_s2      44           10,000,000          379 s two at a time
+cascade_8_clocks_s2      44           10,000,000          379 to 673 s two at a time
 cascade_faults_clocks    92           9,500,000           273 s two at a time
 cascade_faults_clocks_s2 92           9,500,000           303 s two at a time
 cascade_8_adc_slow       44           10,000,000          known failure, not timed
