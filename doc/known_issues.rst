@@ -72,6 +72,22 @@ capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the trackin
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate
                            4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
                            of 256 gave 83 to 102 but broke the return-from-null case of capture.
+cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave
+                           sees the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on
+                           the link read 16.9 to 18.3 dB (symbols 19 to 30). Before its latest change
+                           the model gave 19.15 dB for four branches seen that way (ool_gen.py with
+                           the case's options and --sfo 150 --cfo 685, then ool_model.py --skip 2
+                           --count 10, and 19.27 dB at 0 ppm). The eight-branch MER reads 21.30 dB,
+                           0.83 dB below the model's 22.13 dB, and the combining gain 8.18 dB against
+                           9.03 dB (make test TEST=cascade_8_clocks). With the offsets the other way
+                           (cascade_8_clocks_s2) the slave's sums read 18.9 to 19.3 dB and the test
+                           passes.
+cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words
+                           alternating between the ends of the input window gives the same slave
+                           sums, each within 0.01 dB, and the same 21.30 dB, so the loss follows the
+                           slave's ADC offset and not its core clock or the link timing (make test
+                           TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
+                           with the model has not been run.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
@@ -179,6 +195,23 @@ Weaknesses
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
+Two-chip model MER         The eight-branch model MER of the tests with the slave on its own ADC
+                           clock comes from the case with all eight branches on one clock. The
+                           slave's branches are sampled again at the offset rate, with the same
+                           cells and a second noise draw of the same level.
+First cascade symbol       When the slave locks after the master, the first master symbol with
+                           CASCADE gains nothing, or loses, against the master's own branches (about
+                           19.1 dB). It reads 19.32 dB in cascade_8_clocks_s2 with the slave's sums
+                           at 18.9 dB, and 17.75 dB in cascade_8_clocks with them at 17.3 dB, and the
+                           gain appears from the next symbol on. In cascade_8, where both chips lock
+                           together, the first one reads 22.34 dB. cascade_8 therefore measures from
+                           the second symbol after the first with CASCADE, as it skips two symbols
+                           after the master's lock, and prints the first one's MER.
+Cascade input window       The simulation has no setup or hold times. The link model moves the
+                           change of casc_rx_data and casc_rx_valid to both ends of the input
+                           window, which finds logic that samples them at any moment other than the
+                           rising edge of casc_rx_clk, but the receive registers' timing rests on
+                           the constraints alone.
 Clock loop before settling Until the clock loop has settled it sums every branch that has sums, so a
                            dead branch can still feed it. After settling it sums the admitted
                            branches only and holds without any (review row CR-4).
