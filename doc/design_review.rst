@@ -11,7 +11,9 @@ CR-n), the first-path lead that acquisition gives the window loop (rows WL-n),
 the folded resampler (rows FR-n), the capture's impulse and overload rules
 (rows IS-3 to IS-6) and the capture's AGC while tracking with its impulse rule
 (rows AG-1 to AG-6). Rows IS-1, IS-2, HT-1, AG-7 and AG-8 were found by the
-tests, and row HT-2 from the known issues.
+tests, and row HT-2 from the known issues. Rows IR-1 to IR-3 were found by a
+reading of the RTL against the interface specification, and row FP-1 by a
+proof.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -331,4 +333,22 @@ HT-2     medium   A COMMIT in ACQUIRE during an integer search The host raises c
                   1,360 cycles into the pass the search failed
                   its margin and decided on the old list at
                   the retry.
+IR-1     high     A HISTORY or TPS read whose first cycle      The pop follows the returned word: only a    host_regs (push in the first cycle
+                  finds the FIFO empty returns 0, but an entry read that returned VALID pops.               of a read at empty, for HISTORY and
+                  pushed in that cycle is popped in the                                                     TPS)
+                  completing cycle and lost.
+IR-2     medium   COMMIT did not check CFG_ERR, so a           A COMMIT is refused while CFG_ERR is set, as host_tables (COMMIT in IDLE and in
+                  TABLE_COUNT above its table's size became    GO is, with no effect.                       LOCKED with a count of 65)
+                  active and the 2K integer search read its
+                  list with a wrapped index.
+IR-3     high     One reserved entry served every closing      Ordinary cells stop at 510 beats, which      output (sink stalled across two
+                  beat. A closing beat that found 511 beats    keeps two entries for closing beats.         symbol ends), output_closing proof
+                  took it even when its symbol lost nothing,
+                  so with a stalled sink the next symbol left
+                  without TLAST.
+FP-1     low      casc_rd_data was not zero in the first cycle The read data register is reset with its     casc_read_zero proof
+                  after a core reset that met a read of the    valid flag.
+                  accepted slot, while casc_rd_ok was low. No
+                  cell changed, because the combiner adds the
+                  entry only with casc_rd_ok.
 ======== ======== ============================================ ============================================ ====================================
