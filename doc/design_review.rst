@@ -211,10 +211,10 @@ WL-1     high     2K, guard 1/4, static echo at 0 dB and 0.9   The lead comes on
                                                                bias of its power bin.                       acq_2k_g4_late_echo
 WL-2     high     Echo 6 dB above the first path at 0.9 G. The The edge check of row WL-1 finds the first   echo_guard_edge_6db,
                   leading edge reads (G/8)(V/p1 - 1), about    path at its late image, and a move later     echo_guard_edge_half_5db to _7db,
-                  200 samples late, beyond the margin of       waits for a response taken at the current    echo_guard_edge_7db and
-                  9G/32, and the window stays on the echo.     offset, so older responses that miss the     echo_guard_edge_half_8db (fail,
-                                                               weak path do not pull the window back. The   listed), tracking (responses from
-                                                               limit, 6 dB at 0.9 G and 7 dB at 0.5 G, is   before the moves)
+                  200 samples late, beyond the margin of       waits for a response taken at the current    echo_guard_edge_7db,
+                  9G/32, and the window stays on the echo.     offset, so older responses that miss the     echo_guard_edge_half_7db and _8db
+                                                               weak path do not pull the window back. The   (fail, listed), tracking (responses
+                                                               limit, 7 dB at 0.9 G and 6 dB at 0.5 G, is   from before the moves)
                                                                stated in the control unit note.
 WL-3     medium   The first released peak of a run has no      No fault in the design: such a peak has a    acq (lead check in every case)
                   earlier peak to set its threshold, which     rise of 0 and a lead of 0, and the

@@ -57,16 +57,16 @@ commit_search              The search end run fails (make test TEST=commit_searc
                            calibration run, and it should measure from the run's own search start
                            instead. The mid-search and search start runs read 22 within 92 and 22 ADC
                            samples of the calibrated decision.
-echo_guard_edge_7db        With the echo 7 dB above the first path at 0.9 G the window stays on the
-                           echo (3.29 dB). The first path's late image is expected below the path
-                           threshold of 1/8 of the peak, so the edge check never sees it. This is
-                           the window loop's limit at 0.9 G, where 6 dB works
-                           (echo_guard_edge_6db).
+echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window stays on the
+                           echo (2.91 dB, make test TEST=echo_guard_edge_half_7db). The case passed
+                           on the window loop's own branch with a lead of 129 against the edge
+                           check's floor of G/4 (128). It fails on the merged design, which adds the
+                           capture's new AGC and the acquisition's extra edge stages, so the lead no
+                           longer clears the floor. This was not confirmed with a probe. The limit at
+                           0.5 G is 6 dB (echo_guard_edge_half_6db).
 echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
-                           echo (4.14 dB). The lead is expected to read the first path beyond the
-                           early range's margin of 9G/32, which no probe has confirmed. This is the
-                           window loop's limit at 0.5 G, where 7 dB works (echo_guard_edge_half_7db,
-                           with 17 samples of that margin left).
+                           echo (4.13 dB). The lead is expected to read the first path beyond the
+                           early range's margin of 9G/32, which no probe has confirmed.
 capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
                            to 111 against 96, one code past its band of 20 codes, which comes from a
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate

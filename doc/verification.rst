@@ -237,7 +237,7 @@ echo_guard_edge_0db  One branch, 2K guard 1/4, static   Echo at the guard     As
 echo_guard_edge_6db  One branch, 2K guard 1/4, static   Stronger echo beyond  As echo_guard_edge, and a settled MER
                      echo 6 dB above the first path at  the lead's margin,    of at least 15 dB
                      0.9 G                              WL-2
-echo_guard_edge_7db  As echo_guard_edge_6db at 7 dB     Limit of the window   As echo_guard_edge_6db (known failure)
+echo_guard_edge_7db  As echo_guard_edge_6db at 7 dB     Limit of the window   As echo_guard_edge_6db
                                                         loop at 0.9 G
 secded_multi         Four branches, 2K guard 1/4, AWGN  SECDED, erasure       COUNT9 = 1, COUNT10 = 7, SECDED
                      20 dB: a single error and three    beside valid          interrupt, a one-branch double error
@@ -292,8 +292,8 @@ commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT Fi
 echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
 echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB
 above the first path. They check the same as echo_guard_edge_6db, with the
-settled MER due by the 12th symbol sent. The 8 dB case and echo_guard_edge_7db
-find the limit of the window loop and are known failures.
+settled MER due by the 12th symbol sent. The 7 dB and 8 dB cases find the
+limit of the window loop at 0.5 G and are known failures.
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
@@ -531,7 +531,7 @@ cascade_faults_clocks_s2 92           9,500,000           303 s two at a time
 cascade_8_adc_slow       44           10,000,000          known failure, not timed
 echo_guard_edge_0db      56           6,500,000           97 s
 echo_guard_edge_6db      56           6,500,000           not timed in CI
-echo_guard_edge_7db      56           6,500,000           known failure, not timed
+echo_guard_edge_7db      56           6,500,000           192 s in CI
 secded_multi             56           6,500,000           118 s
 table_commit             56           6,500,000           94 s
 tps_overflow             112          9,500,000           137 s

@@ -521,26 +521,30 @@ require 15 dB.
 ======================== ========== ========== ========================== ========
 Test                     Echo       First sent Settled                    Result
 ======================== ========== ========== ========================== ========
-echo_guard_edge          +3 dB, 461 3.39 dB    18.36 dB from the 11th     passes
+echo_guard_edge          +3 dB, 461 3.12 dB    18.37 dB from the 11th     passes
                                                symbol sent (limit 16)
-echo_guard_edge_0db      0 dB, 461  5.18 dB    4.44 dB from the 10th      passes
+echo_guard_edge_0db      0 dB, 461  5.01 dB    4.57 dB from the first     passes
                                                (limit 16)
 echo_guard_edge_6db      +6 dB, 461 1.67 dB    20.93 dB from the 13th     passes
                                                (limit 16)
-echo_guard_edge_7db      +7 dB, 461 2.89 dB    3.29 dB, on the echo       fails
-echo_guard_edge_half_5db +5 dB, 256 5.78 dB    20.43 dB from the 11th     passes
+echo_guard_edge_7db      +7 dB, 461 2.91 dB    21.39 dB from the 14th     passes
+                                               (limit 16)
+echo_guard_edge_half_5db +5 dB, 256 5.64 dB    20.41 dB from the 11th     passes
                                                (limit 12)
-echo_guard_edge_half_6db +6 dB, 256 5.16 dB    21.05 dB from the 11th     passes
+echo_guard_edge_half_6db +6 dB, 256 5.19 dB    21.06 dB from the 11th     passes
                                                (limit 12)
-echo_guard_edge_half_7db +7 dB, 256 4.59 dB    21.54 dB from the 11th     passes
-                                               (limit 12)
-echo_guard_edge_half_8db +8 dB, 256 4.56 dB    4.14 dB, on the echo       fails
+echo_guard_edge_half_7db +7 dB, 256 4.60 dB    2.91 dB, on the echo       fails
+echo_guard_edge_half_8db +8 dB, 256 4.52 dB    4.13 dB, on the echo       fails
 ======================== ========== ========== ========================== ========
 
-The strongest echo that works is therefore 6 dB above the first path at 0.9 G
-and 7 dB at 0.5 G, in steps of 1 dB, and this is the limit of the window loop.
+The figures in the table come from one CI run of the merged design (.ci/run,
+seed 1). The strongest echo that works is 7 dB above the first path at 0.9 G
+(8 dB was not run) and 6 dB at 0.5 G, in steps of 1 dB, and this is the limit
+of the window loop. On the window loop's own design, before the capture's new
+AGC and the acquisition's extra edge stages were merged, 7 dB at 0.9 G failed
+and 7 dB at 0.5 G passed, so both cases sit at the margin.
 The figures below come from a probe that printed the window loop's state
-while these cases ran. At 0.5 G the first path lies within reach of the early
+while these cases ran on that earlier design. At 0.5 G the first path lies within reach of the early
 range: in echo_guard_edge_half_7db acquisition reads a lead of 129 for the true
 256, and the first path shows 113 samples ahead of the window after the move at
 TRACK. The lead is then just above the floor of G/4 for the edge check and 17
