@@ -105,7 +105,7 @@ module ool_casc_accept_checker #(
   end
 
   // The offset changes only when a release learns it
-  logic        offset_valid_reg;
+  logic        offset_valid_reg = 1'b0;
   logic [15:0] offset_reg;
   logic [15:0] learned_reg;
 
@@ -115,9 +115,10 @@ module ool_casc_accept_checker #(
     learned_reg      <= query_symbol - fill_index_reg[query_slot];
   end
 
-  wire learned_now = started_reg && !offset_valid_reg && offset_valid;
+  // An offset that is not yet known is not held
+  wire learned_now = started_reg && offset_valid_reg === 1'b0 && offset_valid;
   wire learn_ok = !learned_now || offset == learned_reg;
-  wire offset_held = !offset_valid_reg || !offset_valid || offset == offset_reg;
+  wire offset_held = offset_valid_reg !== 1'b1 || !offset_valid || offset == offset_reg;
 
 `ifdef FORMAL
   // The gate accepts only what the receiver offers, and the parser holds its head segment
@@ -155,27 +156,27 @@ module ool_casc_accept_checker #(
 `else
   // A symbol offered to the gate is whole, at the expected index, and not yet used
   a_have_whole :
-  assert property (@(posedge clk) disable iff (rst) have |-> query_whole)
+  assert property (@(posedge clk) disable iff (!live) have |-> query_whole)
   else $error("cascade symbol for %0d offered with carriers missing or out of order", query_symbol);
 
   a_have_indexed :
-  assert property (@(posedge clk) disable iff (rst) have |-> query_indexed)
+  assert property (@(posedge clk) disable iff (!live) have |-> query_indexed)
   else $error("cascade symbol %0d offered for master symbol %0d", fill_index_reg[query_slot], query_symbol);
 
   a_have_fresh :
-  assert property (@(posedge clk) disable iff (rst) have |-> query_fresh)
+  assert property (@(posedge clk) disable iff (!live) have |-> query_fresh)
   else $error("cascade symbol offered again for master symbol %0d", query_symbol);
 
   a_read_taken :
-  assert property (@(posedge clk) disable iff (rst) casc_rd_ok |-> read_taken_pipe[ReadLatency-1])
+  assert property (@(posedge clk) disable iff (!live) casc_rd_ok |-> read_taken_pipe[ReadLatency-1])
   else $error("cascade entry read for a symbol no pass took");
 
   a_read_zero :
-  assert property (@(posedge clk) disable iff (rst) !casc_rd_ok |-> casc_rd_data == '0)
+  assert property (@(posedge clk) disable iff (!live) !casc_rd_ok |-> casc_rd_data == '0)
   else $error("cascade data without casc_rd_ok");
 
   a_offset_learned :
-  assert property (@(posedge clk) disable iff (rst) learn_ok && offset_held)
+  assert property (@(posedge clk) disable iff (!live) learn_ok && offset_held)
   else $error("cascade offset changed other than by learning");
 `endif
 

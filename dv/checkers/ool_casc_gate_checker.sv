@@ -40,7 +40,7 @@ module ool_casc_gate_checker (
   end
 
   // Count the wait of the current request
-  logic [24:0] waited_reg;
+  logic [24:0] waited_reg = '0;
   logic        offered_reg;
   logic        late_reg;
   logic        have_reg;
@@ -51,7 +51,8 @@ module ool_casc_gate_checker (
   always_ff @(posedge clk) begin
     have_reg  <= casc_have;
     drain_reg <= s_pass_drain;
-    if (rst || !gated || !s_pass_valid || handshake) begin
+    // An unknown request before the first one is driven counts as none
+    if (rst || !gated || s_pass_valid !== 1'b1 || handshake) begin
       waited_reg  <= '0;
       offered_reg <= 1'b0;
       late_reg    <= 1'b0;
@@ -139,64 +140,64 @@ module ool_casc_gate_checker (
 `else
   // A drain pass is offered in the cycle after it is requested
   a_drain_never_held :
-  assert property (@(posedge clk) disable iff (rst || !gated)
+  assert property (@(posedge clk) disable iff (!live || !gated)
       s_pass_valid && s_pass_drain && !m_pass_valid |=> m_pass_valid || !s_pass_valid)
   else $error("drain pass held");
 
   a_valid_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (!live)
       m_pass_valid && !m_pass_ready && s_pass_valid |=> m_pass_valid)
   else $error("pass request dropped before ready");
 
   a_symbol_stable :
-  assert property (@(posedge clk) disable iff (rst) m_pass_valid && !m_pass_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!live) m_pass_valid && !m_pass_ready |=> $stable(
       m_pass_symbol
   ) || !m_pass_valid)
   else $error("pass symbol changed while waiting");
 
   a_no_valid_without_request :
-  assert property (@(posedge clk) disable iff (rst) m_pass_valid |-> s_pass_valid)
+  assert property (@(posedge clk) disable iff (!live) m_pass_valid |-> s_pass_valid)
   else $error("pass offered without a request");
 
   // A complete symbol releases the request after one cycle
   a_have_releases :
-  assert property (@(posedge clk) disable iff (rst || !gated)
+  assert property (@(posedge clk) disable iff (!live || !gated)
       s_pass_valid && casc_have && !m_pass_valid |=> m_pass_valid || !s_pass_valid)
   else $error("complete cascade symbol did not release the pass");
 
   // The wait never exceeds the deadline
   a_deadline_bound :
-  assert property (@(posedge clk) disable iff (rst || !gated) waited_reg <= limit)
+  assert property (@(posedge clk) disable iff (!live || !gated) waited_reg <= limit)
   else $error("pass held for %0d cycles", $sampled(waited_reg));
 
   a_release_on_handshake :
-  assert property (@(posedge clk) disable iff (rst) casc_release == (gated && handshake))
+  assert property (@(posedge clk) disable iff (!live) casc_release == (gated && handshake))
   else $error("cascade release apart from the pass handshake");
 
   // The cascade entry is taken exactly when a complete symbol was offered in time
   a_accept_complete :
-  assert property (@(posedge clk) disable iff (rst) casc_accepted |-> casc_release && casc_have && !late_now)
+  assert property (@(posedge clk) disable iff (!live) casc_accepted |-> casc_release && casc_have && !late_now)
   else $error("pass of symbol %0d took a cascade symbol that was late or not complete", m_pass_symbol);
 
   a_accept_on_time :
-  assert property (@(posedge clk) disable iff (rst) casc_release && casc_have && !late_now |-> casc_accepted)
+  assert property (@(posedge clk) disable iff (!live) casc_release && casc_have && !late_now |-> casc_accepted)
   else $error("pass of symbol %0d left a complete cascade symbol", m_pass_symbol);
 
   // The supervisor never repeats a symbol, so no symbol takes the cascade twice
   a_accept_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (!live)
       casc_accepted |-> !accepted_valid_reg || m_pass_symbol != accepted_symbol_reg)
   else $error("symbol %0d took a cascade symbol twice", m_pass_symbol);
 
   // Passes as the gate releases them
   c_release_accepted :
-  cover property (@(posedge clk) disable iff (rst) casc_release && casc_accepted);
+  cover property (@(posedge clk) disable iff (!live) casc_release && casc_accepted);
   c_release_late :
-  cover property (@(posedge clk) disable iff (rst) casc_release && !casc_have && !s_pass_drain);
+  cover property (@(posedge clk) disable iff (!live) casc_release && !casc_have && !s_pass_drain);
   c_release_after_deadline :
-  cover property (@(posedge clk) disable iff (rst) casc_release && casc_have && late_now);
+  cover property (@(posedge clk) disable iff (!live) casc_release && casc_have && late_now);
   c_release_drain :
-  cover property (@(posedge clk) disable iff (rst) casc_release && s_pass_drain);
+  cover property (@(posedge clk) disable iff (!live) casc_release && s_pass_drain);
 `endif
 
 endmodule
