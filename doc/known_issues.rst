@@ -180,6 +180,9 @@ c_interp_linear_forced   ool_chan_est_checker    The unit testbench sets FORCE's
                                                  nothing.
 c_release_after_deadline ool_casc_gate_checker   No cascade unit case completes a symbol after its
                                                  deadline offer while the estimator is still busy.
+c_fetch_stalled          ool_pass_seq_checker    No unit case holds a pilot-history fetch back for a
+                                                 router write while a pass walks, and the top-level
+                                                 tests do not count the unit checkers (see Pass budget).
 c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
                                                  level tests, where a search can fail near the clock
                                                  limit, do not bind the unit checkers.

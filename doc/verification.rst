@@ -681,8 +681,9 @@ c_tps_overflow           ool_top_cover           A TPS entry is pushed while the
                                                  is full                                  2 more
 c_commit_waiting         ool_top_cover           COMMIT_PENDING held for at least two     reset_casc, table_commit
                                                  cycles while LOCKED, then cleared
-c_out_full_stalled       ool_top_cover           The output FIFO is full while TVALID     out_overflow
-                                                 waits for TREADY
+c_out_full_stalled       ool_top_cover           The output FIFO has no room for data     out_overflow
+                                                 cells (the two closing entries left)
+                                                 while TVALID waits for TREADY
 c_sink_overflow          ool_top_cover           A TLAST beat with OVERFLOW leaves, so a  out_overflow
                                                  symbol lost cells
 c_core_reset_alone       ool_top_cover           rst_n falls alone while LOCKED           cascade_slave_reset,

@@ -26,7 +26,7 @@ module ool_top_cover (
     input logic         force_interp,
     input logic [231:0] capture_status,
     input logic         tps_overflow,
-    input logic         out_fifo_ready,
+    input logic         out_fifo_room,
     input logic         commit_pending
 );
 
@@ -156,7 +156,7 @@ module ool_top_cover (
   cover property (gstate == StateLocked && commit_pending ##1 commit_pending ##1 !commit_pending)
     commit_waiting_hits++;
   c_out_full_stalled :
-  cover property (!out_fifo_ready && m_axis_tvalid && !m_axis_tready) out_full_stalled_hits++;
+  cover property (!out_fifo_room && m_axis_tvalid && !m_axis_tready) out_full_stalled_hits++;
   c_sink_overflow :
   cover property (beat && m_axis_tlast && m_axis_tuser[UserOverflow]) sink_overflow_hits++;
 
@@ -295,6 +295,6 @@ bind ool_top ool_top_cover top_cover (
     .force_interp   (cfg_force_interp),
     .capture_status (232'(capture_status)),
     .tps_overflow   (tps_overflow),
-    .out_fifo_ready (u_output.fifo_ready),
+    .out_fifo_room  (u_output.room),
     .commit_pending (u_host.commit_pending)
 );
