@@ -396,13 +396,17 @@ One-branch build           make lint and make elab cover NUM_BRANCHES = 1 with F
                            acquire_cold_1b runs acquire_cold on that build. The other one-branch
                            tests (mer_2k, mer_8k) still use the four-branch build with one branch
                            enabled, and the one-branch build is not synthesized.
-CI run time                .ci/run took about 28 minutes on eight cores without its coverage step
-                           (tests 21, formal proofs 2, mutants 5), against the aim of ten and of half
-                           an hour once coverage is in. make coverage took another 15.5 minutes with
-                           six jobs, so a whole CI run takes about 45 minutes. The machine was loaded
-                           by other runs during both. The 8K and two-chip tests run 2 to 6.5 minutes
-                           each. On two cores it will take several times longer, within the two-hour
-                           limit.
+CI run time                .ci/run took 2,688 s (45 minutes) on eight cores against the aim of half
+                           an hour, on the tree before its last fixes. It now starts the longest
+                           tests first and runs lint, elaboration, the model's self-tests and the
+                           coverage simulations beside the tests, but the suite has grown by 21
+                           top-level tests (two-chip tests with their own clocks, highway, echo
+                           limits, commit_search, cells_forced, acquire_cold_1b), and the longest
+                           top-level tests take 7 to 14 minutes each when eight run at once. In
+                           that run the proofs also ran beside the tests and five of them ran out
+                           of time while waiting for a core, so the proofs now run alone after the
+                           tests, which adds several minutes. On two cores a run will take several
+                           times longer, within the two-hour limit.
 Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
                            and half-band filters (it resamples ideally), the background mode monitor
                            (it finds a mode switch through the loss rule), the 8K guard correlation
