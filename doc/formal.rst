@@ -26,7 +26,8 @@ for the delay line, whose tasks took 716 s, 415 s and 328 s on a loaded
 machine and run beside the tests in CI. The work folders and logs are placed in
 build/formal/. Because every task starts at once, the target takes as long as
 its slowest task. The cell-path tasks were timed one file at a time (see
-Results), and the whole target has not been timed with them.
+Results). The whole target took about 10 minutes on eight otherwise idle
+cores, with 15 tasks passing and casc_accept_prove a known failure.
 
 Free choices
 ------------
