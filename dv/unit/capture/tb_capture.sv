@@ -441,6 +441,17 @@ module tb_capture;
     if (bad != 0) fail("clipping after a fade was learned as an impulse train");
   endtask
 
+  // Count one sample of a fading run: clips, blanks and the code's range
+  task automatic tally_sample(ref longint samples, ref int clips, ref int blanked, ref int code_low,
+                              ref int code_high);
+    @(posedge clk);
+    samples++;
+    if (adc_data == 12'h7ff || adc_data == 12'h800) clips++;
+    if (m_blank) blanked++;
+    if (int'(tuner_gain) < code_low) code_low = tuner_gain;
+    if (int'(tuner_gain) > code_high) code_high = tuner_gain;
+  endtask
+
   // Settle on a noise-like signal, track, and replay four deep fades: the code
   // stays in its band, the signal clips no more often than the headroom
   // allows, and none of its own clipped samples is flagged
@@ -478,12 +489,7 @@ module tb_capture;
              $time, test_name, FadeCycles, FadeDepthDb, FadeRate, settled);
     for (int k = 0; k < FadeCycles; k++) begin
       for (longint i = 0; i < cycle_length; i++) begin
-        @(posedge clk);
-        samples++;
-        if (adc_data == 12'h7ff || adc_data == 12'h800) clips++;
-        if (m_blank) blanked++;
-        if (int'(tuner_gain) < code_low) code_low = tuner_gain;
-        if (int'(tuner_gain) > code_high) code_high = tuner_gain;
+        tally_sample(samples, clips, blanked, code_low, code_high);
       end
       $display("[%0t] %s: fade %0d: code %0d to %0d, %0d clipped samples so far", $time, test_name,
                k, code_low, code_high, clips);
@@ -548,12 +554,7 @@ module tb_capture;
     $display("[%0t] %s: Rayleigh fading at %.0f Hz for %0d samples, tracking from code %0d", $time,
              test_name, FadeRate, length, settled);
     for (longint i = 0; i < length; i++) begin
-      @(posedge clk);
-      samples++;
-      if (adc_data == 12'h7ff || adc_data == 12'h800) clips++;
-      if (m_blank) blanked++;
-      if (int'(tuner_gain) < code_low) code_low = tuner_gain;
-      if (int'(tuner_gain) > code_high) code_high = tuner_gain;
+      tally_sample(samples, clips, blanked, code_low, code_high);
       if (i % 2_000_000 == 1_999_999)
         $display("[%0t] %s: %0d samples, code %0d to %0d, %0d clipped", $time, test_name, i + 1,
                  code_low, code_high, clips);
