@@ -19,8 +19,9 @@ set_clock_uncertainty -setup 50 [all_clocks]
 # buffers, a third of the small build.
 set_clock_uncertainty -hold 10 [all_clocks]
 
-# The domains meet only through synchronizers and async FIFOs
-set_clock_groups -asynchronous -group {clk} -group {adc_clk} -group {casc_rx_clk}
+# The domains meet only through synchronizers and async FIFOs, and every path
+# between them is bounded under Clock crossings below. No clock groups are
+# declared, because they would override those bounds.
 
 # Port delays: a fifth of the period at most, a fiftieth at least
 proc port_delays {kind clock period ports} {
@@ -62,3 +63,74 @@ set_false_path -from [get_ports {rst_n adc_rst_n casc_rx_rst_n}]
 # pins stays under one core period, well inside the three periods of setup
 # and hold that the receiver sees.
 port_delays output clk $core_period [get_ports {casc_tx_clk casc_tx_data* casc_tx_valid}]
+
+# Clock crossings
+#
+# Each bound counts the data path alone (-ignore_clock_latency), because the
+# clock trees of unrelated clocks have no common edge. A path between two
+# clocks that no bound below covers is timed as a synchronous path, and the
+# corner report lists it as unbounded.
+
+# Find a cell in the hierarchy or in a flat netlist whose names join the levels with dots
+proc crossing_cells {path} {
+  set cells [get_cells -quiet $path]
+  if {[llength $cells] == 0} {
+    set cells [get_cells -quiet [string map {/ .} $path]]
+  }
+  return $cells
+}
+
+proc crossing_bound {bound from to} {
+  set_max_delay $bound -ignore_clock_latency -from $from -to $to
+}
+
+set sample_fifo u_adc_bridge/u_sample_fifo
+set link_fifo u_casc_rx/u_link_fifo
+
+# Gray pointers. A pointer can step on consecutive edges of the clock that
+# launches it, so its bits must all arrive within one period of that clock, or
+# the synchronizer could take a mix of two codes that is neither.
+crossing_bound $adc_period [get_clocks adc_clk] [crossing_cells $sample_fifo/u_wr_pointer_sync/meta_reg*]
+crossing_bound $core_period [get_clocks clk] [crossing_cells $sample_fifo/u_rd_pointer_sync/meta_reg*]
+crossing_bound $casc_rx_period [get_clocks casc_rx_clk] [crossing_cells $link_fifo/u_wr_pointer_sync/meta_reg*]
+crossing_bound $core_period [get_clocks clk] [crossing_cells $link_fifo/u_rd_pointer_sync/meta_reg*]
+
+# Held data. A FIFO word and a handshake's snapshot change on the edge that
+# raises their pointer or request, and the far side takes them no earlier than
+# two of its own periods later. One period of the capturing clock leaves half
+# of that margin.
+crossing_bound $core_period [crossing_cells $sample_fifo/mem_reg*] [get_clocks clk]
+crossing_bound $core_period [crossing_cells $link_fifo/mem_reg*] [get_clocks clk]
+crossing_bound $core_period [crossing_cells u_adc_bridge/adc_status_hold_reg*] [get_clocks clk]
+crossing_bound $adc_period [crossing_cells u_adc_bridge/cfg_hold_reg*] [get_clocks adc_clk]
+
+# Single-bit levels, toggles, requests and acknowledges need no skew bound. One
+# period of the capturing clock keeps each synchronizer's latency at the two or
+# three edges that the handshakes and break detection count on.
+foreach sync {u_adc_rst_sync u_overflow_sync u_cfg_ack_sync u_status_req_sync} {
+  crossing_bound $core_period [get_clocks adc_clk] [crossing_cells u_adc_bridge/$sync/meta_reg*]
+}
+foreach sync {u_cfg_req_sync u_status_ack_sync} {
+  crossing_bound $adc_period [get_clocks clk] [crossing_cells u_adc_bridge/$sync/meta_reg*]
+}
+crossing_bound $core_period [get_clocks casc_rx_clk] [crossing_cells u_casc_rx/u_link_rst_sync/meta_reg*]
+crossing_bound $adc_period [get_clocks clk] [crossing_cells $sample_fifo/u_peer_rst_sync/meta_reg*]
+crossing_bound $casc_rx_period [get_clocks clk] [crossing_cells $link_fifo/u_peer_rst_sync/meta_reg*]
+
+# Either side's reset clears both reset synchronizers of an async FIFO through
+# their asynchronous pins. The release is retimed by the synchronizer, so one
+# period of the capturing clock only keeps it within the edges counted above.
+crossing_bound $core_period [get_clocks adc_clk] [crossing_cells $sample_fifo/u_m_rst_sync/chain_reg*]
+crossing_bound $adc_period [get_clocks clk] [crossing_cells $sample_fifo/u_s_rst_sync/chain_reg*]
+crossing_bound $core_period [get_clocks casc_rx_clk] [crossing_cells $link_fifo/u_m_rst_sync/chain_reg*]
+crossing_bound $casc_rx_period [get_clocks clk] [crossing_cells $link_fifo/u_s_rst_sync/chain_reg*]
+
+# A synchronizer's first stage takes whatever arrives, and unrelated clocks
+# have no edge to hold against, so no hold check crosses between clocks.
+foreach from_clock {clk adc_clk casc_rx_clk} {
+  foreach to_clock {clk adc_clk casc_rx_clk} {
+    if {$from_clock ne $to_clock} {
+      set_false_path -hold -from [get_clocks $from_clock] -to [get_clocks $to_clock]
+    }
+  }
+}
