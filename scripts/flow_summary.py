@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of a layout run: routed nets, router violations, slack per corner and clock."""
+"""Summary of a layout run: routed nets, router violations, slack per corner and clock, crossings."""
 
 import re
 import sys
@@ -8,11 +8,15 @@ from pathlib import Path
 CORNERS = ["WC", "BC"]
 CLOCKS = ["clk", "adc_clk", "casc_rx_clk"]
 CHECKS = ["setup", "hold"]
-SECTIONS = ["corners", "clocks", "routed nets"]
+SECTIONS = ["corners", "clocks", "crossings", "routed nets"]
+# Directions in which the design crosses between clocks
+CROSSINGS = [("adc_clk", "clk"), ("clk", "adc_clk"), ("casc_rx_clk", "clk"), ("clk", "casc_rx_clk")]
 FIGURES = r"worst (\S+) failing (\d+) total (\S+)"
 LINES = {
     "corners": re.compile(rf"corner (\S+) (setup|hold) {FIGURES}"),
     "clocks": re.compile(rf"clock (\S+) (\S+) (setup|hold) {FIGURES}"),
+    "crossings": re.compile(r"crossing (\S+) (\S+) (\S+) (\S+) (\S+) endpoints (\d+) bounded (\d+) "
+                           r"required (\S+) worst (\S+)"),
     "routed nets": re.compile(r"(signal) nets (\d+) unrouted (\d+)|(unrouted) (\S+)"),
 }
 
@@ -79,6 +83,22 @@ def router_violations(work, summary):
     summary.clean = summary.clean and ok
 
 
+def crossings(rows, summary):
+    """Each crossing must be bounded on every endpoint and meet its bound at every corner."""
+    seen = set()
+    for corner, source, target, start, end, count, bounded, required, worst in rows:
+        seen.add((corner, source, target))
+        ok = int(bounded) == int(count) and float(worst) >= 0
+        print(f"  crossing {corner} {source} -> {target} {start} -> {end}: {int(count)} endpoints, "
+              f"{int(bounded)} bounded, required {float(required):.1f} ps, worst {float(worst):.2f} ps  "
+              f"{'ok' if ok else 'FAIL'}")
+        summary.clean = summary.clean and ok
+    for corner in CORNERS:
+        for source, target in CROSSINGS:
+            if (corner, source, target) not in seen:
+                summary.fail(f"crossing {corner} {source} -> {target}: no paths reported")
+
+
 def main():
     work = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
     summary = Summary()
@@ -121,6 +141,8 @@ def main():
                     summary.fail(f"{corner} {check} {clock}: not reported")
                 else:
                     summary.slack(f"{corner} {check} {clock}", *clocks[(corner, clock, check)])
+
+    crossings(sections.get("crossings", []), summary)
 
     print("layout is clean" if summary.clean else "layout is NOT clean")
     return 0 if summary.clean else 1
