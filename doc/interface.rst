@@ -179,8 +179,9 @@ its first attack step within 1,224 samples, and one 12 dB over loses at least
 excluded from the AGC's power measurement.
 
 The settled code leaves 15.1 dB between the mean power and full scale at the
-reset TARGET. A fine step can take effect at any sample, at most once per
-symbol period, and the channel estimator takes it as a change of the channel.
+reset TARGET. A fine step can take effect at any sample, but never within one
+symbol period of the previous fine step, and the channel estimator takes it as
+a change of the channel.
 
 A periodic impulse train is learned (interrupt IMPULSE) when three of the last
 four burst starts are evenly spaced, within 32 samples and with a spacing of at
@@ -297,19 +298,21 @@ One word moves per forwarded clock cycle. casc_tx_valid is high for every word
 of a segment and low for at least one word between segments. The master takes
 a word after a word with valid low as the first word of a segment.
 
-After casc_rx_rst_n rises, the first word accepted is the one at the sixth
-rising edge of casc_rx_clk, and a burst already running then is ignored until
-its next word with valid low. If casc_rx_clk stops while casc_rx_rst_n is high,
-the receive domain holds its state and a segment cut this way is never
-combined. Keep casc_rx_rst_n low while the slave is absent or its core is in
-reset, so that the master behaves exactly as with the link absent.
+After casc_rx_rst_n rises, the first word that can be accepted is the one at
+the sixth rising edge of casc_rx_clk. A burst whose first word comes at the
+sixth edge, after valid low at the fifth, is taken. A burst with valid high at
+the fifth edge is already running and is ignored until its next word with valid
+low. If casc_rx_clk stops while casc_rx_rst_n is high, the receive domain holds
+its state and a segment cut this way is never combined. Keep casc_rx_rst_n low
+while the slave is absent or its core is in reset, so that the master behaves
+exactly as with the link absent.
 
-The slave's three outputs leave registers on clk and change within the output
-window given under Ports, so at its pins the data change 8,333 ps after a
-rising edge of casc_tx_clk, give or take that window. The master's input
-window leaves
-2,778 ps on either side of the midpoint, which covers the slave's window and
-556 ps of skew between the clock and data traces on the board.
+The slave's three outputs leave registers on clk, and each changes from 56 ps
+before to 2,222 ps after its clk edge (see Ports), so at its pins the data
+change 8,333 ps +/- 2,278 ps after a rising edge of casc_tx_clk. The master's
+input window, 5,556 to 11,111 ps after a rising edge of casc_rx_clk, covers
+that and leaves 500 ps for skew between the clock and data traces on the
+board.
 
 Segments
 ~~~~~~~~
@@ -333,16 +336,17 @@ Word        Bits    Content
 5 + 3n      [15:0]  CRC-32, bits [15:0]
 =========== ======= ==============================================================
 
-num I, num Q and den are the slave combiner's sums in their block format, a
-shared 4-bit exponent in den [15:12] (see the backend unit description). The
-segments of one symbol cover its active carriers 0 to K - 1 (K = 1,705 in 2K,
-6,817 in 8K) exactly once, in ascending order, and contiguously: each segment
-starts at the carrier after the previous one's last. The slave sends segments
-of 256 carriers, the last one shorter, so 7 segments per symbol in 2K and 27
-in 8K. Carriers that carry no data cell (pilots and TPS cells) are sent as
-three zero words. All segments of a symbol are sent before the first segment
-of the next symbol. The master does not check word 3 bits [15:8] (see Known
-issues).
+den [15:12] holds an exponent e that the carrier's three words share, and den
+[11:0] an unsigned mantissa. num I and num Q are signed mantissas. Each value
+is its mantissa times 2^(e - 8), so den is in units of ``|H|^2 / sigma^2`` and
+(num I + j num Q) / den is the slave's equalized cell. The segments of one
+symbol cover its active carriers 0 to K - 1 (K = 1,705 in 2K, 6,817 in 8K)
+exactly once, in ascending order, and contiguously: each segment starts at the
+carrier after the previous one's last. The slave sends segments of 256
+carriers, the last one shorter, so 7 segments per symbol in 2K and 27 in 8K.
+Carriers that carry no data cell (pilots and TPS cells) are sent as three zero
+words. All segments of a symbol are sent before the first segment of the next
+symbol. The master does not check word 3 bits [15:8] (see Known issues).
 
 The CRC covers every word of the segment before it, the sync word included.
 It is CRC-32 with polynomial 0x04C11DB7, initial value 0xFFFFFFFF, words fed
@@ -393,7 +397,8 @@ dropped is counted in COUNT4, COUNT6 or COUNT15 by the first rule that applies
 below. The rules that name the master's next symbol (the one after the last it
 combined) apply only once the offset is known (see Symbol index and pacing).
 A drop in COUNT6 or COUNT15 is counted once for a run of drops of the same
-symbol index.
+symbol index. The master has used an index once one of its passes has
+combined a cascade symbol of that index.
 
 ========================== =========== =================================================
 Counter                    Counted per Arrival fault
@@ -515,7 +520,10 @@ Offset  Name             Access Fields (reset value)
 0x038   QUALITY          RW     [7:0] THR: a branch passes a symbol when the magnitude of
                                 its continual-pilot product sum exceeds THR/256 of the
                                 continual-pilot energy (96). [31:16] ENERGY_FLOOR, window
-                                energy floor in units of 2^16 sample-power LSB (64)
+                                energy floor in units of 2^16 (64). The window energy
+                                is the sum of I^2 + Q^2 over the window's elementary
+                                samples, shifted right by 4, about 2^25 in 2K and 2^27
+                                in 8K at the AGC target
 0x03C   ACQ_CFG          RW     [7:0] INT_MARGIN: the best integer shift must exceed the
                                 runner-up by (16 + INT_MARGIN)/16 (8)
 0x040   WINDOW           RW     [7:0] BACKOFF, samples ahead of the first path (16).
@@ -548,8 +556,8 @@ Offset  Name             Access Fields (reset value)
                                 its last value
 0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
 0x088   BRANCH0_AGC      RO     [7:0] gain code. [31:16] input power
-0x08C   BRANCH0_CLIPS    RO     [15:0] clip count. [31:16] impulse count (ADC domain,
-                                wrapping)
+0x08C   BRANCH0_CLIPS    RO     [15:0] clipped samples, impulses included. [31:16]
+                                impulse count (ADC domain, wrapping)
 0x090   BRANCH1_*        RO     As branch 0, at 0x090 to 0x09C; branch 2 at 0x0A0,
                                 branch 3 at 0x0B0
 0x0C0   COUNT0..15       RW     Sixteen event counters at 0x0C0 + 4 i, [15:0],
@@ -560,7 +568,8 @@ Offset  Name             Access Fields (reset value)
 0x104   HISTORY_LEVEL    RO     [5:0] entries held
 0x108   TPS              RO     TPS FIFO, reading pops one entry: [15:0] symbol index,
                                 [16] bit, [30:17] magnitude (the real part of the DBPSK
-                                sum divided by 256, saturating), [31] VALID (0 when empty)
+                                sum divided by 65,536, saturating), [31] VALID (0 when
+                                empty)
 0x10C   TPS_LEVEL        RO     [6:0] entries held
 0x110   COUNT16          RW     Event counter 16, as COUNT0..15
 0x400   CP_2K[0..63]     RW     [12:0] continual-pilot carrier, 2K, ascending
@@ -706,16 +715,19 @@ next GO, and a later write of the rates takes effect only at the next GO.
 POLY and SEED take effect at the next carrier map build. The other configuration registers are not sampled at GO, so a write
 outside IDLE takes effect when its unit next uses it.
 
-MAP_READY is set while the carrier map for STATUS.MODE is built. It clears when
-a GO, a COMMIT outside TRACK and LOCKED, or a change of mode starts a rebuild,
-and it sets when that rebuild ends. A COMMIT in TRACK or LOCKED rebuilds into a
-spare map and leaves MAP_READY set.
+MAP_READY is set while the carrier map for STATUS.MODE is built. It reads 0
+after reset, and from the cycle after an accepted GO until the rebuild ends. A
+COMMIT outside TRACK and LOCKED or a change of mode clears it when its rebuild
+starts, and it sets when that rebuild ends. A COMMIT in TRACK or LOCKED
+rebuilds into a spare map and leaves MAP_READY set.
 
 ABORT returns the receiver to IDLE at once from any state, and cancels a GO
-whose steps are still being derived. Beats already in the output FIFO are
-still delivered. ABORT in DRAIN sends no further drain symbol and logs no
-DRAIN_DONE. ABORT keeps the lock history, the counters and the symbol index.
-A write of GO and ABORT together is an ABORT.
+whose steps are still being derived. The receiver then stays in IDLE, and
+STEPS_READY still sets 330 clk cycles after that GO. Beats already in the
+output FIFO are still delivered, and a combine pass running at ABORT completes,
+so its symbol leaves whole. No later symbol is sent. ABORT in DRAIN sends no
+further drain symbol and logs no DRAIN_DONE. ABORT keeps the lock history, the
+counters and the symbol index. A write of GO and ABORT together is an ABORT.
 
 TPS
 ---
@@ -723,11 +735,12 @@ TPS
 For every symbol the DBPSK decision is the sign of the real part of the sum,
 over the branches valid for that symbol, of each TPS carrier times the
 conjugate of the same carrier in the previous symbol. A negative sum gives the
-bit 1, and [30:17] holds the magnitude of the real part divided by 256,
-saturating at 16,383. A symbol's entry enters the TPS FIFO when the next
-symbol's first TPS sum arrives, or 2^18 clk cycles after its last one. A symbol
-for which no valid branch delivered a sum has no entry. An entry that finds the
-64-entry FIFO full is discarded and counted.
+bit 1, and [30:17] holds the magnitude of the real part divided by 65,536,
+saturating at 16,383 (about 37 for 17 carriers of one branch at the AGC
+target). A symbol's entry enters the TPS FIFO when the next symbol's first TPS
+sum arrives, or 2^18 clk cycles after its last one. A symbol for which no valid
+branch delivered a sum has no entry. An entry that finds the 64-entry FIFO full
+is discarded and counted.
 
 Interrupts
 ----------
@@ -796,11 +809,15 @@ After a mode change the first cells of the new mode leave within 30 symbols of
 the restart (DRAIN_DONE), the bound that target 4 sets for cold acquisition.
 
 Each enabled branch is VALID, LOST or RECOVERING. A VALID branch that fails a
-symbol is not used for that symbol and becomes LOST. A LOST branch that passes R
-consecutive symbols becomes RECOVERING and is admitted from the first symbol
+symbol is not used for that symbol and becomes LOST. A LOST branch that passes
+R consecutive symbols becomes RECOVERING and is admitted from the first symbol
 whose time-interpolation nodes all come from symbols in which it passed. A
-branch enabled while the receiver runs starts in LOST. A branch whose window
-holds more than BLANK_LIMIT blanked samples is left out of that symbol only.
+branch enabled while the receiver runs reads OFF until its first symbol after
+the write has been checked, and from that symbol on follows the rules of a LOST
+branch. A branch disabled while the receiver runs reads OFF at once and logs
+nothing, and the symbols already checked (up to eight) are still combined with
+it. A branch whose window holds more than BLANK_LIMIT blanked samples is left
+out of that symbol only.
 
 Lock history
 ~~~~~~~~~~~~
@@ -832,11 +849,10 @@ and an event that finds it full is discarded.
 Accuracy
 --------
 
-The figures below hold in the conditions that the test plan names for them,
-and the tests check them.
+Each bound below holds in the conditions given with it.
 
 ================================ ==============================================
-Quantity                         Bound
+Quantity                         Bound and conditions
 ================================ ==============================================
 BRANCHn_MER                      Within 1 dB of the branch's channel power over
                                  its noise variance at 8 dB and more, and
@@ -848,19 +864,45 @@ BRANCHn_MER                      Within 1 dB of the branch's channel power over
                                  limits hold from the combine pass of symbol
                                  p + 4, p being the branch's first passing
                                  symbol after an acquisition start
+Mean CSI of a symbol             Within 1 dB of the contributing branches'
+                                 channel power over noise variance plus the
+                                 cascade's den, wherever BRANCHn_MER holds its
+                                 bound
+Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
+                                 dB (1/8) and 4.5 dB (1/4) below that of an
+                                 MRC receiver with perfect channel knowledge,
+                                 on static channels
 BRANCHn_CFO                      Within 0.02 carrier spacings of the true
-                                 carrier offset after 60 locked symbols
-CLOCK_OFFSET                     Within 5 ppm of the true clock offset after
-                                 60 locked symbols
+                                 carrier offset after 60 locked symbols, in 2K
+                                 with one to four branches at 20 dB on AWGN
+                                 channels, carrier offsets up to 150 kHz and
+                                 clock offsets up to 120 ppm
+CLOCK_OFFSET                     Within 8 ppm of the true clock offset after
+                                 60 locked symbols, in the conditions of
+                                 BRANCHn_CFO. The reading keeps settling after
+                                 that, with a time constant of about 130
+                                 symbols at the reset LOOP_CLOCK
 DOPPLER_EST                      Within 16 plus 25 % of the generator's truth's
-                                 median over the measured symbols
-Blanked symbols                  A symbol whose FFT window holds blanked samples
-                                 loses at most 10 log10(1 + f 10^(MER/10)) +
-                                 0.5 dB against symbols without bursts, where f
-                                 is the blanked fraction of the window and MER
-                                 that of the clean symbols
+                                 median over the measured symbols, at 25 dB on
+                                 a static two-path channel or on two-path
+                                 fading at 80 Hz, guard 1/8
+Blanked symbols                  A symbol whose FFT window holds blanked
+                                 samples loses at most 10 log10(1 + f
+                                 10^(MER/10)) + 0.5 dB against symbols without
+                                 bursts, where MER is that of the clean
+                                 symbols and f is the fraction of the window's
+                                 samples that a blanked ADC sample reaches
+                                 through the resampler's filters (26 ADC
+                                 samples on either side of it). Symbols within
+                                 four of such a symbol meet the same bound, and
+                                 CSI may read up to 3 dB low and 2 dB high for
+                                 eight symbols after it. This holds at 20 dB
+                                 for impulses that are blanked whole
 Window moves                     After acquisition places the window on a
                                  stronger later echo of delay d, every symbol
                                  from the ceil(8 d / G) + 8-th symbol sent on
-                                 stays within 1.5 dB of the settled MER
+                                 stays within 1.5 dB of the settled MER, in 2K
+                                 guard 1/4 with one static echo at most 7 dB
+                                 above the first path at 0.9 G, or 6 dB at
+                                 0.5 G
 ================================ ==============================================
