@@ -88,6 +88,10 @@ cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and t
                            slave's ADC offset and not its core clock or the link timing (make test
                            TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
                            with the model has not been run.
+adc_reset_break            An ADC reset of 40 clk cycles in ACQUIRE, with no signal, logs one
+                           ACQUISITION_FAIL and SAMPLE_BREAK pair but COUNT12 reads 2 against 1
+                           (make test TEST=adc_reset_break). A stopped adc_clk counts 1
+                           (adc_clock_break passes).
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy

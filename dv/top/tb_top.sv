@@ -22,6 +22,7 @@ module tb_top;
   logic casc_rx_clk = 0;
   logic rst_n = 0;
   logic adc_rst_n = 0;
+  bit adc_clk_hold;
   logic casc_rx_rst_n = 0;
 
   logic [NumBranches*12-1:0] adc_data;
@@ -70,7 +71,7 @@ module tb_top;
 
   initial begin
     #(phase_of(2, AdcHalf) + 0.001);
-    forever #(AdcHalf) adc_clk = ~adc_clk;
+    forever #(AdcHalf) adc_clk = adc_clk_hold ? 1'b0 : ~adc_clk;
   end
 
   initial begin
@@ -469,6 +470,13 @@ module tb_top;
   `include "tests_tables.svh"
   `include "tests_soak.svh"
   `include "tests_highway.svh"
+  `include "tests_capture.svh"
+
+  // Tests that run without a generator case, on the committed tables alone
+  function automatic bit tables_only(string name);
+    return name inside {"apb_regs", "soak_random", "soak_pinned", "adc_reset_break",
+                        "adc_clock_break"};
+  endfunction
 
   // Test selection
   initial begin
@@ -487,8 +495,7 @@ module tb_top;
     $display("test %s, seed %0d, %0d branches, case %s", test_name, seed, NumBranches, case_name);
 
     tc = new();
-    if (test_name == "apb_regs" || test_name == "soak_random" || test_name == "soak_pinned")
-      tc.load_tables({root, "/dv/tests/cases/tables"});
+    if (tables_only(test_name)) tc.load_tables({root, "/dv/tests/cases/tables"});
     else void'(tc.load(root, case_name));
     sb = new(tc, dump);
     host = new(apb);
@@ -499,7 +506,7 @@ module tb_top;
     fork
       sink.run();
     join_none
-    if (test_name != "apb_regs" && test_name != "soak_random" && test_name != "soak_pinned")
+    if (!tables_only(test_name))
       adc_model.start({tc.folder, "/adc.hex"}, tc.fs_adc);
 
     reset_all();
@@ -537,6 +544,7 @@ module tb_top;
       "commit_search": test_commit_search();
       "highway", "highway_s2": test_highway();
       "soak_random", "soak_pinned": test_soak_random();
+      "adc_reset_break", "adc_clock_break": test_adc_break();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();
