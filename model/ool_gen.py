@@ -56,6 +56,20 @@ def parse_args(argv=None):
     parser.add_argument("--path-gain", type=float, default=-6.0, help="second path power in dB")
     parser.add_argument("--path-phase", type=float, default=60.0, help="second path phase in degrees (static)")
     parser.add_argument("--no-hex", action="store_true", help="write gen.npz and meta only")
+
+    # Noise alone, output level and full-scale bursts
+    parser.add_argument("--noise-only", action="store_true", help="send nothing, noise alone")
+    parser.add_argument("--rms", type=float, default=RMS_TARGET,
+                        help="RMS of every live branch in int16 LSB (4096)")
+    parser.add_argument("--clip-bursts", default=None, metavar="FIRST:SPACING:COUNT:WIDTH[:SWING]",
+                        help="full-scale bursts of WIDTH ADC samples on every branch, the first at "
+                             "ADC sample FIRST, then every SPACING, odd ones moved by +SWING and "
+                             "even ones after the first by -SWING")
+
+    # Early path that grows in over a span of symbols
+    parser.add_argument("--early-path", default=None, metavar="ADVANCE:FIRST:LAST[:DB]",
+                        help="path ADVANCE elementary samples ahead of the first, its amplitude "
+                             "ramping from 0 at symbol FIRST to DB (-3) at symbol LAST")
     args = parser.parse_args(argv)
     if args.switch_mode_at is not None and args.mode != "8k":
         parser.error("--switch-mode-at needs --mode 8k")
@@ -74,6 +88,8 @@ def parse_args(argv=None):
         args.impulse = parse_impulse(args.impulse, args.branches)
         args.die = [parse_die(item) for item in args.die]
         args.dropout = [tuple(int(v) for v in item.split(":")) for item in args.dropout]
+        args.clip_bursts = parse_clip_bursts(args.clip_bursts)
+        args.early_path = parse_early_path(args.early_path, args.symbols)
     except ValueError as error:
         parser.error(str(error))
     return args
@@ -96,6 +112,33 @@ def parse_impulse(text, branches):
     if impulse["jitter_us"] * 2 >= impulse["period_us"]:
         raise ValueError(f"--impulse {text}: jitter must stay below half the period")
     return impulse
+
+
+def parse_clip_bursts(text):
+    """FIRST:SPACING:COUNT:WIDTH[:SWING] into a tuple of ints."""
+    if text is None:
+        return None
+    fields = [int(v) for v in text.split(":")]
+    if len(fields) == 4:
+        fields.append(0)
+    if len(fields) != 5 or fields[2] < 1 or fields[3] < 1 or fields[1] <= fields[3] + 2 * abs(fields[4]):
+        raise ValueError(f"--clip-bursts {text}: expected FIRST:SPACING:COUNT:WIDTH[:SWING] "
+                         "with bursts that do not overlap")
+    return tuple(fields)
+
+
+def parse_early_path(text, symbols):
+    """ADVANCE:FIRST:LAST[:DB] into (advance, first, last, amplitude)."""
+    if text is None:
+        return None
+    fields = text.split(":")
+    if not 3 <= len(fields) <= 4:
+        raise ValueError(f"--early-path {text}: expected ADVANCE:FIRST:LAST[:DB]")
+    advance, first, last = float(fields[0]), int(fields[1]), int(fields[2])
+    level = float(fields[3]) if len(fields) == 4 else -3.0
+    if advance <= 0 or not 0 <= first <= last < symbols:
+        raise ValueError(f"--early-path {text}: needs a positive advance and 0 <= FIRST <= LAST < symbols")
+    return advance, first, last, 10 ** (level / 20)
 
 
 def parse_die(text):
@@ -300,6 +343,21 @@ def main(argv=None):
         received += gains[index] * delayed[None, :]
         print(f"gen: path {index} resampled, {time.time() - started:.1f} s")
 
+    # Grow in the early path
+    early_ramp = None
+    if args.early_path:
+        advance, first, last, amplitude = args.early_path
+        span = max(tx_starts[last] - tx_starts[first], 1.0)
+        early_ramp = amplitude * np.clip((tx_pos - tx_starts[first]) / span, 0, 1)
+        received += early_ramp[None, :] * interpolate(baseband, tx_pos + advance)[None, :]
+        events.append(f"early_path advance {advance:g} first {first} last {last} "
+                      f"amplitude {amplitude:.4f}")
+        print(f"gen: early path resampled, {time.time() - started:.1f} s")
+
+    # Send nothing for a noise-only case
+    if args.noise_only:
+        received[:] = 0
+
     # Shift up to IF with the carrier offset and add noise over the occupied band
     k_active = plans[modes[0]].k_active
     bandwidth = k_active * args.fs_el / plans[modes[0]].n_fft
@@ -343,7 +401,7 @@ def main(argv=None):
     # Scale each live branch to the target RMS
     for branch in range(branches):
         rms = np.sqrt(np.mean(real[branch, live[branch]] ** 2))
-        real[branch] *= RMS_TARGET / rms
+        real[branch] *= args.rms / rms
 
     # Add the impulse train on the chosen branches, only where they are live
     bursts = []
@@ -368,6 +426,21 @@ def main(argv=None):
             events.append(f"impulse_burst adc {lo} width {width} mask {mask:x} symbol {first} "
                           f"straddle {straddle}")
 
+    # Overwrite the full-scale bursts, alternating in sign
+    if args.clip_bursts:
+        first, spacing, count, width, swing = args.clip_bursts
+        mask = (1 << branches) - 1
+        pattern = np.where(np.arange(width) % 2 == 0, 32767.0, -32767.0)
+        for n in range(count):
+            lo = first + n * spacing + (0 if n == 0 else (swing if n % 2 else -swing))
+            if lo + width > n_adc:
+                raise SystemExit(f"gen: burst {n} at ADC sample {lo} lies past the end ({n_adc})")
+            real[:, lo:lo + width] = pattern[None, :]
+            symbol = symbol_of(symbol_edges, lo)
+            straddle = int(symbol != symbol_of(symbol_edges, lo + width - 1))
+            events.append(f"impulse_burst adc {lo} width {width} mask {mask:x} symbol {symbol} "
+                          f"straddle {straddle}")
+
     if args.switch_mode_at is not None:
         events.append(f"switch_mode {args.switch_mode_at} 2k adc {int(round(start_adc[args.switch_mode_at]))}")
     if args.echo_move:
@@ -390,6 +463,10 @@ def main(argv=None):
             d = p["delay"][min(middle, len(p["delay"]) - 1)]
             gain = g[:, min(middle, g.shape[1] - 1)]
             response += gain[:, None] * np.exp(-2j * np.pi * freq * d)[None, :]
+        if early_ramp is not None:
+            response += early_ramp[middle] * np.exp(2j * np.pi * freq * args.early_path[0])[None, :]
+        if args.noise_only:
+            response[:] = 0
         channel.append(response)
         if len(paths) > 1:
             echo_delay[index] = paths[-1]["delay"][min(middle, len(paths[-1]["delay"]) - 1)]
