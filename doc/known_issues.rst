@@ -92,6 +92,13 @@ adc_reset_break            An ADC reset of 40 clk cycles in ACQUIRE, with no sig
                            ACQUISITION_FAIL and SAMPLE_BREAK pair but COUNT12 reads 2 against 1
                            (make test TEST=adc_reset_break). A stopped adc_clk counts 1
                            (adc_clock_break passes).
+impulse_train_1500         Full-scale bursts every 1,500 samples on noise at the AGC target raise
+                           IMPULSE after the seventh burst, though no three of the last four starts
+                           are 2,048 samples or more apart (make test TEST=impulse_train_1500).
+impulse_train_swing        Bursts every 3,000 samples moved by 0, +60, -60, +60 and so on raise
+                           IMPULSE after the eighth burst, from starts that are not among the last
+                           four (make test TEST=impulse_train_swing). An even train at 3,000 is
+                           learned at its fourth burst (impulse_train_even passes).
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy

@@ -66,3 +66,67 @@
     wait_cycles(30000);
     check_one_break(test_name);
   endtask
+
+  // Full-scale bursts on noise at the AGC target in ACQUIRE, LEARN 3. impulse_train_even
+  // must learn its train at the fourth burst (three evenly spaced starts and one further);
+  // the other two cases must never raise IMPULSE.
+  task automatic test_impulse_train();
+    bit expect_learned = (test_name == "impulse_train_even");
+    int count = tc.burst_adc.size();
+    int seen = 0;
+    real learned_adc = -1.0;
+    real end_adc;
+    logic [31:0] status;
+    logic [31:0] clips;
+    if (count < 5) begin
+      tb_error($sformatf("%0d bursts in the case, expected at least 5", count));
+      return;
+    end
+    end_adc = tc.burst_adc[count-1] + (tc.burst_adc[count-1] - tc.burst_adc[count-2]);
+    host.write(RegImpulse, 32'h0000_0316);
+    bring_up({NumBranches{1'b1}});
+    $display("%s: %0d bursts from ADC sample %0d to %0d, run to %.0f", test_name, count,
+             tc.burst_adc[0], tc.burst_adc[count-1], end_adc);
+
+    // Watch the interrupt while the bursts pass
+    while (adc_model.sample_count < end_adc && !adc_model.exhausted) begin
+      @(posedge clk);
+      while (seen < count && adc_model.sample_count > tc.burst_adc[seen]) begin
+        seen++;
+        $display("%s: burst %0d starts at ADC sample %0d (cycle %0d)", test_name, seen,
+                 tc.burst_adc[seen-1], cycle);
+      end
+      if (irq === 1'b1) begin
+        service_irq(status);
+        if (status[IrqImpulse] && learned_adc < 0.0) begin
+          learned_adc = adc_model.sample_count;
+          $display("%s: IMPULSE at ADC sample %0d, after burst %0d", test_name,
+                   adc_model.sample_count, seen);
+          if (!expect_learned)
+            tb_error($sformatf("IMPULSE raised after burst %0d, a train that must not be learned",
+                               seen));
+        end
+      end
+    end
+
+    // Learned after the fourth start and before the fifth
+    if (expect_learned) begin
+      if (learned_adc < 0.0) tb_error("no IMPULSE for an evenly spaced train");
+      else if (learned_adc < tc.burst_adc[3] || learned_adc >= tc.burst_adc[4])
+        tb_error($sformatf("IMPULSE at ADC sample %.0f, expected between bursts 4 (%0d) and 5 (%0d)",
+                           learned_adc, tc.burst_adc[3], tc.burst_adc[4]));
+    end else if (learned_adc < 0.0)
+      $display("%s: no IMPULSE over %0d bursts", test_name, seen);
+
+    // Every burst counted as an impulse on every branch, and the receiver still acquiring
+    for (int b = 0; b < NumBranches; b++) begin
+      host.read(RegBranchBase + 16 * b + 12, clips);
+      $display("%s: branch %0d clips %0d, impulses %0d", test_name, b, clips[15:0], clips[31:16]);
+      if (clips[31:16] != count)
+        tb_error($sformatf("branch %0d counts %0d impulses for %0d bursts", b, clips[31:16],
+                           count));
+    end
+    host.read(RegStatus, status);
+    if (status[2:0] != StateAcquire)
+      tb_error($sformatf("STATE %0d at the end, expected ACQUIRE", status[2:0]));
+  endtask
