@@ -99,6 +99,14 @@ impulse_train_swing        Bursts every 3,000 samples moved by 0, +60, -60, +60 
                            IMPULSE after the eighth burst, from starts that are not among the last
                            four (make test TEST=impulse_train_swing). An even train at 3,000 is
                            learned at its fourth burst (impulse_train_even passes).
+table_switch_tps           A COMMIT that brings back the full 2K TPS list (17 carriers) after every
+                           other one of them, in LOCKED at 24 dB, excludes all four branches at the
+                           first symbol on the new list (symbol 26), which is erased with the three
+                           after it and has no TPS entry, and LOSS follows at symbol 30 (make test
+                           TEST=table_switch_tps). The COMMIT to the short list before it excludes
+                           nothing. The one-branch build (table_switch_tps_1b) excludes symbol 25
+                           and loses lock at 29, and switching the CP list between 45 and 23
+                           carriers (table_switch_cp, table_switch_cp_1b) does the same.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy

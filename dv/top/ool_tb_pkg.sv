@@ -307,6 +307,10 @@ package ool_tb_pkg;
     int data_list_2k[4][$];
     int data_list_8k[4][$];
 
+    // Data carriers of other 2K lists that a test commits while locked (list 2 below)
+    int data_list_alt[4][$];
+    bit have_alt;
+
     // Impulse train and its bursts, each with its first ADC sample, width and branch mask
     int impulse_first = -1;
     real impulse_period_us;
@@ -385,13 +389,32 @@ package ool_tb_pkg;
         data_list[phase] = (mode == "8k") ? data_list_8k[phase] : data_list_2k[phase];
     endfunction
 
-    // Data carrier j of a mode's list, and the list's size
-    virtual function int data_carrier(bit is_8k, int phase, int j);
-      return is_8k ? data_list_8k[phase][j] : data_list_2k[phase][j];
+    // Build the other 2K data lists from a CP and a TPS list
+    virtual function void set_alt_lists(int cp[$], int tps[$]);
+      int cp_own[$] = cp_2k;
+      int tps_own[$] = tps_2k;
+      int saved[4][$] = data_list_2k;
+      cp_2k = cp;
+      tps_2k = tps;
+      build_mode_lists(0);
+      data_list_alt = data_list_2k;
+      data_list_2k = saved;
+      cp_2k = cp_own;
+      tps_2k = tps_own;
+      have_alt = 1;
+      $display("case: other 2K lists CP %0d TPS %0d, %0d data cells at phase 0", cp.size(),
+               tps.size(), data_list_alt[0].size());
     endfunction
 
-    virtual function int data_count(bit is_8k, int phase);
-      return is_8k ? data_list_8k[phase].size() : data_list_2k[phase].size();
+    // Data carrier j of a list (0 2K, 1 8K, 2 the other 2K lists), and the list's size
+    virtual function int data_carrier(int list, int phase, int j);
+      if (list == 2) return data_list_alt[phase][j];
+      return list == 1 ? data_list_8k[phase][j] : data_list_2k[phase][j];
+    endfunction
+
+    virtual function int data_count(int list, int phase);
+      if (list == 2) return data_list_alt[phase].size();
+      return list == 1 ? data_list_8k[phase].size() : data_list_2k[phase].size();
     endfunction
 
     // Compare with the carrier list that the model wrote, if any
@@ -700,10 +723,10 @@ package ool_tb_pkg;
     int segments;
     int print_every = 1;
 
-    // Place of the symbol's beats in the data list of each mode (0 2K, 1 8K)
-    bit candidate[2];
-    int position[2];
-    int missing[2];
+    // Place of the symbol's beats in each data list (0 2K, 1 8K, 2 the other 2K lists)
+    bit candidate[3];
+    int position[3];
+    int missing[3];
     int chosen;
     longint first_8k_cycle = -1;
     longint last_8k_cycle = -1;
@@ -794,17 +817,18 @@ package ool_tb_pkg;
       current_first = cell_carrier.size();
       candidate[0] = tc.mixed || tc.mode != "8k";
       candidate[1] = tc.mixed || tc.mode == "8k";
+      candidate[2] = tc.have_alt && candidate[0];
       chosen = candidate[1] && !candidate[0];
-      position = '{0, 0};
-      missing = '{0, 0};
+      position = '{0, 0, 0};
+      missing = '{0, 0, 0};
       done_new_segment.push_back(new_segment);
     endfunction
 
-    // Advance every live mode through its data list to this carrier
+    // Advance every live list to this carrier
     virtual function bit place(int phase, int carrier);
-      int found[2] = '{-1, -1};
+      int found[3] = '{-1, -1, -1};
       bit any = 0;
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < 3; c++) begin
         if (!candidate[c]) continue;
         for (int j = position[c]; j < tc.data_count(c, phase); j++)
           if (tc.data_carrier(c, phase, j) == carrier) begin
@@ -814,7 +838,7 @@ package ool_tb_pkg;
         any |= (found[c] >= 0);
       end
       if (!any) return 0;
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < 3; c++) begin
         if (!candidate[c]) continue;
         if (found[c] < 0) candidate[c] = 0;
         else begin
@@ -822,8 +846,18 @@ package ool_tb_pkg;
           position[c] = found[c];
         end
       end
-      chosen = candidate[0] ? 0 : 1;
+      chosen = candidate[0] ? 0 : (candidate[2] ? 2 : 1);
       return 1;
+    endfunction
+
+    // At TLAST, the live list that ends here with the fewest cells missing
+    virtual function void choose_at_last(int phase);
+      int best = -1;
+      for (int c = 0; c < 3; c++)
+        if (candidate[c] && position[c] == tc.data_count(c, phase) - 1 &&
+            (best < 0 || missing[c] < missing[best]))
+          best = c;
+      if (best >= 0) chosen = best;
     endfunction
 
     virtual function void beat(longint cycle, logic [63:0] data, logic last, logic [17:0] user);
@@ -856,10 +890,8 @@ package ool_tb_pkg;
                            tc.data_carrier(chosen, phase, position[chosen]) : -1));
       end
 
-      // With both modes still possible at TLAST, the mode whose list ends here is the one
-      if (last && candidate[0] && candidate[1] &&
-          position[1] == tc.data_count(1, phase) - 1)
-        chosen = 1;
+      // With several lists still possible at TLAST, take the one that ends here
+      if (last) choose_at_last(phase);
       size = tc.data_count(chosen, phase);
 
       // Flags
@@ -888,16 +920,13 @@ package ool_tb_pkg;
         $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d", index, carrier, $signed(data[15:0]),
                   $signed(data[31:16]), csi, flags);
       received++;
-      if (placed) begin
-        position[0]++;
-        position[1]++;
-      end
+      if (placed) for (int c = 0; c < 3; c++) position[c]++;
       if (last) end_symbol(cycle, overflow);
     endfunction
 
     virtual function void end_symbol(longint cycle, bit overflow);
       int lost = missing[chosen];
-      bit is_8k = chosen;
+      bit is_8k = (chosen == 1);
       if (lost > 0 && !overflow)
         tb_error($sformatf("symbol %0d: %0d cells missing without OVERFLOW", symbol_index, lost));
       if (overflow && lost == 0)

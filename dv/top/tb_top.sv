@@ -545,6 +545,8 @@ module tb_top;
       "highway", "highway_s2": test_highway();
       "soak_random", "soak_pinned": test_soak_random();
       "adc_reset_break", "adc_clock_break": test_adc_break();
+      "table_switch_tps", "table_switch_tps_1b", "table_switch_cp", "table_switch_cp_1b":
+        test_table_switch();
       "impulse_train_1500", "impulse_train_swing", "impulse_train_even": test_impulse_train();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase

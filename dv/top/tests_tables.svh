@@ -311,3 +311,141 @@
       if (count_events(EventLoss) != 0) tb_error($sformatf("%s: LOSS", names[run]));
     end
   endtask
+
+  // Pop every TPS entry into the test's own list
+  int tps_entries[$];
+  task automatic collect_tps();
+    logic [31:0] entry;
+    for (int n = 0; n < 70; n++) begin
+      host.read(RegTps, entry);
+      if (!entry[31]) break;
+      tps_entries.push_back(int'(entry[30:0]));
+    end
+  endtask
+
+  // Write a 2K CP or TPS list and its count into the shadow bank
+  task automatic write_2k_lists(int cp[$], int tps[$]);
+    foreach (cp[i]) host.write(RegCp2k + 4 * i, cp[i]);
+    foreach (tps[i]) host.write(RegTps2k + 4 * i, tps[i]);
+    host.write(RegTableCount, cp.size() | (tc.cp_8k.size() << 8) | (tps.size() << 16) |
+               (tc.tps_8k.size() << 24));
+  endtask
+
+  // Every TPS entry from the first symbol sent on carries the bit sent, and every symbol
+  // sent but the last two has one
+  function automatic void check_tps_entries(int first_index, int last_index, string what);
+    int index;
+    int tx;
+    int compared = 0;
+    int wrong = 0;
+    int seen[int];
+    foreach (tps_entries[i]) begin
+      index = tps_entries[i] & 16'hFFFF;
+      if (((index - first_index) & 16'hFFFF) >= 16'h8000) continue;
+      if (seen.exists(index)) tb_error($sformatf("%s: two TPS entries for symbol %0d", what, index));
+      seen[index] = 1;
+      tx = sb.to_tx(index);
+      if (tx <= 0 || tx >= tc.n_symbols || (tx + tc.first_symbol) % 68 == 0) continue;
+      compared++;
+      if (((tps_entries[i] >> 16) & 1) != tc.tps_bit[tx]) begin
+        wrong++;
+        tb_error($sformatf("%s: TPS entry of symbol %0d (tx %0d) reads %0d, sent %0d, magnitude %0d",
+                           what, index, tx, (tps_entries[i] >> 16) & 1, tc.tps_bit[tx],
+                           (tps_entries[i] >> 17) & 16'h3FFF));
+      end
+    end
+    for (int s = first_index; s <= last_index - 2; s++)
+      if (!seen.exists(s & 16'hFFFF)) tb_error($sformatf("%s: no TPS entry for symbol %0d", what, s));
+    $display("%s: %0d TPS entries compared, %0d wrong", what, compared, wrong);
+  endfunction
+
+  // The TPS list (table_switch_tps) or the CP list (table_switch_cp) switched between the
+  // case's own list and every other entry of it, with a COMMIT at each eighth of the symbol
+  // period while LOCKED
+  task automatic test_table_switch();
+    bit ok;
+    bit on_half;
+    bit change_cp = (test_name == "table_switch_cp" || test_name == "table_switch_cp_1b");
+    int measured;
+    int first_sent;
+    int half[$];
+    int cp[$];
+    int tps[$];
+    longint sos_cycle;
+    longint written;
+    longint limit;
+    real mer;
+    logic [31:0] status;
+    int events_seen = 0;
+    string what = test_name;
+    if (change_cp) foreach (tc.cp_2k[i]) begin
+      if (i % 2 == 0) half.push_back(tc.cp_2k[i]);
+    end
+    else foreach (tc.tps_2k[i]) if (i % 2 == 0) half.push_back(tc.tps_2k[i]);
+    if (change_cp) tc.set_alt_lists(half, tc.tps_2k);
+    else tc.set_alt_lists(tc.cp_2k, half);
+    bring_up((1 << tc.branches) - 1);
+    wait_lock(40, ok);
+    if (!ok) return;
+    collect_tps();
+    tps_entries.delete();
+    wait_symbols(2, ok);
+    if (!ok) return;
+    first_sent = sb.done_index[0];
+
+    for (int phase = 0; phase < 8; phase++) begin
+      on_half = (phase % 2 == 0);
+      cp = change_cp && on_half ? half : tc.cp_2k;
+      tps = !change_cp && on_half ? half : tc.tps_2k;
+      write_2k_lists(cp, tps);
+
+      // Wait for the next symbol to start leaving, then phase eighths of a period
+      sos_cycle = sb.start_cycle;
+      while (sb.start_cycle == sos_cycle) @(posedge clk);
+      sos_cycle = sb.start_cycle;
+      wait_cycles(phase * tc.symbol_clk() / 8 + 16);
+      host.read(RegStatus, status);
+      if (status[2:0] != StateLocked) begin
+        tb_error($sformatf("%s: STATE %0d before COMMIT %0d, not LOCKED", what, status[2:0],
+                           phase));
+        break;
+      end
+      host.write(RegCtrl, CtrlCommit);
+      written = cycle;
+      limit = cycle + 2 * tc.symbol_clk();
+      do host.read(RegStatus, status); while (status[4] && cycle < limit);
+      if (status[4]) tb_error($sformatf("%s: COMMIT %0d still pending after two periods", what, phase));
+      $display("%s: COMMIT %0d (%s list %0d entries) %0d cycles after a symbol start (%0d/8), taken by cycle %0d",
+               what, phase, change_cp ? "CP" : "TPS", change_cp ? cp.size() : tps.size(),
+               written - sos_cycle, phase, cycle);
+
+      // Report exclusions and losses as they come
+      wait_symbols(1, ok);
+      if (!ok) break;
+      collect_tps();
+      read_history();
+      if (count_events(EventExcluded) + count_events(EventLoss) != events_seen) begin
+        events_seen = count_events(EventExcluded) + count_events(EventLoss);
+        tb_error($sformatf("%s: %0d EXCLUDED and %0d LOSS events by COMMIT %0d", what,
+                           count_events(EventExcluded), count_events(EventLoss), phase));
+      end
+    end
+
+    // Let a late exclusion or loss show, and the last TPS entries arrive
+    wait_symbols(6, ok);
+    collect_tps();
+    service_irq(status);
+    read_history();
+    if (count_events(EventExcluded) != 0)
+      tb_error($sformatf("%s: %0d EXCLUDED events", what, count_events(EventExcluded)));
+    if (count_events(EventLoss) != 0) tb_error($sformatf("%s: LOSS", what));
+    foreach (sb.done_index[d])
+      if (sb.done_erased[d] != 0)
+        tb_error($sformatf("%s: symbol %0d has %0d erased cells", what, sb.done_index[d],
+                           sb.done_erased[d]));
+    check_complete(what);
+    mer = sb.measure(0, 0, 0, measured);
+    $display("%s: MER %.2f dB over %0d symbols", what, mer, measured);
+    if (mer < 18.0) tb_error($sformatf("%s: MER %.2f dB", what, mer));
+    check_tps_entries(first_sent, sb.done_index[$], what);
+  endtask
