@@ -471,6 +471,7 @@ module tb_top;
   `include "tests_soak.svh"
   `include "tests_highway.svh"
   `include "tests_capture.svh"
+  `include "tests_flow.svh"
 
   // Tests that run without a generator case, on the committed tables alone
   function automatic bit tables_only(string name);
@@ -547,6 +548,8 @@ module tb_top;
       "adc_reset_break", "adc_clock_break": test_adc_break();
       "table_switch_tps", "table_switch_tps_1b", "table_switch_cp", "table_switch_cp_1b":
         test_table_switch();
+      "window_move_stall", "window_move_stall_g4", "window_stall_no_move":
+        test_window_move_stall();
       "impulse_train_1500", "impulse_train_swing", "impulse_train_even": test_impulse_train();
       default: tb_error($sformatf("unknown test '%s'", test_name));
     endcase
