@@ -78,6 +78,19 @@ Option                           Meaning
 --lead-in SAMPLES                Noise-only ADC samples before symbol 0 (512)
 --fs-el, --fs-adc, --if-hz       Rates and IF
 --no-hex                         Write gen.npz and meta.txt only
+--noise-only                     Send nothing, so every branch carries noise
+                                 alone
+--rms R                          RMS of every live branch in int16 LSB (4096).
+                                 At 2271 the tuner's reset code 96 puts the
+                                 noise at the AGC's reset TARGET of 360
+--clip-bursts F:S:C:W[:SWING]    C full-scale bursts of W ADC samples on every
+                                 branch, alternating +32767 and -32767, the
+                                 first at ADC sample F and then every S. Odd
+                                 bursts move by +SWING and even ones after the
+                                 first by -SWING
+--early-path A:FIRST:LAST[:DB]   A path A elementary samples ahead of the first,
+                                 whose amplitude ramps from 0 at the start of
+                                 symbol FIRST to DB (-3) at the start of LAST
 ================================ ==============================================
 
 Output files
@@ -121,7 +134,12 @@ Event                                            Meaning
                                                  symbol S
 ``switch_mode S 2k adc N``                       The first 2K symbol
 ``echo_move guard_fraction START:END``           The echo ramp
+``early_path advance A first F last L``          The early path and its final
+``amplitude X``                                  amplitude
 ================================================ ================================
+
+The bursts of --clip-bursts are written as ``impulse_burst`` events like those of
+--impulse, without an ``impulse`` event.
 
 ``gen.npz`` also holds ``snr_db`` and ``noise_sigma`` per branch, ``tps_bits``,
 ``echo_delay`` (second-path delay at each symbol start, in elementary samples),

@@ -287,6 +287,56 @@ commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT Fi
                      bank, COMMIT in ACQUIRE in the
                      middle, at the start and at the
                      end of the search's list reads
+table_switch_tps     Four branches, 2K guard 1/32, AWGN Table banks, TPS      No EXCLUDED or LOSS event, no erased
+                     24 dB, LOCKED: the 2K TPS list                           cell, every symbol's data cells those
+                     switched between its 17 carriers                         of one list, a TPS entry with the bit
+                     and every other one (9) by eight                         sent for every symbol sent but the
+                     COMMITs, the k-th written k/8 of a                       last two, MER above 18 dB
+                     period after a symbol starts to
+                     leave
+table_switch_tps_1b  As table_switch_tps on the         As table_switch_tps   As table_switch_tps
+                     one-branch build
+table_switch_cp      As table_switch_tps with the CP    Table banks, branch   As table_switch_tps
+                     list switched between its 45       quality
+                     carriers and every other one (23)
+table_switch_cp_1b   As table_switch_cp on the          As table_switch_cp    As table_switch_tps
+                     one-branch build
+window_move_stall    One-branch build, 2K guard 1/32,   Flow control,         Cell-path assertions quiet, every
+                     AWGN 22 dB. A path 8 samples ahead delay-line ownership, symbol whole or a prefix of its data
+                     of the first grows in to -3 dB     window moves          cells and its closing beat, gaps in
+                     over symbols 27 and 28, so the                           the index only where a symbol sent
+                     window loop moves the window 8                           nothing, COUNT8 and COUNT14 equal to
+                     samples (G/8) earlier, while the                         the cells and symbols lost,
+                     sink is stopped from the first                           OUT_OVERFLOW, every closing beat of a
+                     beat of symbol 26 until symbol 42                        short symbol within 30 noise powers of
+                     is captured                                              its cell, no LOSS, six whole symbols
+                                                                              at over 12 dB after the sink returns
+window_move_stall_g4 As window_move_stall at guard 1/4  As window_move_stall  As window_move_stall
+                     with the path 64 samples (G/8)
+                     ahead over symbols 30 and 31, sink
+                     stopped from symbol 29 to the
+                     capture of 45
+window_stall_no_move As window_move_stall with the      Flow control          As window_move_stall
+                     early path at -60 dB, which moves
+                     nothing
+adc_reset_break      Four branches, no signal, GO,      Clocks and resets,    COUNT12 = 1, exactly one
+                     adc_rst_n low for 40 clk cycles    COUNT12               ACQUISITION_FAIL followed by one
+                     60,000 cycles into ACQUIRE                               SAMPLE_BREAK with the same symbol
+                                                                              field, no LOSS, still ACQUIRE
+adc_clock_break      As adc_reset_break with adc_clk    As adc_reset_break    As adc_reset_break
+                     stopped for 5,000 clk cycles
+                     instead
+impulse_train_1500   Four branches, noise alone at the  Impulse train         No IMPULSE over the 16 bursts, every
+                     AGC target (code 96), GO, 16       learning              branch's impulse count equal to the
+                     bursts of 16 full-scale samples on                       bursts, still ACQUIRE
+                     every branch every 1,500 samples,
+                     LEARN 3
+impulse_train_swing  As impulse_train_1500 with bursts  As impulse_train_1500 As impulse_train_1500
+                     every 3,000 samples moved by 0,
+                     +60, -60, +60 and so on
+impulse_train_even   As impulse_train_1500 with 6       As impulse_train_1500 IMPULSE after the fourth burst starts
+                     bursts evenly every 3,000 samples                        and before the fifth, impulse counts
+                                                                              as in impulse_train_1500
 ==================== ================================== ===================== ======================================
 
 echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
@@ -297,6 +347,33 @@ limit of the window loop at 0.5 G and are known failures.
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
+
+The table_switch tests follow the lists through the scoreboard. While a test
+has a second set of 2K lists, a symbol may carry the data cells of either set,
+and it must match one of them whole. Before each COMMIT the test writes the
+other list and TABLE_COUNT into the shadow bank, waits for the next symbol to
+start leaving and then k/8 of a symbol period, and writes COMMIT. It stops
+committing once STATE is no longer LOCKED. Every transmitted TPS carrier
+carries the symbol's bit, so the shorter TPS list decides the same bit, and the
+carriers that it leaves out leave as data cells.
+
+window_move_stall stops the sink, so the output FIFO stays full and every
+combine pass waits at OUT_HWM for the whole of its pause. The early path shows
+in the impulse response, and the window loop moves the window earlier by the
+path's advance, at most G/8, which shortens one symbol period by that many
+samples. The sink takes beats again once the ADC model has replayed the start
+of symbol LAST + 14 of the path's ramp. window_stall_no_move stops the sink in
+the same way with a path too weak to move the window, so a fault of the move
+can be told from one of the stop alone. A symbol missing from the index
+sequence lost all its data cells, and the test adds them to the counts that it
+expects in COUNT8 and COUNT14.
+
+The impulse train tests put the noise at the AGC's TARGET at the reset code
+(generator option --rms 2271), so the code holds and the noise never clips. A
+burst of 16 full-scale samples becomes an impulse at its fourth sample. By the
+rule under ADC and tuner, an even train is learned once three starts are
+evenly spaced and LEARN - 2 further bursts follow, which with LEARN 3 is the
+fourth burst.
 
 Every test whose case has fading (dropout, doppler_fading, highway and
 highway_s2) also checks the IMPULSE flags against the generator. The case's
@@ -807,6 +884,8 @@ following.
   interrupt.
 * The AGC's code and the tuner's analogue gain in dB settle with one time
   constant of 2 us, starting from code 96 at time zero.
+* The impulse count in BRANCHn_CLIPS counts every burst that becomes an
+  impulse, once.
 
 Not yet tested
 --------------
