@@ -303,13 +303,15 @@ table_switch_cp_1b   As table_switch_cp on the          As table_switch_cp    As
                      one-branch build
 window_move_stall    One-branch build, 2K guard 1/32,   Flow control,         Cell-path assertions quiet, every
                      AWGN 22 dB. A path 8 samples ahead delay-line ownership, symbol whole or a prefix of its data
-                     of the first grows in to -3 dB     window moves          cells and its closing beat, gaps in
-                     over symbols 27 and 28, so the                           the index only where a symbol sent
-                     window loop moves the window 8                           nothing, COUNT8 and COUNT14 equal to
-                     samples (G/8) earlier, while the                         the cells and symbols lost,
-                     sink is stopped from the first                           OUT_OVERFLOW, every closing beat of a
-                     beat of symbol 26 until symbol 42                        short symbol within 30 noise powers of
-                     is captured                                              its cell, no LOSS, six whole symbols
+                     of the first grows in to -3 dB     window moves          cells and its closing beat, closing
+                     over symbols 27 and 28, so the                           beats from the two symbols that end
+                     window loop moves the window 8                           first after the stop, gaps in the
+                     samples (G/8) earlier, while the                         index only where a symbol sent
+                     sink is stopped from the first                           nothing, COUNT8 and COUNT14 equal to
+                     beat of symbol 26 until symbol 42                        the cells and symbols lost,
+                     is captured                                              OUT_OVERFLOW, every closing beat of a
+                                                                              short symbol within 30 noise powers of
+                                                                              its cell, no LOSS, six whole symbols
                                                                               at over 12 dB after the sink returns
 window_move_stall_g4 As window_move_stall at guard 1/4  As window_move_stall  As window_move_stall
                      with the path 64 samples (G/8)

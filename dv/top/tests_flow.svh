@@ -81,6 +81,7 @@
     int first = -1;
     int last;
     int stop_tx;
+    int stop_index;
     int resume_tx;
     int lost_cells;
     int lost_symbols;
@@ -125,6 +126,7 @@
       end
     end
     sink.starve = 1;
+    stop_index = sb.symbol_index;
     sb.allow_gap = 1;
     $display("%s: sink stopped at cycle %0d in symbol %0d (tx %0d)", test_name, cycle,
              sb.symbol_index, sb.to_tx(sb.symbol_index));
@@ -152,6 +154,13 @@
     $display("%s: %0d cells in %0d symbols lost by the flow-control rules", test_name,
              lost_cells, lost_symbols);
     if (lost_symbols == 0) tb_error("no cell lost, the sink stop had no effect");
+
+    // The sink stopped with the FIFO nearly empty, so the next two symbols to end send their
+    // closing beats
+    for (int k = 0; k < 2; k++)
+      if (sb.find_done((stop_index + k) & 16'hFFFF) < 0)
+        tb_error($sformatf("symbol %0d, the %s to end after the sink stopped, sent no closing beat",
+                           stop_index + k, k == 0 ? "first" : "second"));
     check_counter(CountOutDropped, lost_cells, "output cells dropped");
     check_counter(CountOutOverflow, lost_symbols, "symbols that lost cells");
     if (!irq_seen[IrqOutOverflow]) tb_error("no OUT_OVERFLOW interrupt");
