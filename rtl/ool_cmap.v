@@ -64,6 +64,7 @@ module ool_cmap #(
   reg  [CARRIER_W-1:0] tps_entry_reg;
   reg                  fetch_valid_reg;
   reg                  fetch_tps_reg;
+  reg                  boundary_reg;
 
   wire mode_change = ready_reg & ~building_reg & (map_mode != built_mode_reg);
   wire banks_aligned = (bank_router_reg == bank_pass_reg) & ~waiting_router_reg & ~waiting_pass_reg;
@@ -183,7 +184,7 @@ module ool_cmap #(
       end
 
       // Deferred switch: router at a symbol boundary, pass at a pass start
-      if (waiting_router_reg & symbol_boundary) begin
+      if (waiting_router_reg & boundary_reg) begin
         waiting_router_reg <= 1'b0;
         bank_router_reg    <= ~bank_router_reg;
         if (~passes_running) begin
@@ -194,6 +195,18 @@ module ool_cmap #(
         waiting_pass_reg <= 1'b0;
         bank_pass_reg    <= ~bank_pass_reg;
       end
+    end
+  end
+
+  // Switch the router's bank one cycle after the boundary. The router reads the
+  // map two cycles after a point arrives, so the last point of the previous
+  // transform still reads the old bank and the first point of the new one the
+  // new bank.
+  always @(posedge clk) begin
+    if (rst) begin
+      boundary_reg <= 1'b0;
+    end else begin
+      boundary_reg <= symbol_boundary;
     end
   end
 
