@@ -62,7 +62,16 @@ module ool_cell_router #(
   localparam integer DELTA_W = OFFSET_W + 1 + 8 + 1;
   localparam integer PHASE_PRODUCT_W = FREQ_W + DELTA_W;
   localparam integer PREV_ORDINAL_W = 9;
-  localparam integer PREV_ADDR_W = BRANCH_W + PREV_ORDINAL_W;
+  // One list holds at most the 192 continual pilots and 96 TPS cells of 8K
+  localparam integer KEPT_MAX = 288;
+  localparam integer KEPT_DEPTH = NUM_BRANCHES * 2 * KEPT_MAX;
+  localparam integer KEPT_ADDR_W = $clog2(KEPT_DEPTH);
+  localparam integer KEPT_WIDE_W = BRANCH_W + 1 + PREV_ORDINAL_W + 1;
+  localparam integer KEPT_W = 1 + CARRIER_W + 2 * CELL_W;
+  localparam integer KEPT_CARRIER_LSB = 2 * CELL_W;
+  localparam integer COUNT_INDEX_W = $clog2(2 * NUM_BRANCHES);
+  localparam integer AHEAD = 4;
+  localparam integer AHEAD_W = 3;
   localparam integer WIDE_W = FFT_DW + 26;
   localparam integer SHIFT_W = 6;
   localparam integer TAG_W = 1 + 1 + 1 + 1 + 1 + 1 + 1 + BRANCH_W + SYM_W + 2 * CELL_W;
@@ -196,6 +205,40 @@ module ool_cell_router #(
     s1_drift_reg  <= in_drift;
   end
 
+  // Kept continual-pilot and TPS cells. Each branch has two regions: a
+  // transform reads the list its branch's previous transform wrote and writes
+  // its own into the other region, so that a list change never overwrites a
+  // cell that is still to be paired. Every word holds its carrier, and a cell
+  // pairs only with the word of the same carrier, read ahead in list order.
+  integer b;
+  reg [NUM_BRANCHES-1:0] region_reg;
+  reg [PREV_ORDINAL_W-1:0] kept_count_reg[0:2*NUM_BRANCHES-1];
+  reg fetch_lane_reg;
+  reg [BRANCH_W-1:0] fetch_branch_reg;
+  reg fetch_region_reg;
+  reg [PREV_ORDINAL_W-1:0] fetch_index_reg;
+  reg kept_pending_reg;
+  reg kept_pending_lane_reg;
+  reg [AHEAD_W-1:0] ahead_fill_reg[0:1];
+  reg [KEPT_W-1:0] ahead_word_reg[0:2*AHEAD-1];
+  wire [KEPT_W-1:0] kept_rd_data;
+  wire ahead_pop;
+  wire ahead_pop_lane;
+
+  // Select the list the transform at stage 1 reads
+  wire s1_start = s1_valid_reg && s1_first_reg;
+  wire s1_read_region = region_reg[s1_branch_reg];
+  wire fetch_lane = s1_start ? ~fetch_lane_reg : fetch_lane_reg;
+  wire [BRANCH_W-1:0] fetch_branch = s1_start ? s1_branch_reg : fetch_branch_reg;
+  wire fetch_region = s1_start ? s1_read_region : fetch_region_reg;
+  wire [PREV_ORDINAL_W-1:0] fetch_index = s1_start ? {PREV_ORDINAL_W{1'b0}} : fetch_index_reg;
+  wire [PREV_ORDINAL_W-1:0] fetch_limit = kept_count_reg[count_index(fetch_branch, fetch_region)];
+
+  // Fetch while the lane has room, counting the read in flight
+  wire [AHEAD_W-1:0] fetch_used = (s1_start ? {AHEAD_W{1'b0}} : ahead_fill_reg[fetch_lane])
+      + {{(AHEAD_W - 1) {1'b0}}, kept_pending_reg && (kept_pending_lane_reg == fetch_lane)};
+  wire fetch_go = (fetch_index < fetch_limit) && (fetch_used < AHEAD[AHEAD_W-1:0]);
+
   // Stage 2: carrier index, scale shift, offset difference
   wire [CARRIER_W-1:0] s1_centre = s1_mode_reg ? CENTRE_8K[CARRIER_W-1:0] : CENTRE_2K[CARRIER_W-1:0];
   wire [CARRIER_W-1:0] s1_count = s1_mode_reg ? CARRIERS_8K[CARRIER_W-1:0] : CARRIERS_2K[CARRIER_W-1:0];
@@ -218,7 +261,6 @@ module ool_cell_router #(
   wire [OFFSET_W-1:0] s1_prev_offset = prev_offset_reg[s1_branch_reg];
   wire [OFFSET_W:0] s1_offset_delta = s1_first_reg ? ({s1_offset[OFFSET_W-1], s1_offset}
       - {s1_prev_offset[OFFSET_W-1], s1_prev_offset}) : offset_delta_reg;
-  integer b;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -245,6 +287,8 @@ module ool_cell_router #(
   reg s2_mode_reg;
   reg [OFFSET_W:0] s2_offset_delta_reg;
   reg [15:0] s2_drift_reg;
+  reg s2_lane_reg;
+  reg s2_region_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -267,6 +311,8 @@ module ool_cell_router #(
     s2_mode_reg         <= s1_mode_reg;
     s2_offset_delta_reg <= s1_offset_delta;
     s2_drift_reg        <= s1_drift_reg;
+    s2_lane_reg         <= fetch_lane;
+    s2_region_reg       <= fetch_region;
   end
 
   assign cmap_router_addr = s2_carrier_reg;
@@ -291,6 +337,8 @@ module ool_cell_router #(
   reg [SYM_W-1:0] s3_symbol_reg;
   reg s3_mode_reg;
   reg [DELTA_W-1:0] s3_delta_reg;
+  reg s3_lane_reg;
+  reg s3_region_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -311,6 +359,8 @@ module ool_cell_router #(
     s3_branch_reg <= s2_branch_reg;
     s3_symbol_reg <= s2_symbol_reg;
     s3_mode_reg <= s2_mode_reg;
+    s3_lane_reg <= s2_lane_reg;
+    s3_region_reg <= s2_region_reg;
     s3_delta_reg   <= {{1{s2_offset_delta_reg[OFFSET_W]}}, s2_offset_delta_reg, 8'd0}
         - {{(DELTA_W - 16) {s2_drift_reg[15]}}, s2_drift_reg};
   end
@@ -325,7 +375,7 @@ module ool_cell_router #(
   wire s3_sp = s3_active_reg && s3_on_column && (s3_carrier_reg[1:0] == s3_sp_residue);
   wire s3_product = s3_active_reg && (s3_cp || s3_tps);
 
-  // Ordinal of the continual-pilot or TPS cell within the transform
+  // Ordinal of the continual-pilot or TPS cell within the list being written
   reg [PREV_ORDINAL_W-1:0] ordinal_reg;
   wire [PREV_ORDINAL_W-1:0] s3_ordinal = s3_first_reg ? {PREV_ORDINAL_W{1'b0}} : ordinal_reg;
 
@@ -337,7 +387,14 @@ module ool_cell_router #(
     end
   end
 
-  // Stage 4: rounded cell, delay-line write, previous-cell read data
+  // Pair the cell with the oldest look-ahead word when it is the same carrier
+  wire [KEPT_W-1:0] ahead_head = ahead_word_reg[s3_lane_reg ? AHEAD : 0];
+  wire ahead_ready = ahead_fill_reg[s3_lane_reg] != {AHEAD_W{1'b0}};
+  assign ahead_pop = s3_valid_reg && ahead_ready
+      && (ahead_head[KEPT_CARRIER_LSB+:CARRIER_W] == s3_carrier_reg);
+  assign ahead_pop_lane = s3_lane_reg;
+
+  // Stage 4: rounded cell, delay-line write, paired older cell
   localparam signed [WIDE_W-1:0] CELL_MAX = 32767;
   localparam signed [WIDE_W-1:0] CELL_MIN = -32768;
   wire signed [WIDE_W-1:0] s3_round_i = (s3_half_i_reg + 1) >>> 1;
@@ -365,6 +422,10 @@ module ool_cell_router #(
   reg [DELTA_W-1:0] s4_delta_reg;
   reg [PREV_ORDINAL_W-1:0] s4_ordinal_reg;
   reg signed [FREQ_W-1:0] s4_freq_reg;
+  reg s4_region_reg;
+  reg s4_pair_cp_reg;
+  reg s4_pair_tps_reg;
+  reg [2*CELL_W-1:0] s4_prev_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -391,6 +452,10 @@ module ool_cell_router #(
     s4_mode_reg <= s3_mode_reg;
     s4_delta_reg <= s3_delta_reg;
     s4_ordinal_reg <= s3_ordinal;
+    s4_region_reg <= s3_region_reg;
+    s4_pair_cp_reg <= ahead_pop && ahead_head[KEPT_W-1];
+    s4_pair_tps_reg <= ahead_pop && !ahead_head[KEPT_W-1];
+    s4_prev_reg <= ahead_head[2*CELL_W-1:0];
     s4_freq_reg <= $signed(
         {1'b0, s3_carrier_reg}
     ) - $signed(
@@ -405,34 +470,108 @@ module ool_cell_router #(
   assign m_dlw_i       = s4_cell_i_reg;
   assign m_dlw_q       = s4_cell_q_reg;
 
-  // Previous symbol's continual-pilot and TPS cells, in arrival order per branch
-  wire [2*CELL_W-1:0] prev_rd_data;
+  // Store the cells of the new list in the branch's other region
+  wire s4_store = s4_valid_reg && (s4_cp_reg || s4_tps_reg);
 
   ool_ram_1r1w #(
-      .DEPTH(NUM_BRANCHES << PREV_ORDINAL_W),
-      .WIDTH(2 * CELL_W)
-  ) u_prev_cells (
+      .DEPTH(KEPT_DEPTH),
+      .WIDTH(KEPT_W)
+  ) u_kept_cells (
       .clk    (clk),
-      .wr_en  (s4_valid_reg && (s4_cp_reg || s4_tps_reg)),
-      .wr_addr(prev_addr(s4_branch_reg, s4_ordinal_reg)),
-      .wr_data({s4_cell_i_reg, s4_cell_q_reg}),
-      .rd_en  (s3_valid_reg && s3_product),
-      .rd_addr(prev_addr(s3_branch_reg, s3_ordinal)),
-      .rd_data(prev_rd_data)
+      .wr_en  (s4_store),
+      .wr_addr(kept_address(s4_branch_reg, ~s4_region_reg, s4_ordinal_reg)),
+      .wr_data({s4_cp_reg, s4_carrier_reg, s4_cell_i_reg, s4_cell_q_reg}),
+      .rd_en  (fetch_go),
+      .rd_addr(kept_address(fetch_branch, fetch_region, fetch_index)),
+      .rd_data(kept_rd_data)
   );
 
-  // Fewer than four branches leave the top address bit unused
+  // Fewer than four branches leave the top bits of the product unused
   /* verilator lint_off UNUSEDSIGNAL */
-  function [$clog2(NUM_BRANCHES << PREV_ORDINAL_W)-1:0] prev_addr;
+  function [KEPT_ADDR_W-1:0] kept_address;
     input [BRANCH_W-1:0] branch;
+    input region;
     input [PREV_ORDINAL_W-1:0] ordinal;
-    reg [PREV_ADDR_W-1:0] full;
+    reg [KEPT_WIDE_W-1:0] full;
     begin
-      full = {branch, ordinal};
-      prev_addr = full[$clog2(NUM_BRANCHES<<PREV_ORDINAL_W)-1:0];
+      full = {{(PREV_ORDINAL_W + 1) {1'b0}}, branch, region} * KEPT_MAX[KEPT_WIDE_W-1:0]
+          + {{(BRANCH_W + 2) {1'b0}}, ordinal};
+      kept_address = full[KEPT_ADDR_W-1:0];
+    end
+  endfunction
+
+  function [COUNT_INDEX_W-1:0] count_index;
+    input [BRANCH_W-1:0] branch;
+    input region;
+    reg [BRANCH_W:0] full;
+    begin
+      full = {branch, region};
+      count_index = full[COUNT_INDEX_W-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      region_reg <= {NUM_BRANCHES{1'b0}};
+      for (b = 0; b < 2 * NUM_BRANCHES; b = b + 1) begin
+        kept_count_reg[b] <= {PREV_ORDINAL_W{1'b0}};
+      end
+      fetch_lane_reg        <= 1'b0;
+      fetch_branch_reg      <= {BRANCH_W{1'b0}};
+      fetch_region_reg      <= 1'b0;
+      fetch_index_reg       <= {PREV_ORDINAL_W{1'b0}};
+      kept_pending_reg      <= 1'b0;
+      kept_pending_lane_reg <= 1'b0;
+    end else begin
+      if (s1_start) begin
+        fetch_lane_reg <= fetch_lane;
+        fetch_branch_reg <= s1_branch_reg;
+        fetch_region_reg <= s1_read_region;
+        region_reg[s1_branch_reg] <= ~s1_read_region;
+        kept_count_reg[count_index(s1_branch_reg, ~s1_read_region)] <= {PREV_ORDINAL_W{1'b0}};
+      end
+      if (s4_store) begin
+        kept_count_reg[count_index(s4_branch_reg, ~s4_region_reg)] <= s4_ordinal_reg + 1'b1;
+      end
+      fetch_index_reg       <= fetch_index + {{(PREV_ORDINAL_W - 1) {1'b0}}, fetch_go};
+      kept_pending_reg      <= fetch_go;
+      kept_pending_lane_reg <= fetch_lane;
+    end
+  end
+
+  // Look-ahead words, one lane per transform parity, oldest in slot 0
+  wire [1:0] lane_push = {kept_pending_reg && kept_pending_lane_reg,
+                          kept_pending_reg && !kept_pending_lane_reg};
+  wire [1:0] lane_pop = {ahead_pop && ahead_pop_lane, ahead_pop && !ahead_pop_lane};
+  wire [AHEAD_W-1:0] lane_tail[0:1];
+  integer lane;
+  integer slot;
+
+  assign lane_tail[0] = ahead_fill_reg[0] - {{(AHEAD_W - 1) {1'b0}}, lane_pop[0]};
+  assign lane_tail[1] = ahead_fill_reg[1] - {{(AHEAD_W - 1) {1'b0}}, lane_pop[1]};
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (rst || (s1_start && (fetch_lane == lane[0]))) begin
+        ahead_fill_reg[lane] <= {AHEAD_W{1'b0}};
+      end else begin
+        ahead_fill_reg[lane] <= lane_tail[lane] + {{(AHEAD_W - 1) {1'b0}}, lane_push[lane]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      for (slot = 0; slot < AHEAD; slot = slot + 1) begin
+        if (lane_push[lane] && (lane_tail[lane] == slot[AHEAD_W-1:0])) begin
+          ahead_word_reg[lane*AHEAD+slot] <= kept_rd_data;
+        end else if (lane_pop[lane] && (slot < AHEAD - 1)) begin
+          ahead_word_reg[lane*AHEAD+slot] <= ahead_word_reg[lane*AHEAD+slot+1];
+        end
+      end
+    end
+  end
 
   // Stage 5: pilot value, rotation phase
   wire signed [CELL_W+1:0] s4_triple_i = $signed(
@@ -486,8 +625,8 @@ module ool_cell_router #(
   always @(posedge clk) begin
     s5_first_reg         <= s4_first_reg;
     s5_last_reg          <= s4_last_reg;
-    s5_cp_reg            <= s4_cp_reg;
-    s5_tps_reg           <= s4_tps_reg;
+    s5_cp_reg            <= s4_pair_cp_reg;
+    s5_tps_reg           <= s4_pair_tps_reg;
     s5_upper_reg         <= !s4_freq_reg[FREQ_W-1] && (s4_freq_reg != {FREQ_W{1'b0}});
     s5_lower_reg         <= s4_freq_reg[FREQ_W-1];
     s5_outer_reg         <= (s4_freq_reg > s4_quarter) || (s4_freq_reg < -s4_quarter);
@@ -498,7 +637,7 @@ module ool_cell_router #(
     s5_triple_q_reg      <= s4_triple_q;
     s5_cell_i_reg        <= s4_cell_i_reg;
     s5_cell_q_reg        <= s4_cell_q_reg;
-    s5_prev_reg          <= prev_rd_data;
+    s5_prev_reg          <= s4_prev_reg;
     s5_branch_reg        <= s4_branch_reg;
     s5_symbol_reg        <= s4_symbol_reg;
     s5_mode_reg          <= s4_mode_reg;
