@@ -848,7 +848,11 @@ from before the window moves (tracking), the trailing edge of an echo 3 dB and
 2 dB below the first path (acq_2k_g4_late_echo), a list copy in the middle of
 the integer search's correlation (acq_2k_table_swap), the beat queue when a full
 bridge FIFO drains at one beat every eight cycles (resampler_burst), the drift sign of
-the cell router (router_drift), the FFT's SQNR over the AGC range (fft_sweep),
+the cell router (router_drift), the pairing of kept continual-pilot and TPS
+cells across list changes with four branches back to back, one branch and
+idle gaps, with pilots on the first and last points of a transform
+(router_lists, router_lists_1b, router_lists_gap, router_lists_last_point),
+the FFT's SQNR over the AGC range (fft_sweep),
 the cascade offset learned from a symbol completed before its pass, resends
 after use, expired candidates and slave pacing under a burst (cascade,
 cascade_loop), COUNT16 and DOPPLER_EST (host_regs) list writes during the

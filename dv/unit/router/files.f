@@ -1,0 +1,9 @@
++incdir+rtl
+-f rtl/lib.f
+-f dv/models.f
+rtl/ool_cordic.v
+rtl/ool_split_acc.v
+rtl/ool_conj_products.v
+rtl/ool_cell_router.v
+rtl/ool_router_products.v
+dv/unit/router/tb_router_lists.sv
