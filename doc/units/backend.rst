@@ -260,6 +260,14 @@ build (deferred or not, as the activation was). A table write that arrives befor
 first copies the old word into the active RAMs and marks it, so that the copy
 skips it. Acquisition reads that meet a copy write return the previous word.
 
+The carrier map keeps two banks for each of its read ports, the router's and
+the combine pass's, and a build writes the banks that the ports do not read.
+After a build for a COMMIT in TRACK or LOCKED, the router's bank switches one
+cycle after the next symbol boundary (the first point of a new symbol's first
+forward transform). The router reads the map two cycles after a point arrives,
+so every point of a transform reads one bank. The pass's bank switches at the
+next pass start, or together with the router's while no passes run.
+
 The frequency filter reads the active FIR sets through its own port (fir_rd_en,
 fir_rd_addr, with fir_rd_data one cycle later). fir_rd_ready is high while the
 active sets are steady, that is outside the fill and the copy, and only then
