@@ -217,6 +217,9 @@ module ool_cell_router #(
   reg [BRANCH_W-1:0] fetch_branch_reg;
   reg fetch_region_reg;
   reg [PREV_ORDINAL_W-1:0] fetch_index_reg;
+  reg kept_read_reg;
+  reg kept_read_lane_reg;
+  reg [KEPT_ADDR_W-1:0] kept_read_address_reg;
   reg kept_pending_reg;
   reg kept_pending_lane_reg;
   reg [AHEAD_W-1:0] ahead_fill_reg[0:1];
@@ -234,8 +237,9 @@ module ool_cell_router #(
   wire [PREV_ORDINAL_W-1:0] fetch_index = s1_start ? {PREV_ORDINAL_W{1'b0}} : fetch_index_reg;
   wire [PREV_ORDINAL_W-1:0] fetch_limit = kept_count_reg[count_index(fetch_branch, fetch_region)];
 
-  // Fetch while the lane has room, counting the read in flight
+  // Fetch while the lane has room, counting the two reads in flight
   wire [AHEAD_W-1:0] fetch_used = (s1_start ? {AHEAD_W{1'b0}} : ahead_fill_reg[fetch_lane])
+      + {{(AHEAD_W - 1) {1'b0}}, kept_read_reg && (kept_read_lane_reg == fetch_lane)}
       + {{(AHEAD_W - 1) {1'b0}}, kept_pending_reg && (kept_pending_lane_reg == fetch_lane)};
   wire fetch_go = (fetch_index < fetch_limit) && (fetch_used < AHEAD[AHEAD_W-1:0]);
 
@@ -387,14 +391,7 @@ module ool_cell_router #(
     end
   end
 
-  // Pair the cell with the oldest look-ahead word when it is the same carrier
-  wire [KEPT_W-1:0] ahead_head = ahead_word_reg[s3_lane_reg ? AHEAD : 0];
-  wire ahead_ready = ahead_fill_reg[s3_lane_reg] != {AHEAD_W{1'b0}};
-  assign ahead_pop = s3_valid_reg && ahead_ready
-      && (ahead_head[KEPT_CARRIER_LSB+:CARRIER_W] == s3_carrier_reg);
-  assign ahead_pop_lane = s3_lane_reg;
-
-  // Stage 4: rounded cell, delay-line write, paired older cell
+  // Stage 4: rounded cell, delay-line write, kept-cell address
   localparam signed [WIDE_W-1:0] CELL_MAX = 32767;
   localparam signed [WIDE_W-1:0] CELL_MIN = -32768;
   wire signed [WIDE_W-1:0] s3_round_i = (s3_half_i_reg + 1) >>> 1;
@@ -423,9 +420,8 @@ module ool_cell_router #(
   reg [PREV_ORDINAL_W-1:0] s4_ordinal_reg;
   reg signed [FREQ_W-1:0] s4_freq_reg;
   reg s4_region_reg;
-  reg s4_pair_cp_reg;
-  reg s4_pair_tps_reg;
-  reg [2*CELL_W-1:0] s4_prev_reg;
+  reg s4_lane_reg;
+  reg [KEPT_ADDR_W-1:0] s4_kept_address_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -453,9 +449,8 @@ module ool_cell_router #(
     s4_delta_reg <= s3_delta_reg;
     s4_ordinal_reg <= s3_ordinal;
     s4_region_reg <= s3_region_reg;
-    s4_pair_cp_reg <= ahead_pop && ahead_head[KEPT_W-1];
-    s4_pair_tps_reg <= ahead_pop && !ahead_head[KEPT_W-1];
-    s4_prev_reg <= ahead_head[2*CELL_W-1:0];
+    s4_lane_reg <= s3_lane_reg;
+    s4_kept_address_reg <= kept_address(s3_branch_reg, ~s3_region_reg, s3_ordinal);
     s4_freq_reg <= $signed(
         {1'b0, s3_carrier_reg}
     ) - $signed(
@@ -479,10 +474,10 @@ module ool_cell_router #(
   ) u_kept_cells (
       .clk    (clk),
       .wr_en  (s4_store),
-      .wr_addr(kept_address(s4_branch_reg, ~s4_region_reg, s4_ordinal_reg)),
+      .wr_addr(s4_kept_address_reg),
       .wr_data({s4_cp_reg, s4_carrier_reg, s4_cell_i_reg, s4_cell_q_reg}),
-      .rd_en  (fetch_go),
-      .rd_addr(kept_address(fetch_branch, fetch_region, fetch_index)),
+      .rd_en  (kept_read_reg),
+      .rd_addr(kept_read_address_reg),
       .rd_data(kept_rd_data)
   );
 
@@ -521,6 +516,8 @@ module ool_cell_router #(
       fetch_branch_reg      <= {BRANCH_W{1'b0}};
       fetch_region_reg      <= 1'b0;
       fetch_index_reg       <= {PREV_ORDINAL_W{1'b0}};
+      kept_read_reg         <= 1'b0;
+      kept_read_lane_reg    <= 1'b0;
       kept_pending_reg      <= 1'b0;
       kept_pending_lane_reg <= 1'b0;
     end else begin
@@ -535,9 +532,15 @@ module ool_cell_router #(
         kept_count_reg[count_index(s4_branch_reg, ~s4_region_reg)] <= s4_ordinal_reg + 1'b1;
       end
       fetch_index_reg       <= fetch_index + {{(PREV_ORDINAL_W - 1) {1'b0}}, fetch_go};
-      kept_pending_reg      <= fetch_go;
-      kept_pending_lane_reg <= fetch_lane;
+      kept_read_reg         <= fetch_go;
+      kept_read_lane_reg    <= fetch_lane;
+      kept_pending_reg      <= kept_read_reg;
+      kept_pending_lane_reg <= kept_read_lane_reg;
     end
+  end
+
+  always @(posedge clk) begin
+    kept_read_address_reg <= kept_address(fetch_branch, fetch_region, fetch_index);
   end
 
   // Look-ahead words, one lane per transform parity, oldest in slot 0
@@ -572,6 +575,13 @@ module ool_cell_router #(
       end
     end
   end
+
+  // Pair the cell with the oldest look-ahead word when it is the same carrier
+  wire [KEPT_W-1:0] ahead_head = ahead_word_reg[s4_lane_reg ? AHEAD : 0];
+  wire ahead_ready = ahead_fill_reg[s4_lane_reg] != {AHEAD_W{1'b0}};
+  assign ahead_pop = s4_valid_reg && ahead_ready
+      && (ahead_head[KEPT_CARRIER_LSB+:CARRIER_W] == s4_carrier_reg);
+  assign ahead_pop_lane = s4_lane_reg;
 
   // Stage 5: pilot value, rotation phase
   wire signed [CELL_W+1:0] s4_triple_i = $signed(
@@ -625,8 +635,8 @@ module ool_cell_router #(
   always @(posedge clk) begin
     s5_first_reg         <= s4_first_reg;
     s5_last_reg          <= s4_last_reg;
-    s5_cp_reg            <= s4_pair_cp_reg;
-    s5_tps_reg           <= s4_pair_tps_reg;
+    s5_cp_reg            <= ahead_pop && ahead_head[KEPT_W-1];
+    s5_tps_reg           <= ahead_pop && !ahead_head[KEPT_W-1];
     s5_upper_reg         <= !s4_freq_reg[FREQ_W-1] && (s4_freq_reg != {FREQ_W{1'b0}});
     s5_lower_reg         <= s4_freq_reg[FREQ_W-1];
     s5_outer_reg         <= (s4_freq_reg > s4_quarter) || (s4_freq_reg < -s4_quarter);
@@ -637,7 +647,7 @@ module ool_cell_router #(
     s5_triple_q_reg      <= s4_triple_q;
     s5_cell_i_reg        <= s4_cell_i_reg;
     s5_cell_q_reg        <= s4_cell_q_reg;
-    s5_prev_reg          <= s4_prev_reg;
+    s5_prev_reg          <= ahead_head[2*CELL_W-1:0];
     s5_branch_reg        <= s4_branch_reg;
     s5_symbol_reg        <= s4_symbol_reg;
     s5_mode_reg          <= s4_mode_reg;
