@@ -103,7 +103,8 @@ module tb_router_lists;
   // third of the continual pilots moved and six more next to the last and on
   // the first points of a transform, where one transform hands over to the
   // next. With +last_point the carrier of the last point takes the place of
-  // the fourth from last.
+  // the fourth from last, and with +dense C marks every carrier of the 15
+  // points before the last and of the first 16.
   bit cp_list[3][CARRIERS];
   bit tps_list[3][CARRIERS];
   bit cp_sent[CARRIERS];
@@ -172,6 +173,11 @@ module tb_router_lists;
     foreach (moved[i]) begin
       cp_list[2][moved[i]] = 1'b1;
       cp_sent[moved[i]] = 1'b1;
+    end
+    if ($test$plusargs("dense")) begin
+      for (int k = 836; k < 851; k++) cp_list[2][k] = 1'b1;
+      for (int k = 852; k < 868; k++) cp_list[2][k] = 1'b1;
+      foreach (cp_list[2][k]) cp_sent[k] |= cp_list[2][k];
     end
     foreach (tps[i]) begin
       tps_list[0][tps[i]] = 1'b1;
