@@ -107,14 +107,6 @@ impulse_train_swing        Bursts every 3,000 samples moved by 0, +60, -60, +60 
                            IMPULSE after the eighth burst, from starts that are not among the last
                            four (make test TEST=impulse_train_swing). An even train at 3,000 is
                            learned at its fourth burst (impulse_train_even passes).
-table_switch_tps           A COMMIT that brings back the full 2K TPS list (17 carriers) after every
-                           other one of them, in LOCKED at 24 dB, excludes all four branches at the
-                           first symbol on the new list (symbol 26), which is erased with the three
-                           after it and has no TPS entry, and LOSS follows at symbol 30 (make test
-                           TEST=table_switch_tps). The COMMIT to the short list before it excludes
-                           nothing. The one-branch build (table_switch_tps_1b) excludes symbol 25
-                           and loses lock at 29, and switching the CP list between 45 and 23
-                           carriers (table_switch_cp, table_switch_cp_1b) does the same.
 window_move_stall          With the sink stopped from the first beat of symbol 26 on the one-branch
                            build (2K guard 1/32, 22 dB), a path growing in 8 samples ahead of the
                            first over symbols 27 and 28 moves the window 8 samples earlier, and
