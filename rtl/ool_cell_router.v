@@ -544,8 +544,9 @@ module ool_cell_router #(
   end
 
   // Look-ahead words, one lane per transform parity, oldest in slot 0
-  wire [1:0] lane_push = {kept_pending_reg && kept_pending_lane_reg,
-                          kept_pending_reg && !kept_pending_lane_reg};
+  wire [1:0] lane_push = {
+    kept_pending_reg && kept_pending_lane_reg, kept_pending_reg && !kept_pending_lane_reg
+  };
   wire [1:0] lane_pop = {ahead_pop && ahead_pop_lane, ahead_pop && !ahead_pop_lane};
   wire [AHEAD_W-1:0] lane_tail[0:1];
   integer lane;
@@ -577,7 +578,7 @@ module ool_cell_router #(
   end
 
   // Pair the cell with the oldest look-ahead word when it is the same carrier
-  wire [KEPT_W-1:0] ahead_head = ahead_word_reg[s4_lane_reg ? AHEAD : 0];
+  wire [KEPT_W-1:0] ahead_head = s4_lane_reg ? ahead_word_reg[AHEAD] : ahead_word_reg[0];
   wire ahead_ready = ahead_fill_reg[s4_lane_reg] != {AHEAD_W{1'b0}};
   assign ahead_pop = s4_valid_reg && ahead_ready
       && (ahead_head[KEPT_CARRIER_LSB+:CARRIER_W] == s4_carrier_reg);
