@@ -289,10 +289,70 @@ module ool_chan_est #(
   wire [FIR_SET_W-1:0] fir_taps;
   wire taps_ready;
   wire seq_ready;
+  wire [NB-1:0] noise_known;
+  wire noise_busy;
+  wire pass_ended;
+
+  // Estimate-first runs. A pass that uses a branch without a weight of its
+  // own runs first without beats, delay-line reads, CIR or Doppler sums, and
+  // only updates the noise estimates. The sequencer then runs it again once
+  // the update is done, and that run sends the beats and leaves the estimates
+  // alone, so the symbol's pilots are counted once.
+  reg quiet_reg;
+  reg repeat_reg;
+  reg repeat_pending_reg;
+  reg [SYM_W-1:0] repeat_symbol_reg;
+  reg repeat_drain_reg;
+  reg [1:0] pass_set_reg;
+
+  wire [NB-1:0] request_valid_bits = request_entry[META_VALID_LSB+:NB];
+  wire request_unknown = |(request_valid_bits & ~noise_known);
+  wire repeat_request = repeat_pending_reg && !noise_busy;
 
   // A pass starts once the filter holds its set's taps
-  assign s_pass_ready = seq_ready && taps_ready;
+  assign s_pass_ready = seq_ready && taps_ready && !repeat_pending_reg;
   wire pass_accept = s_pass_valid && s_pass_ready;
+  wire repeat_accept = repeat_request && seq_ready && taps_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_reg          <= 1'b0;
+      repeat_reg         <= 1'b0;
+      repeat_pending_reg <= 1'b0;
+    end else if (pass_accept) begin
+      quiet_reg  <= request_unknown;
+      repeat_reg <= 1'b0;
+    end else if (repeat_accept) begin
+      quiet_reg          <= 1'b0;
+      repeat_reg         <= 1'b1;
+      repeat_pending_reg <= 1'b0;
+    end else if (pass_ended && quiet_reg) begin
+      repeat_pending_reg <= 1'b1;
+    end
+  end
+
+  // Hold an acquisition start back from the noise estimator until the pass in
+  // flight has ended, because the last drain pass can still be sending beats
+  // when acquisition restarts and needs the weights of the lock it belongs to.
+  reg restart_pending_reg;
+  wire pass_busy;
+  wire noise_restart = (restart || restart_pending_reg) && !pass_busy;
+
+  always @(posedge clk) begin
+    if (rst || noise_restart) begin
+      restart_pending_reg <= 1'b0;
+    end else if (restart) begin
+      restart_pending_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_accept) begin
+      repeat_symbol_reg <= s_pass_symbol;
+      repeat_drain_reg  <= s_pass_drain;
+      pass_set_reg      <= request_set;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -312,7 +372,6 @@ module ool_chan_est #(
 
   // Pass sequencer
   wire fetch_hold;
-  wire pass_ended;
   wire plan_start;
   wire pass_active;
   wire [SYM_W-1:0] pass_symbol;
@@ -333,12 +392,12 @@ module ool_chan_est #(
   ) u_seq (
       .clk          (clk),
       .rst          (rst),
-      .s_pass_valid (s_pass_valid && taps_ready),
+      .s_pass_valid ((repeat_pending_reg ? repeat_request : s_pass_valid) && taps_ready),
       .s_pass_ready (seq_ready),
-      .s_pass_symbol(s_pass_symbol),
-      .s_pass_drain (s_pass_drain),
-      .pass_pause   (pass_pause),
-      .pass_mode    (pass_active ? pass_mode_reg : request_mode),
+      .s_pass_symbol(repeat_pending_reg ? repeat_symbol_reg : s_pass_symbol),
+      .s_pass_drain (repeat_pending_reg ? repeat_drain_reg : s_pass_drain),
+      .pass_pause   (pass_pause && !quiet_reg),
+      .pass_mode    ((pass_active || repeat_pending_reg) ? pass_mode_reg : request_mode),
       .routed_valid (routed_valid),
       .routed_symbol(routed_symbol),
       .fetch_hold   (fetch_hold),
@@ -360,6 +419,7 @@ module ool_chan_est #(
   );
 
   assign cmap_pass_addr = issue_carrier;
+  assign pass_busy = pass_active || repeat_pending_reg;
 
   // Pilot history
   wire [NODES*2*CELL_W-1:0] fetch_data;
@@ -496,8 +556,8 @@ module ool_chan_est #(
   ) u_fir (
       .clk          (clk),
       .rst          (rst),
-      .load_request (s_pass_valid && seq_ready),
-      .load_set     (request_set),
+      .load_request ((s_pass_valid || repeat_pending_reg) && seq_ready),
+      .load_set     (repeat_pending_reg ? pass_set_reg : request_set),
       .taps_ready   (taps_ready),
       .taps         (fir_taps),
       .tap_rd_en    (fir_rd_en),
@@ -537,13 +597,13 @@ module ool_chan_est #(
   ) u_noise (
       .clk            (clk),
       .rst            (rst),
-      .restart        (restart),
-      .pass_start     (plan_start),
+      .restart        (noise_restart),
+      .pass_start     (plan_start && !repeat_reg),
       .pass_mode      (pass_mode_reg),
       .pass_cubic     (pass_cubic_reg),
       .pass_coefs     (fir_taps),
       .pass_node_mask (pass_node_reg),
-      .pass_ended     (pass_ended),
+      .pass_ended     (pass_ended && !repeat_reg),
       .s_valid        (fir_valid && fir_beat),
       .s_branch       (fir_branch),
       .s_pilot        (fir_pilot),
@@ -558,6 +618,8 @@ module ool_chan_est #(
       .s_time_i       (time_i),
       .s_time_q       (time_q),
       .weights        (weights),
+      .known          (noise_known),
+      .busy           (noise_busy),
       .branch_mer     (branch_mer)
   );
 
@@ -711,13 +773,13 @@ module ool_chan_est #(
   end
 
   assign pass_ended         = ended_reg;
-  assign pass_done          = ended_reg;
+  assign pass_done          = ended_reg && !quiet_reg;
   assign interp_cubic       = pass_cubic_reg;
-  assign m_dlr_valid        = beat_valid_reg && beat_use_reg;
+  assign m_dlr_valid        = beat_valid_reg && beat_use_reg && !quiet_reg;
   assign m_dlr_branch       = beat_branch_reg;
   assign m_dlr_slot         = pass_symbol[SLOT_W-1:0];
   assign m_dlr_carrier      = beat_carrier_reg;
-  assign m_pass_valid       = beat_valid_reg;
+  assign m_pass_valid       = beat_valid_reg && !quiet_reg;
   assign m_pass_symbol      = pass_symbol;
   assign m_pass_carrier     = beat_carrier_reg;
   assign m_pass_branch      = beat_branch_reg;
@@ -726,16 +788,16 @@ module ool_chan_est #(
   assign m_pass_weight      = beat_weight_reg;
   assign m_pass_use         = beat_use_reg;
   assign m_pass_last_branch = (beat_branch_reg == NB[BRANCH_W-1:0] - 1'b1);
-  assign m_pass_last        = beat_last_reg;
+  assign m_pass_last        = beat_last_reg && !quiet_reg;
 
   // Doppler estimate, which picks the interpolation of the next pass
   ool_doppler u_doppler (
       .clk        (clk),
       .rst        (rst),
-      .pass_start (plan_start),
-      .pass_ended (pass_ended),
+      .pass_start (plan_start && !quiet_reg),
+      .pass_ended (pass_ended && !quiet_reg),
       .doppler_thr(doppler_thr),
-      .s_valid    (doppler_valid),
+      .s_valid    (doppler_valid && !quiet_reg),
       .s_re       (doppler_re),
       .s_im       (doppler_im),
       .s_energy   (doppler_energy),
@@ -750,11 +812,11 @@ module ool_chan_est #(
   ) u_cir (
       .clk            (clk),
       .rst            (rst),
-      .pass_start     (plan_start),
+      .pass_start     (plan_start && !quiet_reg),
       .pass_symbol    (pass_symbol),
       .pass_mode      (pass_mode_reg),
       .pass_valid_mask(pass_mask_reg),
-      .pass_ended     (pass_ended),
+      .pass_ended     (pass_ended && !quiet_reg),
       .s_col_valid    (cir_valid),
       .s_col_branch   (cir_branch),
       .s_col_column   (cir_column),

@@ -26,6 +26,8 @@ module ool_noise_est #(
     s_time_i,
     s_time_q,
     weights,
+    known,
+    busy,
     branch_mer
 );
 
@@ -78,6 +80,8 @@ module ool_noise_est #(
   input wire [TIME_W-1:0] s_time_i;
   input wire [TIME_W-1:0] s_time_q;
   output wire [NUM_BRANCHES*WEIGHT_W-1:0] weights;
+  output wire [NUM_BRANCHES-1:0] known;
+  output wire busy;
   output wire [NUM_BRANCHES*NOISE_W-1:0] branch_mer;
 
   // Residual at the pilot and estimate power, extra fraction bits kept
@@ -477,6 +481,7 @@ module ool_noise_est #(
   reg [NUM_BRANCHES-1:0] sigma_time_pair_reg;
   reg [WEIGHT_MANT_W-1:0] weight_mant_reg[0:NUM_BRANCHES-1];
   reg [WEIGHT_EXP_W-1:0] weight_exp_reg[0:NUM_BRANCHES-1];
+  reg [NUM_BRANCHES-1:0] weight_known_reg;
   reg [NOISE_W-1:0] mer_reg[0:NUM_BRANCHES-1];
 
   // Leading one of the smoothed variance
@@ -575,6 +580,7 @@ module ool_noise_est #(
       sigma_known_reg    <= {NUM_BRANCHES{1'b0}};
       sigma_time_known_reg <= {NUM_BRANCHES{1'b0}};
       sigma_time_pair_reg <= {NUM_BRANCHES{1'b0}};
+      weight_known_reg   <= {NUM_BRANCHES{1'b0}};
       for (index = 0; index < NUM_BRANCHES; index = index + 1) begin
         sigma_reg[index]       <= {SIGMA_W{1'b0}};
         sigma_time_reg[index]  <= {SIGMA_W{1'b0}};
@@ -639,7 +645,9 @@ module ool_noise_est #(
           up_state_reg <= UP_STEP;
         end
 
-        // Smooth over symbols whose pilots the branch passed, restart after an absence
+        // Smooth over symbols whose pilots the branch passed. A symbol that the
+        // branch failed restarts the smoothing but keeps the weight, which stays
+        // in use until the branch's next measurement replaces it.
         UP_STEP: begin
           up_step_reg <= ($signed({2'b00, up_measured_reg})
               - $signed({2'b00, up_sigma_now_reg})) >>> 3;
@@ -728,6 +736,7 @@ module ool_noise_est #(
         // Mean estimate power times 16
         UP_MEAN: begin
           if (up_count_reg == 6'd0) begin
+            weight_known_reg[up_index] <= 1'b1;
             if (up_exp_reg > 6'd31) begin
               weight_mant_reg[up_index] <= up_mant_reg >> (up_exp_reg - 6'd31);
               weight_exp_reg[up_index]  <= 5'd31;
@@ -803,10 +812,11 @@ module ool_noise_est #(
         end
       endcase
 
-      // Forget every estimate at the start of an acquisition. An update still
-      // running belongs to the previous lock and is dropped.
+      // Forget every estimate and weight at the start of an acquisition. An
+      // update still running belongs to the previous lock and is dropped.
       if (restart) begin
         up_state_reg         <= UP_IDLE;
+        weight_known_reg     <= {NUM_BRANCHES{1'b0}};
         sigma_known_reg      <= {NUM_BRANCHES{1'b0}};
         sigma_time_known_reg <= {NUM_BRANCHES{1'b0}};
         sigma_time_pair_reg  <= {NUM_BRANCHES{1'b0}};
@@ -828,10 +838,15 @@ module ool_noise_est #(
     end
   end
 
-  // Branches without an estimate of their own use the default weight
+  // Report which branches have a weight of their own and whether an update runs
+  assign known = weight_known_reg;
+  assign busy  = (up_state_reg != UP_IDLE) || ended_pending_reg;
+
+  // Weight per branch. The estimator runs a pass twice when it has no weight
+  // for a branch used in it, so the default is never combined.
   generate
     for (branch = 0; branch < NUM_BRANCHES; branch = branch + 1) begin : g_out
-      assign weights[branch*WEIGHT_W+:WEIGHT_W] = sigma_known_reg[branch] ?
+      assign weights[branch*WEIGHT_W+:WEIGHT_W] = weight_known_reg[branch] ?
           {weight_exp_reg[branch], weight_mant_reg[branch]} : {DEFAULT_EXP, DEFAULT_MANT};
       assign branch_mer[branch*NOISE_W+:NOISE_W] = mer_reg[branch];
     end

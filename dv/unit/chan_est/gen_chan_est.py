@@ -311,6 +311,7 @@ def main():
     known_time = [False] * branches
     pair_time = [False] * branches
     weight = [DEFAULT_WEIGHT] * branches
+    weight_known = [False] * branches
     last_cir = 0
     passes = list(range(0, symbols - 7))
     column_freq = 3 * np.arange(columns) - centre
@@ -394,7 +395,11 @@ def main():
         resid_acc = np.zeros(branches, dtype=np.int64)
         power_acc = np.zeros(branches, dtype=np.int64)
         valid_m = valid[m]
+        # A pass that uses a branch without a weight of its own runs first without
+        # beats, so its beats carry the weights that this pass's update forms
+        primed = any(valid_m[b] and not weight_known[b] for b in range(branches))
         beat_weight = list(weight)
+        beat_lines = []
         for k in range(count):
             c, p = divmod(k, 3)
             pilot_here = p == 0 and (c % 4) == (m % 4)
@@ -426,10 +431,8 @@ def main():
                     if use:
                         fixed_error.append(np.abs(h - exact) ** 2)
                         estimate_power.append(np.abs(exact) ** 2)
-                    exp_w, mant_w = beat_weight[b]
-                    pass_file.write(f"{m} {k} {b} {int(h.real)} {int(h.imag)} {int(use)} "
-                                    f"{(exp_w << 16) | mant_w} {exact.real:.3f} {exact.imag:.3f} "
-                                    f"{int(pass_cubic)}\n")
+                    beat_lines.append((b, f"{m} {k} {b} {int(h.real)} {int(h.imag)} {int(use)} ",
+                                       f" {exact.real:.3f} {exact.imag:.3f} {int(pass_cubic)}\n"))
                     if use and m not in range(drift_symbol - 4, drift_symbol + 1):
                         truth = amplitude * channel[m, b, k] * np.exp(2j * np.pi * freq[k] * timing[m] / size)
                         truth_error.append(np.abs(h - truth) ** 2 / np.abs(amplitude) ** 2)
@@ -443,7 +446,6 @@ def main():
                 known[b] = False
                 known_time[b] = False
                 pair_time[b] = False
-                weight[b] = DEFAULT_WEIGHT
                 continue
             measured = min((int(resid_acc[b]) * factor) >> 22, (1 << 32) - 1)
             sigma[b] = measured if not known[b] else sigma[b] + ((measured - sigma[b]) >> 3)
@@ -471,10 +473,17 @@ def main():
                 mant >>= exp_value - 31
                 exp_value = 31
             weight[b] = (exp_value, mant)
+            weight_known[b] = True
             mean_power = (int(power_acc[b]) * mean_factor[log2n]) >> 20
             mer = (mean_power * mant) >> exp_value
             mer = 65535 if mer > 65535 else max(mer - offset, 0)
             mer_file.write(f"{m} {b} {min(mer, 65535)} {mant} {exp_value}\n")
+
+        if primed:
+            beat_weight = [weight[b] if weight_known[b] else DEFAULT_WEIGHT for b in range(branches)]
+        for b, head, tail in beat_lines:
+            exp_w, mant_w = beat_weight[b]
+            pass_file.write(f"{head}{(exp_w << 16) | mant_w}{tail}")
 
         # Interpolation of the next pass, with hysteresis
         re_sum, im_sum, energy_sum = doppler_sums
