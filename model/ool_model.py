@@ -1223,7 +1223,17 @@ class Receiver:
         right = usable[:, np.minimum(carriers // 3 + 1, count - 1)]
         use = left & np.where(p[None, :] == 0, True, right) & record["valid"][:, None]
 
-        # Combine with the weights of the passes before this one
+        # Noise estimate from the inner pilots of this symbol
+        sp_cols = c[(c % 4 == rx % 4) & (c >= NOISE_EDGE) & (c <= count - 1 - NOISE_EDGE)]
+        residual = hooks.residual(shifted[:, sp_cols] - filtered[:, 3 * sp_cols])
+        residual_sum = np.sum(np.abs(residual) ** 2, axis=1)
+        sigma2 = hooks.sigma2(residual_sum * 16.0 / (9.0 * noise_factor * len(sp_cols)))
+
+        # Combine with the weights of the passes before this one. A valid branch
+        # without a weight of its own takes this symbol's estimate first.
+        primed = bool(np.any(record["valid"] & ~est.weight_known()))
+        if primed:
+            est.update_noise(hooks, sigma2, record["node_ok"])
         y = record["cells"]
         weight = est.weights(hooks)
         products = np.conj(h) * y
@@ -1249,12 +1259,9 @@ class Receiver:
         with np.errstate(divide="ignore", invalid="ignore"):
             branch_cells = np.where(use & (power > 0), y / np.where(power > 0, h, 1), 0)
 
-        # Update the noise estimate from the inner pilots of this symbol
-        sp_cols = c[(c % 4 == rx % 4) & (c >= NOISE_EDGE) & (c <= count - 1 - NOISE_EDGE)]
-        residual = hooks.residual(shifted[:, sp_cols] - filtered[:, 3 * sp_cols])
-        residual_sum = np.sum(np.abs(residual) ** 2, axis=1)
-        sigma2 = hooks.sigma2(residual_sum * 16.0 / (9.0 * noise_factor * len(sp_cols)))
-        est.update_noise(hooks, sigma2, record["node_ok"])
+        # Update the noise estimate, once per symbol
+        if not primed:
+            est.update_noise(hooks, sigma2, record["node_ok"])
         pilot_power = np.mean(np.abs(h[:, 3 * sp_cols]) ** 2, axis=1)
         with np.errstate(divide="ignore", invalid="ignore"):
             estimate = 10 * np.log10(pilot_power / est.sigma2)
@@ -1320,25 +1327,32 @@ class EstimatorState:
 
     def __init__(self, branches, interp):
         self.sigma2 = np.full(branches, np.nan)
+        self.weight_sigma2 = np.full(branches, np.nan)
         self.cubic = interp == "cubic"
         self.cir_branch = -1
         self.peaks = {}
         self.first_path = {}
 
+    def weight_known(self):
+        return np.isfinite(self.weight_sigma2)
+
     def weights(self, hooks):
-        default = np.full(len(self.sigma2), DEFAULT_WEIGHT)
-        known = np.isfinite(self.sigma2) & (self.sigma2 > 0)
-        weight = np.where(known, hooks.weight(np.where(known, self.sigma2, 1.0)), default)
+        default = np.full(len(self.weight_sigma2), DEFAULT_WEIGHT)
+        known = np.isfinite(self.weight_sigma2) & (self.weight_sigma2 > 0)
+        weight = np.where(known, hooks.weight(np.where(known, self.weight_sigma2, 1.0)), default)
         return weight
 
     def update_noise(self, hooks, sigma2, node_ok):
+        # A failed symbol restarts the smoothing and keeps the weight
         for b in range(len(self.sigma2)):
             if not node_ok[b]:
                 self.sigma2[b] = np.nan
-            elif np.isnan(self.sigma2[b]):
+                continue
+            if np.isnan(self.sigma2[b]):
                 self.sigma2[b] = sigma2[b]
             else:
                 self.sigma2[b] = hooks.sigma2(self.sigma2[b] + (sigma2[b] - self.sigma2[b]) / 8)
+            self.weight_sigma2[b] = self.sigma2[b]
 
     def doppler(self, metric):
         if metric > DOPPLER_UP:
