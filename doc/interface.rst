@@ -514,8 +514,10 @@ Offset  Name             Access Fields (reset value)
                                 above which the branch is left out of that symbol (256)
 0x038   QUALITY          RW     [7:0] THR: a branch passes a symbol when the magnitude of
                                 its continual-pilot product sum exceeds THR/256 of the
-                                continual-pilot energy (96). [31:16] ENERGY_FLOOR, window
-                                energy floor in units of 2^16 sample-power LSB (64)
+                                continual-pilot energy (96). [31:16] ENERGY_FLOOR: a
+                                branch also fails a symbol whose window energy (I^2 + Q^2
+                                summed over the FFT window, shifted right by 4) is at
+                                most ENERGY_FLOOR x 2^16 + 65,535 (0)
 0x03C   ACQ_CFG          RW     [7:0] INT_MARGIN: the best integer shift must exceed the
                                 runner-up by (16 + INT_MARGIN)/16 (8)
 0x040   WINDOW           RW     [7:0] BACKOFF, samples ahead of the first path (16).

@@ -170,7 +170,7 @@ and KI 2 until the drift has stayed below 1/32 sample for four symbols, then
 KP 3 and KI 7 until a drift of half a sample or more, clamped to 202 ppm) and
 the window loop on the first path of the impulse response. The supervisor scores each branch on the continual-pilot
 product (THR 96) and the window energy (the sum of I^2 + Q^2 over the window,
-shifted right by 4, against ENERGY_FLOOR x 2^16), and keeps the VALID, LOST and
+shifted right by 4, against ENERGY_FLOOR x 2^16 + 65,535), and keeps the VALID, LOST and
 RECOVERING states with R = 2 and L = 4. LOCKED is entered once the clock has
 settled or after twelve tracked symbols, and only symbols captured while LOCKED
 are sent.

@@ -415,7 +415,7 @@ module ool_host #(
       agc_reg           <= {4'd4, 12'd16, 12'd360};
       impulse_reg       <= {4'd3, 3'd0, 1'b1, 4'd6};
       lock_cfg_reg      <= {14'd256, 4'd4, 4'd2};
-      quality_reg       <= {16'd64, 8'd0, 8'd96};
+      quality_reg       <= {16'd0, 8'd0, 8'd96};
       acq_cfg_reg       <= 8'd8;
       window_reg        <= {8'd32, 8'd16};
       casc_deadline_reg <= 24'd40000;

@@ -124,7 +124,12 @@ A branch passes a symbol when all of these hold:
 * ``|cp_sum| > THR/256 cp_energy``, compared as
   ``|cp_sum|^2 > (THR cp_energy/256)^2`` after scaling the three values to 16
   bits;
-* the window energy exceeds ENERGY_FLOOR x 2^16.
+* the window energy exceeds ENERGY_FLOOR x 2^16 + 65,535.
+
+The energy check only catches an input that is gone. At the reset
+ENERGY_FLOOR of 0 its bound (65,535) lies about 27 dB below the window energy
+at the AGC target in 2K (about 33 x 2^20) and 33 dB below it in 8K, so a branch
+in a fade keeps its pilots as the judge of its quality.
 
 The decision is made eight cycles after s_cp_valid. A passing branch is admitted
 for the symbol unless its window held more than BLANK_LIMIT blanked samples,

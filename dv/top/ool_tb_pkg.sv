@@ -224,7 +224,7 @@ package ool_tb_pkg;
     add_register(regs, RegAgc, "AGC", 1, 32'h0401_0168, 32'h0FFF_FFFF);
     add_register(regs, RegImpulse, "IMPULSE", 1, 32'h0000_0316, 32'h0000_0F1F);
     add_register(regs, RegLockCfg, "LOCK_CFG", 1, 32'h0001_0042, 32'h003F_FFFF);
-    add_register(regs, RegQuality, "QUALITY", 1, 32'h0040_0060, 32'hFFFF_00FF);
+    add_register(regs, RegQuality, "QUALITY", 1, 32'h0000_0060, 32'hFFFF_00FF);
     add_register(regs, RegAcqCfg, "ACQ_CFG", 1, 32'h0000_0008, 32'h0000_00FF);
     add_register(regs, RegWindow, "WINDOW", 1, 32'h0000_2010, 32'h0000_FFFF);
     add_register(regs, RegCascDeadline, "CASC_DEADLINE", 1, 32'd40000, 32'h00FF_FFFF);

@@ -521,7 +521,7 @@ module tb_host;
     add_rw(RegAgc, 32'h0FFF_FFFF, (32'd4 << 24) | (32'd16 << 12) | 32'd360, "AGC");
     add_rw(RegImpulse, 32'h0000_0F1F, (32'd3 << 8) | (32'd1 << 4) | 32'd6, "IMPULSE");
     add_rw(RegLockCfg, 32'h003F_FFFF, (32'd256 << 8) | (32'd4 << 4) | 32'd2, "LOCK_CFG");
-    add_rw(RegQuality, 32'hFFFF_00FF, (32'd64 << 16) | 32'd96, "QUALITY");
+    add_rw(RegQuality, 32'hFFFF_00FF, 32'd96, "QUALITY");
     add_rw(RegAcqCfg, 32'h0000_00FF, 32'd8, "ACQ_CFG");
     add_rw(RegWindow, 32'h0000_FFFF, (32'd32 << 8) | 32'd16, "WINDOW");
     add_rw(RegCascDeadline, 32'h00FF_FFFF, 32'd40000, "CASC_DEADLINE");
