@@ -56,6 +56,11 @@ def parse_args(argv=None):
     parser.add_argument("--path-gain", type=float, default=-6.0, help="second path power in dB")
     parser.add_argument("--path-phase", type=float, default=60.0, help="second path phase in degrees (static)")
     parser.add_argument("--no-hex", action="store_true", help="write gen.npz and meta only")
+    parser.add_argument("--branch-phases", action="store_true",
+                        help="static paths: every branch draws its own phase of both paths, branch 0 "
+                             "keeps --path-phase between them")
+    parser.add_argument("--attenuate", action="append", default=[], metavar="BRANCH:FIRST:COUNT:DB",
+                        help="branch input, signal and noise, lowered by DB for COUNT symbols")
     args = parser.parse_args(argv)
     if args.switch_mode_at is not None and args.mode != "8k":
         parser.error("--switch-mode-at needs --mode 8k")
@@ -74,6 +79,7 @@ def parse_args(argv=None):
         args.impulse = parse_impulse(args.impulse, args.branches)
         args.die = [parse_die(item) for item in args.die]
         args.dropout = [tuple(int(v) for v in item.split(":")) for item in args.dropout]
+        args.attenuate = [parse_attenuate(item) for item in args.attenuate]
     except ValueError as error:
         parser.error(str(error))
     return args
@@ -96,6 +102,14 @@ def parse_impulse(text, branches):
     if impulse["jitter_us"] * 2 >= impulse["period_us"]:
         raise ValueError(f"--impulse {text}: jitter must stay below half the period")
     return impulse
+
+
+def parse_attenuate(text):
+    """BRANCH:FIRST:COUNT:DB into (branch, first, count, dB)."""
+    fields = text.split(":")
+    if len(fields) != 4:
+        raise ValueError(f"--attenuate {text}: expected BRANCH:FIRST:COUNT:DB")
+    return int(fields[0]), int(fields[1]), int(fields[2]), float(fields[3])
 
 
 def parse_die(text):
@@ -293,6 +307,16 @@ def main(argv=None):
             g = np.full((branches, 1), np.sqrt(p["power"]) * np.exp(1j * phase))
         gains.append(g)
 
+    # Give every branch its own phases of the static paths
+    if args.branch_phases and args.channel == "static-two-path":
+        draw = np.random.default_rng([args.seed, 31])
+        common = draw.uniform(0, 2 * np.pi, branches)
+        relative = draw.uniform(0, 2 * np.pi, branches)
+        relative[0] = 0.0
+        for index, g in enumerate(gains):
+            turn = common if index == 0 else common + relative
+            gains[index] = g * np.exp(1j * turn)[:, None]
+
     # Resample every path through the interpolator and sum per branch
     received = np.zeros((branches, n_adc), dtype=np.complex128)
     for index, p in enumerate(paths):
@@ -344,6 +368,16 @@ def main(argv=None):
     for branch in range(branches):
         rms = np.sqrt(np.mean(real[branch, live[branch]] ** 2))
         real[branch] *= RMS_TARGET / rms
+
+    # Lower the chosen branches' inputs for a run of symbols
+    for branch, first, count, loss_db in args.attenuate:
+        if branch >= branches or first >= args.symbols:
+            continue
+        last = min(first + count, args.symbols)
+        lo = int(np.floor(symbol_edges[first]))
+        hi = int(np.ceil(symbol_edges[last]))
+        real[branch, lo:hi] *= 10 ** (-loss_db / 20)
+        events.append(f"attenuate {branch} {first} {count} {loss_db:g} adc {lo} {hi}")
 
     # Add the impulse train on the chosen branches, only where they are live
     bursts = []
