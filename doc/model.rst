@@ -78,6 +78,14 @@ Option                           Meaning
 --lead-in SAMPLES                Noise-only ADC samples before symbol 0 (512)
 --fs-el, --fs-adc, --if-hz       Rates and IF
 --no-hex                         Write gen.npz and meta.txt only
+--branch-phases                  With static-two-path, every branch draws its
+                                 own phase of both paths. Branch 0 keeps
+                                 --path-phase between them, so a sweep of
+                                 --path-phase moves branch 0 and the seed draws
+                                 the rest
+--attenuate B:FIRST:COUNT:DB     Branch B's input, signal and noise alike, is
+                                 DB lower for symbols FIRST to FIRST + COUNT -
+                                 1, after the scaling to RMS 4096, repeatable
 ================================ ==============================================
 
 Output files
@@ -121,6 +129,8 @@ Event                                            Meaning
                                                  symbol S
 ``switch_mode S 2k adc N``                       The first 2K symbol
 ``echo_move guard_fraction START:END``           The echo ramp
+``attenuate B FIRST COUNT DB adc LO HI``         Branch B is DB lower on ADC
+                                                 samples LO to HI - 1
 ================================================ ================================
 
 ``gen.npz`` also holds ``snr_db`` and ``noise_sigma`` per branch, ``tps_bits``,
