@@ -14,7 +14,7 @@ sys.path.insert(0, str(ROOT / "model"))
 import ool_model  # noqa: E402
 import ool_tables as tb  # noqa: E402
 
-FIGURE_SETS = ("snr", "doppler", "interp", "fixed", "mrc", "symbols")
+FIGURE_SETS = ("snr", "doppler", "interp", "fixed", "mrc", "symbols", "channel")
 
 
 def load(folder):
@@ -85,6 +85,27 @@ def doppler(data, meta, figures):
     figures["doppler_max"] = float(np.max(late))
 
 
+def channel_figures(data, meta, figures):
+    """Per transmitted symbol: 16 times the mean data-cell sum of |H|^2 / sigma^2 over the
+    branches (the CSI an exact receiver reports), the MER of an ideal MRC receiver, and each
+    branch's channel power in dB."""
+    plan = tb.CarrierPlan(meta["mode"])
+    branches = int(meta["branches"])
+    symbols = int(meta["n_symbols"])
+    first = int(meta["first_symbol"])
+    channel = data["channel"].reshape(branches, symbols, plan.k_active)
+    power = mean_cell_power(data)
+    snr = np.array([10 ** (s / 10) for s in branch_snrs(meta)]) / power
+    for t in range(symbols):
+        data_cells = plan.data_mask((first + t) % 4)
+        gain = np.abs(channel[:, t, :][:, data_cells]) ** 2
+        cell_snr = np.sum(gain * snr[:, None], axis=0)
+        figures[f"csi_true_{t}"] = 16 * float(np.mean(cell_snr))
+        figures[f"mrc_ideal_db_{t}"] = -10 * np.log10(np.mean(1 / np.maximum(cell_snr, 1e-12)))
+        for b in range(branches):
+            figures[f"channel_db_{b}_{t}"] = 10 * np.log10(np.mean(gain[b]))
+
+
 def model_figures(folder, figures, fixed, genie, interp, key):
     result = ool_model.run_model(str(folder), fixed=fixed, genie=genie, interp=interp,
                                  log=lambda *a: None)
@@ -119,12 +140,15 @@ def main():
     parser.add_argument("test")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--model", action="store_true", help="also run the floating-point model")
+    parser.add_argument("--args-dir", default=None, help="passed on to make_case.py")
     parser.add_argument("--figures", default="", help="sets separated by colons: " + ", ".join(FIGURE_SETS))
     args = parser.parse_args()
 
     # Generate the case itself
     command = [sys.executable, str(ROOT / "dv" / "top" / "make_case.py"), args.test,
                "--seed", str(args.seed)] + (["--model"] if args.model else [])
+    if args.args_dir:
+        command += ["--args-dir", args.args_dir]
     subprocess.run(command, check=True)
     folder = ROOT / "build" / "cases" / (args.test if args.seed == 1 else f"{args.test}_s{args.seed}")
     stamp = folder / "figures_command.txt"
@@ -149,6 +173,8 @@ def main():
             for line in (folder / "model_branch_mer.txt").read_text().splitlines():
                 key, value = line.split()
                 figures[{"ideal": "model_ideal_mrc", "combined": "model_combined"}.get(key, f"model_{key}")] = float(value)
+        elif name == "channel":
+            channel_figures(data, meta, figures)
         elif name == "symbols":
             symbol_figures(folder, figures)
         elif name == "fixed":

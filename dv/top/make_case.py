@@ -86,10 +86,12 @@ def main():
     parser.add_argument("--fixed", action="store_true",
                         help="also run the fixed-point model (implies --model)")
     parser.add_argument("--force", action="store_true", help="regenerate even if present")
+    parser.add_argument("--args-dir", type=Path, default=ROOT / "dv" / "tests" / "cases",
+                        help="folder of the <test>.args files, for cases made outside the test lists")
     args = parser.parse_args()
     args.model = args.model or args.fixed
 
-    args_file = ROOT / "dv" / "tests" / "cases" / f"{args.test}.args"
+    args_file = (ROOT / args.args_dir) / f"{args.test}.args"
     options = shlex.split(args_file.read_text().strip())
 
     # A seed in the args file is the case's own base, so that a test can run a second seed

@@ -23,6 +23,7 @@ module tb_top;
   logic rst_n = 0;
   logic adc_rst_n = 0;
   logic casc_rx_rst_n = 0;
+  bit adc_clock_held;
 
   logic [NumBranches*12-1:0] adc_data;
   logic [NumBranches*8-1:0] tuner_gain;
@@ -70,7 +71,7 @@ module tb_top;
 
   initial begin
     #(phase_of(2, AdcHalf) + 0.001);
-    forever #(AdcHalf) adc_clk = ~adc_clk;
+    forever #(AdcHalf) if (!adc_clock_held || adc_clk) adc_clk = ~adc_clk;
   end
 
   initial begin
@@ -469,6 +470,7 @@ module tb_top;
   `include "tests_tables.svh"
   `include "tests_soak.svh"
   `include "tests_highway.svh"
+  `include "tests_quality.svh"
 
   // Test selection
   initial begin
@@ -537,7 +539,14 @@ module tb_top;
       "commit_search": test_commit_search();
       "highway", "highway_s2": test_highway();
       "soak_random", "soak_pinned": test_soak_random();
-      default: tb_error($sformatf("unknown test '%s'", test_name));
+      "csi_first_1b", "csi_weak_branch": test_csi_first();
+      "csi_adc_stop_1b": test_csi_adc_stop();
+      "window_backoff_first", "window_backoff_echo", "window_backoff_8k": test_window_backoff();
+      "window_fading_4b": test_window_fading();
+      "energy_fade_1b", "energy_drop_4b": test_energy_fade();
+      default:
+        if (test_name.substr(0, 14) == "echo_first_path") test_echo_first_path();
+        else tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();
   end

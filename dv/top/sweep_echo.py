@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Strong-echo window sweep over the second path's phase, noise draws and branch counts."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+CASE = ("--mode 2k --guard 1/4 --branches {branches} --channel static-two-path --path-delay {delay:g} "
+        "--path-gain {gain:g} --path-phase {phase} --branch-phases --snr {snr:g} --symbols 44 "
+        "--seed {draw}")
+LINE = re.compile(r"^echo_first_path: symbol sent (\d+) \(index \d+, tx (\d+)\): MER\s+(-?[\d.]+) dB, "
+                  r"ideal MRC\s+(-?[\d.]+) dB")
+
+
+def parse_list(text):
+    return [int(v) for v in text.split(",") if v]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--phases", default="0:360:30", help="START:STOP:STEP in degrees")
+    parser.add_argument("--draws", type=int, default=3, help="noise and phase draws per point")
+    parser.add_argument("--branches", default="1,4", help="branch counts, comma separated")
+    parser.add_argument("--delay", type=float, default=256, help="second path delay in samples")
+    parser.add_argument("--gain", type=float, default=6, help="second path power over the first, dB")
+    parser.add_argument("--snr", type=float, default=22)
+    parser.add_argument("--jobs", type=int, default=2, help="simulations at once")
+    parser.add_argument("--build", default="build", help="build folder, relative to the root")
+    args = parser.parse_args()
+
+    start, stop, step = (int(v) for v in args.phases.split(":"))
+    folder = Path(args.build) / "sweep_echo"
+    cases = ROOT / folder / "cases"
+    cases.mkdir(parents=True, exist_ok=True)
+
+    # Write one case and one test line per point
+    points = []
+    lines = []
+    for branches in parse_list(args.branches):
+        files = ROOT / "dv" / "top" / ("files_1b.f" if branches == 1 else "files.f")
+        for phase in range(start, stop, step):
+            for draw in range(1, args.draws + 1):
+                name = f"echo_first_path_sweep_b{branches}_p{phase:03d}_d{draw}"
+                text = CASE.format(branches=branches, delay=args.delay, gain=args.gain, phase=phase,
+                                   snr=args.snr, draw=draw)
+                (cases / f"{name}.args").write_text(text + "\n")
+                lines.append(f"{name} tb_top {files} +prepare=dv/top/case_truth.py,--args-dir,"
+                             f"{folder}/cases,--figures,channel +watchdog=4500000 +timeout=900")
+                points.append((name, branches, phase, draw))
+    (ROOT / folder / "tests.txt").write_text("\n".join(lines) + "\n")
+    print(f"sweep: {len(points)} runs, {args.jobs} at a time", flush=True)
+
+    # Run them; failures are the sweep's result, so the runner's exit status is not checked
+    subprocess.run([sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--lists",
+                    str(folder / "tests.txt"), "--jobs", str(args.jobs), "--work",
+                    str(ROOT / folder / "test")], cwd=ROOT)
+
+    # Read each run's MER from the settling point on
+    rows = []
+    missing = 0
+    for name, branches, phase, draw in points:
+        log = ROOT / folder / "test" / name / "sim.log"
+        text = log.read_text(errors="replace") if log.exists() else ""
+        checked = [(float(m.group(3)), float(m.group(4)))
+                   for m in map(LINE.match, text.splitlines()) if m]
+        passed = f"PASS {name}" in text
+        if not checked:
+            missing += 1
+            rows.append((branches, phase, draw, None, None, "no result"))
+            continue
+        worst = min(checked, key=lambda pair: pair[0] - pair[1])
+        rows.append((branches, phase, draw, worst[0], worst[1], "pass" if passed else "fail"))
+
+    # Report every point and a summary per branch count
+    print("branches phase draw   worst MER  ideal MRC  result")
+    for branches, phase, draw, mer, ideal, result in rows:
+        figures = f"{mer:9.2f}  {ideal:9.2f}" if mer is not None else f"{'-':>9}  {'-':>9}"
+        print(f"{branches:8d} {phase:5d} {draw:4d}  {figures}  {result}")
+    for branches in parse_list(args.branches):
+        mine = [row for row in rows if row[0] == branches]
+        failed = [row for row in mine if row[5] != "pass"]
+        print(f"sweep: {branches} branches: {len(mine) - len(failed)} of {len(mine)} pass")
+    if missing:
+        print(f"sweep: {missing} runs gave no result", file=sys.stderr)
+    return 1 if missing or any(row[5] != "pass" for row in rows) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
