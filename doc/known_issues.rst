@@ -419,4 +419,15 @@ Reference model            The model leaves out the AGC, DC removal, TPS demodul
                            rounding of timing_drift and the width of the quarter detector's weighted
                            sum) are not stated in the control note, whose 2K gain of 570 does not
                            follow from its own S of 923 carriers.
+Energy floor by mode       ENERGY_FLOOR is compared with the window energy, which in 8K is four times
+                           that of 2K at the same input power. The reset bound therefore sits at the
+                           AGC's LOSS level in 2K and 6 dB below it in 8K, and a floor that firmware
+                           raises to catch a weak input in 8K fails a faded branch 6 dB sooner in
+                           2K. Found by reasoning, no test shows it.
+First pass after lock      The first pass after every acquisition start runs twice, once for the
+                           noise estimates and once for the beats, which adds (K + 16) B cycles and
+                           the noise update (about 250 cycles a branch) to that pass, about 8,000
+                           cycles in 2K at four branches. It stays within the 25,536 cycles left at
+                           the shortest symbol after the default cascade deadline, but no test
+                           starves the sink or holds the cascade gate to its deadline on that pass.
 ========================== ==========================================================================
