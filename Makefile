@@ -47,7 +47,7 @@ COVERAGE_TOP_RESULTS = $(BUILD)/test/results.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test coverage coverage-run coverage-report model-test mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
+.PHONY: all lint elab test sweep-echo coverage coverage-run coverage-report model-test mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
 
 all: lint test elab
 
@@ -87,6 +87,12 @@ endif
 test:
 	$(PYTHON) scripts/run_tests.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS) --work $(BUILD)/test \
 	  $(if $(TEST),--test $(TEST))
+
+# Strong-echo window sweep over phases, draws and branch counts, outside CI
+SWEEP_JOBS ?= 2
+SWEEP_DRAWS ?= 3
+sweep-echo:
+	$(PYTHON) dv/top/sweep_echo.py --build $(BUILD) --jobs $(SWEEP_JOBS) --draws $(SWEEP_DRAWS) --sim $(SIM)
 
 # Reference model self-tests
 model-test:
