@@ -287,7 +287,78 @@ commit_search        Two branches, 2K guard 1/4, AWGN   Table banks, a COMMIT Fi
                      bank, COMMIT in ACQUIRE in the
                      middle, at the start and at the
                      end of the search's list reads
+csi_first_1b         One-branch build, 2K guard 1/32,   Noise weights of the  Mean CSI of each of the first six
+                     AWGN 21 dB                         first pass, CSI       symbols sent within 1 dB of the true
+                                                                              CSI
+csi_weak_branch      Four branches at 22, 20, 24 and 5  Noise weights of the  As csi_first_1b, and the MER of each
+                     dB, 2K guard 1/32, AWGN            first pass with       no more than 1 dB below the ideal MRC
+                                                        unequal branches      receiver
+csi_adc_stop_1b      As csi_first_1b at 22 dB, adc_clk  Noise weights after   History LOCK, LOSS, SAMPLE_BREAK,
+                     held low for 5,000 clk cycles      a drain and relock    DRAIN_DONE, LOCK, and the CSI bound of
+                     three symbols after LOCK                                 csi_first_1b on every symbol sent,
+                                                                              drained ones included
+window_backoff_first Four branches, 2K guard 1/32,      Window placement at   Each of the first ten symbols sent no
+                     AWGN 22 dB                         lock                  more than 2 dB below the ideal MRC
+                                                                              receiver
+window_backoff_echo  As window_backoff_first at 25 dB,  Window placement at   As window_backoff_first
+                     second path 6 dB down at G/2       lock with an echo
+window_backoff_8k    As window_backoff_echo in 8K       Window placement at   As window_backoff_first, over the
+                     (second path at 128 samples)       lock, 8K              first eight symbols sent
+echo_first_path_*    2K guard 1/4, static echo 6 dB     Window on the first   Each of the ceil(8 d / G) + 8-th
+                     above the first path at 0.5 G, 22  path under a          (12th) to 15th symbols sent no more
+                     dB, each branch with its own path  stronger echo         than 2 dB below the ideal MRC
+                     phases. _1b_p0 and _1b_p180 on                           receiver
+                     the one-branch build, _4b_p90 and
+                     _4b_p270 on four branches, branch
+                     0's echo at the phase named, noise
+                     draws 1, 2, 1 and 2
+window_fading_4b     Four branches, 2K guard 1/4,       Window placement      No symbol of the first 16 sent loses
+                     two-path Rayleigh at 80 Hz, second from several fading   more than 3 dB beyond the run's median
+                     path 3 dB down at 0.4 G, 20 dB     branches              loss against the ideal MRC receiver
+energy_fade_1b       One-branch build, the channel of   Branch check in a     No EXCLUDED, no LOSS and no erased
+                     window_fading_4b, 48 symbols,      fade                  cell while the branch's channel power
+                     fading to 9 dB below the mean at                         is within 10 dB of its mean
+                     symbol 31
+energy_fade_4b       The channel of window_fading_4b,   Branch check in       As energy_fade_1b
+                     44 symbols, generator seed 2       fades, four branches
+energy_drop_4b       Four branches, 2K guard 1/4, AWGN  Branch check in a     As energy_fade_1b
+                     20 dB, branch 1's input 10 dB      10 dB drop
+                     lower for symbols 24 to 28
 ==================== ================================== ===================== ======================================
+
+The tests from csi_first_1b on judge each symbol sent against the channel and
+noise that the generator drew (``case_truth.py --figures channel``). The true
+CSI of a symbol is 16 times the mean over its data cells of the sum of
+``|H|^2 / sigma^2`` over the branches. The ideal MRC receiver's MER is
+``1 / mean(1 / SNR)`` over the same cells, SNR being that sum. The interface
+specification gives no bound for one symbol, so the bounds come from its
+Accuracy table and the requirements, as follows.
+
+================================ ======= ==============================================
+Check                            Bound   Reason
+================================ ======= ==============================================
+Mean CSI of a symbol             1 dB    The BRANCHn_MER bound at 8 dB and more, since
+                                         CSI sums the same ratios
+MER on AWGN (csi_weak_branch)    1 dB    Target 2's 0.5 dB for a mean of ten symbols,
+                                         and the spread of one symbol's figure
+MER after a window placement     2 dB    The Window moves bound of 1.5 dB, and 0.5 dB
+                                         for the receiver's own loss
+MER loss in fading               median  The loss against the ideal follows the Doppler
+                                 + 3 dB  and has no stated bound. A window moved to one
+                                         branch's faded echo costs 7 dB or more
+Fade that a branch must pass     10 dB   Fades the requirements' highway case brings,
+                                         with the branch's pilots still coherent
+================================ ======= ==============================================
+
+The echo_first_path tests are four points of a sweep that runs outside CI::
+
+  make sweep-echo [SWEEP_DRAWS=3] [SWEEP_JOBS=2] [BUILD=build]
+
+It calls ``dv/top/sweep_echo.py``, which also takes ``--phases``,
+``--branches``, ``--delay``, ``--gain`` and ``--snr``. It writes the cases under ``<build>/sweep_echo``, runs the second path's phase
+on branch 0 every 30 degrees with three draws of noise and the other branches'
+phases, on the one-branch build and on four branches, and prints each point's
+worst MER from the 12th symbol sent against its ideal.
 
 echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
 echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB

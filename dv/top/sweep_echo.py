@@ -29,6 +29,7 @@ def main():
     parser.add_argument("--snr", type=float, default=22)
     parser.add_argument("--jobs", type=int, default=2, help="simulations at once")
     parser.add_argument("--build", default="build", help="build folder, relative to the root")
+    parser.add_argument("--sim", default=None, help="simulator, as make test's SIM")
     args = parser.parse_args()
 
     start, stop, step = (int(v) for v in args.phases.split(":"))
@@ -56,7 +57,7 @@ def main():
     # Run them; failures are the sweep's result, so the runner's exit status is not checked
     subprocess.run([sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--lists",
                     str(folder / "tests.txt"), "--jobs", str(args.jobs), "--work",
-                    str(ROOT / folder / "test")], cwd=ROOT)
+                    str(ROOT / folder / "test")] + (["--sim", args.sim] if args.sim else []), cwd=ROOT)
 
     # Read each run's MER from the settling point on
     rows = []

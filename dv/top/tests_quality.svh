@@ -202,8 +202,14 @@
     read_history();
     last_tx = tc.n_symbols - 10;
     void'($value$plusargs("last_tx=%d", last_tx));
-    run_to_symbol(last_tx, ok);
-    if (!ok) return;
+
+    // Run on through any loss and relock, reading the history once a symbol
+    sb.allow_gap = 1;
+    while (adc_model.sample_count < tc.start_adc[last_tx] + 9 * tc.symbol_adc() &&
+           !adc_model.exhausted) begin
+      wait_cycles(tc.symbol_clk());
+      read_history();
+    end
     void'(sb.measure(0, 0, 0, measured, 1));
     if (measured == 0) begin
       tb_error("energy_fade: no symbol sent");
