@@ -355,10 +355,11 @@ The echo_first_path tests are four points of a sweep that runs outside CI::
   make sweep-echo [SWEEP_DRAWS=3] [SWEEP_JOBS=2] [BUILD=build]
 
 It calls ``dv/top/sweep_echo.py``, which also takes ``--phases``,
-``--branches``, ``--delay``, ``--gain`` and ``--snr``. It writes the cases under ``<build>/sweep_echo``, runs the second path's phase
-on branch 0 every 30 degrees with three draws of noise and the other branches'
-phases, on the one-branch build and on four branches, and prints each point's
-worst MER from the 12th symbol sent against its ideal.
+``--branches``, ``--delay``, ``--gain`` and ``--snr``. It writes the cases
+under ``<build>/sweep_echo``, runs the second path's phase on branch 0 every 30
+degrees with three draws of noise and of the other branches' phases, on the
+one-branch build and on four branches, and prints each point's worst MER from
+the 12th symbol sent against its ideal.
 
 echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
 echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB

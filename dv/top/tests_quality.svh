@@ -31,14 +31,14 @@
       ideal = tc.figure($sformatf("mrc_ideal_db_%0d", t));
       truth = tc.figure($sformatf("csi_true_%0d", t));
       csi = symbol_mean_csi(d);
-      $display("%s: symbol sent %0d (index %0d, tx %0d): MER %6.2f dB, ideal MRC %6.2f dB, CSI %8.1f, true %8.1f (%+.2f dB)%s",
+      $display("%s: symbol sent %0d (index %0d, tx %0d): MER %6.2f dB, ideal MRC %6.2f dB, CSI %8.1f, true %8.1f (%.2f dB)%s",
                what, i + 1, sb.done_index[d], t, sb.mer_value[i], ideal, csi, truth,
                ratio_db(csi, truth), sb.done_erased[d] ? $sformatf(", %0d erased", sb.done_erased[d]) : "");
       if (mer_bound >= 0.0 && sb.mer_value[i] < ideal - mer_bound)
         tb_error($sformatf("%s: symbol sent %0d (tx %0d) MER %.2f dB, more than %.1f dB below the ideal MRC %.2f dB",
                            what, i + 1, t, sb.mer_value[i], mer_bound, ideal));
       if (csi_bound >= 0.0 && (ratio_db(csi, truth) > csi_bound || ratio_db(csi, truth) < -csi_bound))
-        tb_error($sformatf("%s: symbol sent %0d (tx %0d) mean CSI %.1f against %.1f true, %+.2f dB (bound %.1f dB)",
+        tb_error($sformatf("%s: symbol sent %0d (tx %0d) mean CSI %.1f against %.1f true, %.2f dB (bound %.1f dB)",
                            what, i + 1, t, csi, truth, ratio_db(csi, truth), csi_bound));
       checked++;
     end
