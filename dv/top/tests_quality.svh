@@ -31,14 +31,14 @@
       ideal = tc.figure($sformatf("mrc_ideal_db_%0d", t));
       truth = tc.figure($sformatf("csi_true_%0d", t));
       csi = symbol_mean_csi(d);
-      $display("%s: symbol sent %0d (index %0d, tx %0d): MER %6.2f dB, ideal MRC %6.2f dB, CSI %8.1f, true %8.1f (%+.2f dB)%s",
+      $display("%s: symbol sent %0d (index %0d, tx %0d): MER %6.2f dB, ideal MRC %6.2f dB, CSI %8.1f, true %8.1f (%.2f dB)%s",
                what, i + 1, sb.done_index[d], t, sb.mer_value[i], ideal, csi, truth,
                ratio_db(csi, truth), sb.done_erased[d] ? $sformatf(", %0d erased", sb.done_erased[d]) : "");
       if (mer_bound >= 0.0 && sb.mer_value[i] < ideal - mer_bound)
         tb_error($sformatf("%s: symbol sent %0d (tx %0d) MER %.2f dB, more than %.1f dB below the ideal MRC %.2f dB",
                            what, i + 1, t, sb.mer_value[i], mer_bound, ideal));
       if (csi_bound >= 0.0 && (ratio_db(csi, truth) > csi_bound || ratio_db(csi, truth) < -csi_bound))
-        tb_error($sformatf("%s: symbol sent %0d (tx %0d) mean CSI %.1f against %.1f true, %+.2f dB (bound %.1f dB)",
+        tb_error($sformatf("%s: symbol sent %0d (tx %0d) mean CSI %.1f against %.1f true, %.2f dB (bound %.1f dB)",
                            what, i + 1, t, csi, truth, ratio_db(csi, truth), csi_bound));
       checked++;
     end
@@ -202,8 +202,14 @@
     read_history();
     last_tx = tc.n_symbols - 10;
     void'($value$plusargs("last_tx=%d", last_tx));
-    run_to_symbol(last_tx, ok);
-    if (!ok) return;
+
+    // Run on through any loss and relock, reading the history once a symbol
+    sb.allow_gap = 1;
+    while (adc_model.sample_count < tc.start_adc[last_tx] + 9 * tc.symbol_adc() &&
+           !adc_model.exhausted) begin
+      wait_cycles(tc.symbol_clk());
+      read_history();
+    end
     void'(sb.measure(0, 0, 0, measured, 1));
     if (measured == 0) begin
       tb_error("energy_fade: no symbol sent");
