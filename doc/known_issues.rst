@@ -138,18 +138,6 @@ Netlist simulation         make gates runs reset_x and apb_regs on the synthesiz
                            72 minutes and was stopped. No data-path test has passed on the netlist.
                            acquire_cold was not run on this netlist and failed its 3,600 s
                            time-out on an earlier one.
-csi_first_1b               The first symbol sent after LOCK reads a mean CSI of 9,096.8 against a true
-                           1,851.3 (+6.91 dB), and the next five within 0.12 dB (make test
-                           TEST=csi_first_1b). Its combine pass has no noise estimate yet and weights
-                           the branch with the placeholder variance.
-csi_weak_branch            The first symbol sent reads 17.62 dB against 26.73 dB for the ideal MRC
-                           receiver, and its CSI is 6.60 dB high, because the 5 dB branch is weighted
-                           like the strong ones. The next five read 26.04 to 26.25 dB (make test
-                           TEST=csi_weak_branch).
-csi_adc_stop_1b            After adc_clk stops for 5,000 clk cycles in LOCKED, the last drained symbol
-                           (index 23) reads a mean CSI of 9,196.3 against 2,331.5, as the first symbol
-                           after the first LOCK does. The first symbol after the relock is within
-                           0.6 dB (make test TEST=csi_adc_stop_1b).
 echo_first_path_4b_p90     With the echo 6 dB above the first path at 0.5 G the window stays on the
                            echo until the 13th symbol sent (9.54 to 9.92 dB against an ideal 27.2
                            dB), and the 12th to 14th symbols sent fail the 2 dB bound (make test
@@ -157,15 +145,6 @@ echo_first_path_4b_p90     With the echo 6 dB above the first path at 0.5 G the 
 echo_first_path_1b_p0      The window leaves the echo at the 11th symbol sent (3.59 to 4.12 dB
                            before), and the 12th reads 17.24 dB against an ideal 19.34 dB, 0.1 dB
                            past the bound (make test TEST=echo_first_path_1b_p0).
-energy_drop_4b             Branch 1, whose input drops by 10 dB with its SNR unchanged, is excluded at
-                           the first low symbol and readmitted eight symbols later, because its
-                           window energy falls below the reset ENERGY_FLOOR (make test
-                           TEST=energy_drop_4b).
-energy_fade_1b             In 80 Hz fading the one branch is excluded at index 31, 8.7 dB below its mean
-                           power, the symbol goes out erased and LOSS follows at index 35 (make test
-                           TEST=energy_fade_1b).
-energy_fade_4b             In 80 Hz fading at 20 dB branch 2 is excluded for five symbols at a fade of
-                           7.6 dB below its mean power (make test TEST=energy_fade_4b).
 ========================== ==========================================================================
 
 Not built yet
