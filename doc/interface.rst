@@ -519,11 +519,12 @@ Offset  Name             Access Fields (reset value)
                                 above which the branch is left out of that symbol (256)
 0x038   QUALITY          RW     [7:0] THR: a branch passes a symbol when the magnitude of
                                 its continual-pilot product sum exceeds THR/256 of the
-                                continual-pilot energy (96). [31:16] ENERGY_FLOOR, window
-                                energy floor in units of 2^16 (64). The window energy
-                                is the sum of I^2 + Q^2 over the window's elementary
-                                samples, shifted right by 4, about 2^25 in 2K and 2^27
-                                in 8K at the AGC target
+                                continual-pilot energy (96). [31:16] ENERGY_FLOOR: a
+                                branch also fails a symbol whose window energy is at
+                                most ENERGY_FLOOR x 2^16 + 65,535 (0). The window
+                                energy is the sum of I^2 + Q^2 over the window's
+                                elementary samples, shifted right by 4, about 2^25 in
+                                2K and 2^27 in 8K at the AGC target
 0x03C   ACQ_CFG          RW     [7:0] INT_MARGIN: the best integer shift must exceed the
                                 runner-up by (16 + INT_MARGIN)/16 (8)
 0x040   WINDOW           RW     [7:0] BACKOFF, samples ahead of the first path (16).

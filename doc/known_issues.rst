@@ -168,6 +168,13 @@ Netlist simulation         make gates runs reset_x and apb_regs on the synthesiz
                            72 minutes and was stopped. No data-path test has passed on the netlist.
                            acquire_cold was not run on this netlist and failed its 3,600 s
                            time-out on an earlier one.
+echo_first_path_4b_p90     With the echo 6 dB above the first path at 0.5 G the window stays on the
+                           echo until the 13th symbol sent (9.54 to 9.92 dB against an ideal 27.2
+                           dB), and the 12th to 14th symbols sent fail the 2 dB bound (make test
+                           TEST=echo_first_path_4b_p90).
+echo_first_path_1b_p0      The window leaves the echo at the 11th symbol sent (3.59 to 4.12 dB
+                           before), and the 12th reads 17.24 dB against an ideal 19.34 dB, 0.1 dB
+                           past the bound (make test TEST=echo_first_path_1b_p0).
 ========================== ==========================================================================
 
 Not built yet
@@ -449,4 +456,15 @@ Reference model            The model leaves out the AGC, DC removal, TPS demodul
                            rounding of timing_drift and the width of the quarter detector's weighted
                            sum) are not stated in the control note, whose 2K gain of 570 does not
                            follow from its own S of 923 carriers.
+Energy floor by mode       ENERGY_FLOOR is compared with the window energy, which in 8K is four times
+                           that of 2K at the same input power. The reset bound therefore sits at the
+                           AGC's LOSS level in 2K and 6 dB below it in 8K, and a floor that firmware
+                           raises to catch a weak input in 8K fails a faded branch 6 dB sooner in
+                           2K. Found by reasoning, no test shows it.
+First pass after lock      The first pass after every acquisition start runs twice, once for the
+                           noise estimates and once for the beats, which adds (K + 16) B cycles and
+                           the noise update (about 250 cycles a branch) to that pass, about 8,000
+                           cycles in 2K at four branches. It stays within the 25,536 cycles left at
+                           the shortest symbol after the default cascade deadline, but no test
+                           starves the sink or holds the cascade gate to its deadline on that pass.
 ========================== ==========================================================================

@@ -91,6 +91,14 @@ Option                           Meaning
 --early-path A:FIRST:LAST[:DB]   A path A elementary samples ahead of the first,
                                  whose amplitude ramps from 0 at the start of
                                  symbol FIRST to DB (-3) at the start of LAST
+--branch-phases                  With static-two-path, every branch draws its
+                                 own phase of both paths. Branch 0 keeps
+                                 --path-phase between them, so a sweep of
+                                 --path-phase moves branch 0 and the seed draws
+                                 the rest
+--attenuate B:FIRST:COUNT:DB     Branch B's input, signal and noise alike, is
+                                 DB lower for symbols FIRST to FIRST + COUNT -
+                                 1, after the scaling to RMS 4096, repeatable
 ================================ ==============================================
 
 Output files
@@ -136,6 +144,8 @@ Event                                            Meaning
 ``echo_move guard_fraction START:END``           The echo ramp
 ``early_path advance A first F last L``          The early path and its final
 ``amplitude X``                                  amplitude
+``attenuate B FIRST COUNT DB adc LO HI``         Branch B is DB lower on ADC
+                                                 samples LO to HI - 1
 ================================================ ================================
 
 The bursts of --clip-bursts are written as ``impulse_burst`` events like those of
@@ -188,7 +198,7 @@ and KI 2 until the drift has stayed below 1/32 sample for four symbols, then
 KP 3 and KI 7 until a drift of half a sample or more, clamped to 202 ppm) and
 the window loop on the first path of the impulse response. The supervisor scores each branch on the continual-pilot
 product (THR 96) and the window energy (the sum of I^2 + Q^2 over the window,
-shifted right by 4, against ENERGY_FLOOR x 2^16), and keeps the VALID, LOST and
+shifted right by 4, against ENERGY_FLOOR x 2^16 + 65,535), and keeps the VALID, LOST and
 RECOVERING states with R = 2 and L = 4. LOCKED is entered once the clock has
 settled or after twelve tracked symbols, and only symbols captured while LOCKED
 are sent.

@@ -71,7 +71,7 @@ module tb_top;
 
   initial begin
     #(phase_of(2, AdcHalf) + 0.001);
-    forever #(AdcHalf) adc_clk = adc_clk_hold ? 1'b0 : ~adc_clk;
+    forever #(AdcHalf) if (!adc_clk_hold || adc_clk) adc_clk = ~adc_clk;
   end
 
   initial begin
@@ -478,6 +478,7 @@ module tb_top;
     return name inside {"apb_regs", "soak_random", "soak_pinned", "adc_reset_break",
                         "adc_clock_break"};
   endfunction
+  `include "tests_quality.svh"
 
   // Test selection
   initial begin
@@ -551,7 +552,14 @@ module tb_top;
       "window_move_stall", "window_move_stall_g4", "window_stall_no_move":
         test_window_move_stall();
       "impulse_train_1500", "impulse_train_swing", "impulse_train_even": test_impulse_train();
-      default: tb_error($sformatf("unknown test '%s'", test_name));
+      "csi_first_1b", "csi_weak_branch": test_csi_first();
+      "csi_adc_stop_1b": test_csi_adc_stop();
+      "window_backoff_first", "window_backoff_echo", "window_backoff_8k": test_window_backoff();
+      "window_fading_4b": test_window_fading();
+      "energy_fade_1b", "energy_fade_4b", "energy_drop_4b": test_energy_fade();
+      default:
+        if (test_name.substr(0, 14) == "echo_first_path") test_echo_first_path();
+        else tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();
   end
