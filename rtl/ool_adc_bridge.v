@@ -177,6 +177,7 @@ module ool_adc_bridge #(
   reg overflow_toggle_seen_reg;
   reg [TIMEOUT_W-1:0] starve_reg;
   reg starved_reg;
+  reg tag_wait_reg;
   reg sample_break_reg;
   reg fifo_overflow_reg;
 
@@ -200,6 +201,14 @@ module ool_adc_bridge #(
   );
 
   wire starve_hit = !adc_rst_at_core && !starved_reg && (starve_reg == break_timeout);
+  wire reset_edge = adc_rst_at_core && !adc_rst_seen_reg;
+
+  // Raise one break per interruption of the stream. A reset opens a break
+  // that its tagged first word closes, and a starvation opens one that any
+  // word closes, so a reset seen while starved or while waiting for the tag
+  // belongs to the break already raised.
+  wire break_open = tag_wait_reg || starved_reg;
+  wire break_start = !break_open && (reset_edge || m_first_reg || starve_hit);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -207,13 +216,21 @@ module ool_adc_bridge #(
       overflow_toggle_seen_reg <= 1'b0;
       starve_reg               <= {TIMEOUT_W{1'b0}};
       starved_reg              <= 1'b0;
+      tag_wait_reg             <= 1'b0;
       sample_break_reg         <= 1'b0;
       fifo_overflow_reg        <= 1'b0;
     end else begin
       adc_rst_seen_reg <= adc_rst_at_core;
       overflow_toggle_seen_reg <= overflow_toggle_at_core;
       fifo_overflow_reg <= overflow_toggle_at_core != overflow_toggle_seen_reg;
-      sample_break_reg <= (adc_rst_at_core && !adc_rst_seen_reg) || m_first_reg || starve_hit;
+      sample_break_reg <= break_start;
+
+      // Wait for the tagged word after a reset seen to start
+      if (reset_edge) begin
+        tag_wait_reg <= 1'b1;
+      end else if (m_first_reg) begin
+        tag_wait_reg <= 1'b0;
+      end
 
       // Count core cycles without a sample
       if (fifo_m_ready || adc_rst_at_core) begin

@@ -266,12 +266,19 @@ Output          Meaning
 =============== ============================================================
 m_valid         One ADC instant, at most once in eight cycles
 m_first         The word carries the tag
-sample_break    Pulse on the rising synchronized ADC reset, on m_first, and
-                once when no sample has arrived for break_timeout cycles
+sample_break    One pulse per break of the sample stream (see below)
 fifo_overflow   Pulse when the ADC side found the FIFO full (toggle crossing)
 adc_in_reset    Synchronized ADC reset level
 cfg_ack         The ADC domain holds the current configuration
 =============== ============================================================
+
+The core sees a break in three ways: the rising synchronized ADC reset, the
+tagged word, and break_timeout cycles without a word (starvation). Only the
+first sign of a break pulses sample_break. A break that starts with a reset
+lasts until its tagged word arrives, and one that starts with starvation lasts
+until any word arrives, so a reset while the ADC clock is stopped, or the tag
+after a reset, adds no pulse. After a core reset the bridge waits for no tag,
+so the first tagged word after a reset that began before it gives the pulse.
 
 The configuration and status cross by four-phase request and acknowledge
 handshakes. The core sends the whole CAPCFG word whenever it changes, once after
@@ -533,7 +540,8 @@ symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
 symbol_buffer_small The same on the two-branch 2K-only build
 adc_bridge          Sample order, tags, status, ADC reset and core reset in
                     mid-traffic, resend after ADC reset, first-cycle transfer,
-                    starvation and overflow
+                    starvation and overflow, one break pulse for an ADC reset,
+                    a stopped ADC clock and a reset while it is stopped
 resampler_8m, _9m14 In-band error against the double-precision model, with a
 resampler_10m       break in mid-stream (10 MS/s at +200 ppm)
 resampler_burst     As resampler_10m, with the bridge stalling until its FIFO

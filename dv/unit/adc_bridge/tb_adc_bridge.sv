@@ -134,6 +134,13 @@ module tb_adc_bridge;
     if (got == count_before) fail($sformatf("%s: no pulse", phase));
   endtask
 
+  // One break is one pulse, whichever of its signs the core sees
+  task automatic expect_one_break(string phase, int count_before);
+    $display("[%0t] %s: %0d break pulses", $time, phase, breaks - count_before);
+    if (breaks - count_before != 1)
+      fail($sformatf("%s: %0d break pulses, expected 1", phase, breaks - count_before));
+  endtask
+
   initial begin
     logic [CfgW-1:0] value;
     int count_before;
@@ -189,6 +196,7 @@ module tb_adc_bridge;
     wait_ack("resend after ADC reset", value);
     if (firsts == 0) fail("no tagged first word after the ADC reset");
     repeat (1000) @(posedge clk);
+    expect_one_break("ADC reset", count_before);
 
     // Core reset alone in mid-traffic
     @(posedge clk);
@@ -208,6 +216,8 @@ module tb_adc_bridge;
     adc_clock_run = 1'b0;
     repeat (600) @(posedge clk);
     expect_count("starvation break", breaks, count_before);
+    repeat (600) @(posedge clk);
+    expect_one_break("stopped ADC clock", count_before);
 
     // Starvation straight after a core reset, the ADC clock still stopped
     @(posedge clk);
@@ -220,6 +230,27 @@ module tb_adc_bridge;
     adc_clock_run = 1'b1;
     wait_ack("after core reset with the ADC clock stopped", value);
     repeat (500) @(posedge clk);
+
+    // A stopped ADC clock that resumes is one break
+    count_before = breaks;
+    adc_clock_run = 1'b0;
+    repeat (600) @(posedge clk);
+    adc_clock_run = 1'b1;
+    repeat (1000) @(posedge clk);
+    expect_one_break("ADC clock stopped and resumed", count_before);
+
+    // An ADC reset while the clock is stopped belongs to the same break
+    count_before = breaks;
+    adc_clock_run = 1'b0;
+    repeat (600) @(posedge clk);
+    adc_rst = 1'b1;
+    repeat (100) @(posedge clk);
+    adc_clock_run = 1'b1;
+    repeat (3) @(posedge adc_clk);
+    adc_rst <= 1'b0;
+    wait_ack("ADC reset while the clock is stopped", value);
+    repeat (1000) @(posedge clk);
+    expect_one_break("ADC reset while the clock is stopped", count_before);
 
     // Overflow: slow the core below the ADC rate
     count_before = overflows;
