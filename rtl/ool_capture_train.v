@@ -15,7 +15,7 @@ module ool_capture_train (
   localparam integer INTERVAL_W = 20;
   localparam integer BURST_W = 8;
   localparam integer TOLERANCE = 32;
-  localparam integer OLDER = 3;
+  localparam integer OLDER = 2;
   localparam integer PERIOD_MIN = 2048;
   localparam integer MISS_LIMIT = 3;
   localparam integer MISS_W = 2;
@@ -67,8 +67,8 @@ module ool_capture_train (
     interval_error[INTERVAL_W], interval_error[INTERVAL_W:2]
   };
 
-  // Find three evenly spaced starts among the newest and the three before it,
-  // so that a train is found between the bursts of a second source. Periods
+  // Find three evenly spaced starts, the newest one among them, in the last
+  // four, so that a train is found between the bursts of a second source. Periods
   // under PERIOD_MIN are left alone, because the peaks of a periodic signal
   // just over the rails clip that often.
   function automatic evenly_spaced;
@@ -84,16 +84,11 @@ module ool_capture_train (
 
   wire [INTERVAL_W-1:0] age_1 = older_reg[0+:INTERVAL_W];
   wire [INTERVAL_W-1:0] age_2 = older_reg[INTERVAL_W+:INTERVAL_W];
-  wire [INTERVAL_W-1:0] age_3 = older_reg[2*INTERVAL_W+:INTERVAL_W];
   wire spaced_01 = evenly_spaced(since_reg, age_1);
   wire spaced_02 = evenly_spaced(since_reg, age_2);
-  wire spaced_03 = evenly_spaced(since_reg, age_3);
   wire spaced_12 = evenly_spaced(age_1, age_2);
-  wire spaced_13 = evenly_spaced(age_1, age_3);
-  wire spaced_23 = evenly_spaced(age_2, age_3);
-  wire triple_found = spaced_01 || spaced_02 || spaced_03 || spaced_12 || spaced_13 || spaced_23;
-  wire [INTERVAL_W-1:0] triple_period = (spaced_01 || spaced_02 || spaced_03) ? since_reg :
-      (spaced_12 || spaced_13) ? age_1 : age_2;
+  wire triple_found = spaced_01 || spaced_02 || spaced_12;
+  wire [INTERVAL_W-1:0] triple_period = (spaced_01 || spaced_02) ? since_reg : age_1;
 
   // Follow a candidate period from its own last start, and drop it once that
   // start plus the period has passed without a burst

@@ -220,14 +220,17 @@ of over 50 us.
 Impulse trains
 ~~~~~~~~~~~~~~
 
-The learner keeps the ages of the last four burst starts. Two intervals agree
-when they differ by at most 32 samples (1.6 us, about three times the RMS
-difference of two intervals with 0.5 us of jitter). A candidate period is found
-when three of the four starts are evenly spaced within that tolerance, with a
-spacing of at least 2,048 samples (100 us), so the starts of a second source in
-between do not hide a train. The candidate then counts two agreeing intervals,
-and each later burst that starts within the tolerance of one period after the
-candidate's own last start adds one and sets the period to its interval.
+The learner keeps the ages of the three burst starts before the newest. Two
+intervals agree when they differ by at most 32 samples (1.6 us, about three
+times the RMS difference of two intervals with 0.5 us of jitter). A candidate
+period is found at a burst start when that start and two of the three before it
+are evenly spaced within that tolerance, with a spacing of at least 2,048
+samples (100 us), so the starts of a second source in between do not hide a
+train. A start further back is never used, so bursts every 1,500 samples, or
+every 3,000 samples with offsets alternating by 60, are never learned. The
+candidate then counts two agreeing intervals, and each later burst that starts
+within the tolerance of one period after the candidate's own last start adds
+one and sets the period to its interval.
 Bursts at other times are ignored, and the candidate is dropped once its
 predicted start has passed by more than the tolerance. When the count reaches
 LEARN (at least 2), the train is learned and CAPSTAT_LEARNED is set (LEARN = 0
@@ -535,6 +538,11 @@ capture_rayleigh    0.5 s of flat Rayleigh fading at 80 Hz (16 sinusoids) on a
                     within 20 codes of its start, at most 6e-4 of the samples
                     clipped (twice the model of the rules), no flag. A known
                     failure
+capture_train       Noise at the target outside TRACKING, 16-sample clipping
+                    bursts with LEARN 3: every 1,500 samples and every 3,000
+                    samples with offsets alternating between +60 and -60 (never
+                    learned), and every 3,000 samples with offsets of +/-5
+                    (learned at the fourth burst), one impulse per burst
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build

@@ -15,6 +15,7 @@ module tb_capture;
   localparam int Latency = 28;
   localparam int BurstLength = 20;
   localparam int TrainInterval = 3000;
+  localparam int TrainBurst = 16;
   localparam int ImpulseMax = 1024;
   localparam int LongBurst = 407;
   localparam int LongerBurst = 1500;
@@ -583,6 +584,65 @@ module tb_capture;
     burst_level = 0.0;
   endtask
 
+  // Clipping bursts at one offset each from a grid of spacing samples,
+  // outside tracking with noise at the target. Returns the burst at which
+  // the train was learned, or -1.
+  task automatic train_run(string what, int spacing, int offsets[], int count,
+                           output int learned_burst);
+    logic [15:0] impulses;
+    int previous;
+    int start;
+    learned_burst = -1;
+    impulses = status_impulses;
+    previous = 0;
+    for (int k = 0; k < count; k++) begin
+      start = k * spacing + offsets[k];
+      run(start - previous);
+      burst_level = 4000.0;
+      run(TrainBurst);
+      burst_level = 0.0;
+      previous = start + TrainBurst;
+      run(Latency);
+      previous += Latency;
+      if (status_learned && learned_burst < 0) learned_burst = k + 1;
+    end
+    run(spacing);
+    if (status_learned && learned_burst < 0) learned_burst = count;
+    $display("[%0t] %s: %s, %0d bursts, %0d impulses counted, learned at burst %0d", $time,
+             test_name, what, count, status_impulses - impulses, learned_burst);
+    if (status_impulses - impulses != 16'(count))
+      fail($sformatf("%s: %0d impulses counted, expected %0d", what, status_impulses - impulses,
+                     count));
+  endtask
+
+  // Train learning from the last four burst starts only
+  task automatic train_test();
+    int learned_burst;
+    cfg = make_cfg(1'b0);
+    antenna_rms = 0.0;
+    wanted_rms = real'(Target) / $pow(10.0, gain_db / 20.0);
+    converge("noise at the target", 60000);
+
+    // Too short a period, but every other start 3,000 apart
+    train_run("every 1,500 samples", 1500, '{0}, 12, learned_burst);
+    if (learned_burst >= 0) fail("train every 1,500 samples learned");
+    run(8 * 4096);
+
+    // Alternate offsets, so that only starts two apart are evenly spaced
+    train_run("every 3,000 samples with offsets 0, +60, -60", 3000, '{0, 60, -60, 60, -60, 60, -60, 60, -60, 60, -60, 60}, 12,
+              learned_burst);
+    if (learned_burst >= 0) fail("train with alternating offsets of 60 samples learned");
+    run(8 * 4096);
+
+    // A train within the tolerance is still learned at the fourth burst
+    train_run("every 3,000 samples with offsets 0, +5, -5", 3000, '{0, 5, -5, 5, -5, 5, -5, 5}, 8,
+              learned_burst);
+    if (learned_burst != Learn + 1)
+      fail($sformatf("train within the tolerance learned at burst %0d, expected %0d",
+                     learned_burst, Learn + 1));
+    wanted_rms = 0.0;
+  endtask
+
   initial begin
     logic [7:0] code;
     logic [15:0] impulses;
@@ -617,6 +677,14 @@ module tb_capture;
     // Flat Rayleigh fading while tracking runs as a test of its own
     if (test_name == "capture_rayleigh") begin
       rayleigh_test();
+      if (errors == 0) $display("PASS %s", test_name);
+      else $error("FAIL %s: %0d errors", test_name, errors);
+      $finish;
+    end
+
+    // Train learning as a test of its own
+    if (test_name == "capture_train") begin
+      train_test();
       if (errors == 0) $display("PASS %s", test_name);
       else $error("FAIL %s: %0d errors", test_name, errors);
       $finish;
