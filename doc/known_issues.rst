@@ -74,20 +74,35 @@ capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the trackin
                            of 256 gave 83 to 102 but broke the return-from-null case of capture.
 cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave
                            sees the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on
-                           the link read 16.9 to 18.3 dB (symbols 19 to 30). Before its latest change
-                           the model gave 19.15 dB for four branches seen that way (ool_gen.py with
-                           the case's options and --sfo 150 --cfo 685, then ool_model.py --skip 2
-                           --count 10, and 19.27 dB at 0 ppm). The eight-branch MER reads 21.30 dB,
-                           0.83 dB below the model's 22.13 dB, and the combining gain 8.18 dB against
-                           9.03 dB (make test TEST=cascade_8_clocks). With the offsets the other way
-                           (cascade_8_clocks_s2) the slave's sums read 18.9 to 19.3 dB and the test
-                           passes.
+                           the link read 16.9 to 18.3 dB (symbols 19 to 30) against the model's
+                           19.15 dB. The eight-branch MER reads 21.30 dB, 0.83 dB below the model's
+                           22.13 dB, and the combining gain 8.18 dB against 9.03 dB (make test
+                           TEST=cascade_8_clocks). The loss is in the slave's own window, not in
+                           the link. While the sample clock loop pulls in, the symbols drift about
+                           4 samples earlier. The window loop backs the window off by BACKOFF at
+                           TRACK only when the acquisition's lead is above its floor, so with no
+                           echo the window stays at det_start until the first impulse response
+                           moves it, about 12 symbols after LOCK. Until then it starts about 4
+                           samples after the first path, and every measured symbol takes about -23
+                           dB of interference from the next one. mer_2k_sfo shows the same loss on
+                           one chip. With the window moved by BACKOFF at TRACK the sums read 18.9 to
+                           19.4 dB and the test passed with 22.08 dB against 22.13 dB and a gain of
+                           8.95 dB (a run of the change, which is not in the design). With the
+                           offsets the other way (cascade_8_clocks_s2) the drift puts the window in
+                           the guard and the test passes.
 cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words
                            alternating between the ends of the input window gives the same slave
                            sums, each within 0.01 dB, and the same 21.30 dB, so the loss follows the
                            slave's ADC offset and not its core clock or the link timing (make test
-                           TEST=cascade_8_adc_slow). A one-chip test at +150 ppm that compares MER
-                           with the model has not been run.
+                           TEST=cascade_8_adc_slow). The cause is that of cascade_8_clocks. With the
+                           same change of the window loop the test passed with 22.08 dB and a gain
+                           of 8.96 dB.
+mer_2k_sfo                 One chip, 2K guard 1/4, four branches, AWGN 15 dB, the transmitter
+                           clock 150 ppm fast and the carrier 685 Hz high (as an ADC clock 150 ppm
+                           slow gives): 17.78 dB against the model's 19.16 dB (make test
+                           TEST=mer_2k_sfo), for the cause given under cascade_8_clocks. The same
+                           case at -150 ppm and -685 Hz reads 19.21 against 19.24 dB. With the
+                           window moved by BACKOFF at TRACK it passed with 19.17 against 19.17 dB.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy

@@ -152,6 +152,11 @@ mer_8k               As mer_2k in 8K guard 1/8, 20      Target 1, TPS         As
 mer_8k_4b            Four branches, 8K guard 1/8,       Target 1, TPS         Combined MER no more than 0.3 dB
                      static two-path at 25 dB, 20                             below the model's combined MER, TPS
                      symbols after two skipped                                as in mer_2k
+mer_2k_sfo           Four branches, 2K guard 1/4, AWGN  Target 1, clock       Combined MER no more than 0.3 dB
+                     at 15 dB, transmitter clock +150   pull-in, window       below the model's combined MER
+                     ppm and carrier +685 Hz (a slow    backoff
+                     ADC clock), 10 symbols after two
+                     skipped
 mrc_gain             Four branches, 2K guard 1/4, AWGN  Target 2, ABORT       Four-branch MER within 0.5 dB of the
                      at 15 dB on each with independent                        one-branch MER plus 10·log10(4), LOCK
                      noise. Branch 0 alone, ABORT,                            and no LOSS in each run
@@ -499,6 +504,7 @@ mer_2k                   44           5,000,000           94 s
 mer_8k                   50           18,500,000          250 s
 mer_8k_4b                56           21,000,000          264 s
 mrc_gain                 44           10,000,000          147 s
+mer_2k_sfo               44           5,000,000           known failure, not timed
 reset_core               60           7,000,000           127 s
 reset_adc                90           11,500,000          151 s
 reset_casc               44           5,000,000           85 s

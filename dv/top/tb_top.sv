@@ -509,7 +509,7 @@ module tb_top;
       "apb_regs": test_apb_regs();
       "acquire_cold", "acquire_cold_1b": test_acquire_cold();
       "cells_forced": test_cells_forced();
-      "mer_2k", "mer_8k", "mer_8k_4b": test_mer();
+      "mer_2k", "mer_8k", "mer_8k_4b", "mer_2k_sfo": test_mer();
       "mrc_gain": test_mrc_gain();
       "reset_core": test_reset_core();
       "reset_adc": test_reset_adc();
