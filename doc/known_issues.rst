@@ -103,6 +103,36 @@ mer_2k_sfo                 One chip, 2K guard 1/4, four branches, AWGN 15 dB, th
                            TEST=mer_2k_sfo), for the cause given under cascade_8_clocks. The same
                            case at -150 ppm and -685 Hz reads 19.21 against 19.24 dB. With the
                            window moved by BACKOFF at TRACK it passed with 19.17 against 19.17 dB.
+adc_reset_break            An ADC reset of 40 clk cycles in ACQUIRE, with no signal, logs one
+                           ACQUISITION_FAIL and SAMPLE_BREAK pair but COUNT12 reads 2 against 1
+                           (make test TEST=adc_reset_break). A stopped adc_clk counts 1
+                           (adc_clock_break passes).
+impulse_train_1500         Full-scale bursts every 1,500 samples on noise at the AGC target raise
+                           IMPULSE after the seventh burst, though no three of the last four starts
+                           are 2,048 samples or more apart (make test TEST=impulse_train_1500).
+impulse_train_swing        Bursts every 3,000 samples moved by 0, +60, -60, +60 and so on raise
+                           IMPULSE after the eighth burst, from starts that are not among the last
+                           four (make test TEST=impulse_train_swing). An even train at 3,000 is
+                           learned at its fourth burst (impulse_train_even passes).
+table_switch_tps           A COMMIT that brings back the full 2K TPS list (17 carriers) after every
+                           other one of them, in LOCKED at 24 dB, excludes all four branches at the
+                           first symbol on the new list (symbol 26), which is erased with the three
+                           after it and has no TPS entry, and LOSS follows at symbol 30 (make test
+                           TEST=table_switch_tps). The COMMIT to the short list before it excludes
+                           nothing. The one-branch build (table_switch_tps_1b) excludes symbol 25
+                           and loses lock at 29, and switching the CP list between 45 and 23
+                           carriers (table_switch_cp, table_switch_cp_1b) does the same.
+window_move_stall          With the sink stopped from the first beat of symbol 26 on the one-branch
+                           build (2K guard 1/32, 22 dB), a path growing in 8 samples ahead of the
+                           first over symbols 27 and 28 moves the window 8 samples earlier, and
+                           symbol 37 is written into slot 5 while the paused pass of symbol 29 still
+                           reads it (a_slot_owned and a_no_slot_collision fire). Unknown values then
+                           reach the combiner and IRQ_STATUS. The losses at the port follow the
+                           flow-control rules and COUNT8 (10,000) and COUNT14 (7) match them (make
+                           test TEST=window_move_stall). At guard 1/4 with a move of 64 samples
+                           symbol 41 overwrites slot 1 under the pass of symbol 33
+                           (window_move_stall_g4). The same stop without the move passes
+                           (window_stall_no_move).
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
