@@ -103,17 +103,6 @@ mer_2k_sfo                 One chip, 2K guard 1/4, four branches, AWGN 15 dB, th
                            TEST=mer_2k_sfo), for the cause given under cascade_8_clocks. The same
                            case at -150 ppm and -685 Hz reads 19.21 against 19.24 dB. With the
                            window moved by BACKOFF at TRACK it passed with 19.17 against 19.17 dB.
-adc_reset_break            An ADC reset of 40 clk cycles in ACQUIRE, with no signal, logs one
-                           ACQUISITION_FAIL and SAMPLE_BREAK pair but COUNT12 reads 2 against 1
-                           (make test TEST=adc_reset_break). A stopped adc_clk counts 1
-                           (adc_clock_break passes).
-impulse_train_1500         Full-scale bursts every 1,500 samples on noise at the AGC target raise
-                           IMPULSE after the seventh burst, though no three of the last four starts
-                           are 2,048 samples or more apart (make test TEST=impulse_train_1500).
-impulse_train_swing        Bursts every 3,000 samples moved by 0, +60, -60, +60 and so on raise
-                           IMPULSE after the eighth burst, from starts that are not among the last
-                           four (make test TEST=impulse_train_swing). An even train at 3,000 is
-                           learned at its fourth burst (impulse_train_even passes).
 table_switch_tps           A COMMIT that brings back the full 2K TPS list (17 carriers) after every
                            other one of them, in LOCKED at 24 dB, excludes all four branches at the
                            first symbol on the new list (symbol 26), which is erased with the three
