@@ -104,7 +104,10 @@ adc_rst_n       Capture channels restart: DC estimate, AGC code (to its reset va
                 has sent the complete capture configuration again. In ACQUIRE, once the
                 receiver has left its initial wait for samples, acquisition restarts the same
                 way with ACQUISITION_FAIL and SAMPLE_BREAK logged. Samples on both sides of
-                a break are never joined into one FFT window.
+                a break are never joined into one FFT window. A break lasts from the first
+                of its signs to the first sample after it (the tagged one after a reset),
+                so one reset, or one stop of adc_clk, counts once in COUNT12 and logs
+                SAMPLE_BREAK once.
 casc_rx_rst_n   The cascade link is absent. Every cascade symbol in flight is dropped
                 without an arrival count (see Faults).
 =============== ===========================================================================
@@ -592,7 +595,7 @@ Index Event
 9     Delay-line word corrected by SECDED
 10    Delay-line word uncorrectable
 11    Sample FIFO overflow, in any state
-12    Sample stream break outside IDLE
+12    Sample stream break outside IDLE, once per break (see Clocks and resets)
 13    TPS entry discarded
 14    Symbol that lost output cells
 15    Cascade duplicate or early symbol
