@@ -169,7 +169,7 @@ reset_core           Core reset while locked and        Clocks and resets,    Re
 reset_adc            ADC reset while locked and         Clocks and resets,    LOSS interrupt, history LOCK, LOSS,
                      streaming, samples continue        DR-5, DR-7, PR-6      DRAIN_DONE, LOCK, two output segments
                      through and after it                                     with the index going up, tuner_gain
-                                                                              at 96 in reset
+                                                                              at 96 in reset, COUNT12 = 1
 reset_casc           Cascade receive reset while        Clocks and resets,    Output unbroken, no LOSS, cascade
                      locked, then a COMMIT while        table banks           counters at zero, COMMIT_PENDING set
                      LOCKED                                                   and a table write refused until the

@@ -274,7 +274,7 @@
                          sb.segments));
     check_counter(CountLock, 2, "lock");
     check_counter(CountLoss, 1, "loss");
-    check_counter(CountSampleBreak, -1, "sample break");
+    check_counter(CountSampleBreak, 1, "sample break");
     check_mer(4, 0, 10.0, 0);
   endtask
 
