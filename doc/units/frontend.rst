@@ -220,14 +220,17 @@ of over 50 us.
 Impulse trains
 ~~~~~~~~~~~~~~
 
-The learner keeps the ages of the last four burst starts. Two intervals agree
-when they differ by at most 32 samples (1.6 us, about three times the RMS
-difference of two intervals with 0.5 us of jitter). A candidate period is found
-when three of the four starts are evenly spaced within that tolerance, with a
-spacing of at least 2,048 samples (100 us), so the starts of a second source in
-between do not hide a train. The candidate then counts two agreeing intervals,
-and each later burst that starts within the tolerance of one period after the
-candidate's own last start adds one and sets the period to its interval.
+The learner keeps the ages of the three burst starts before the newest. Two
+intervals agree when they differ by at most 32 samples (1.6 us, about three
+times the RMS difference of two intervals with 0.5 us of jitter). A candidate
+period is found at a burst start when that start and two of the three before it
+are evenly spaced within that tolerance, with a spacing of at least 2,048
+samples (100 us), so the starts of a second source in between do not hide a
+train. A start further back is never used, so bursts every 1,500 samples, or
+every 3,000 samples with offsets alternating by 60, are never learned. The
+candidate then counts two agreeing intervals, and each later burst that starts
+within the tolerance of one period after the candidate's own last start adds
+one and sets the period to its interval.
 Bursts at other times are ignored, and the candidate is dropped once its
 predicted start has passed by more than the tolerance. When the count reaches
 LEARN (at least 2), the train is learned and CAPSTAT_LEARNED is set (LEARN = 0
@@ -266,12 +269,19 @@ Output          Meaning
 =============== ============================================================
 m_valid         One ADC instant, at most once in eight cycles
 m_first         The word carries the tag
-sample_break    Pulse on the rising synchronized ADC reset, on m_first, and
-                once when no sample has arrived for break_timeout cycles
+sample_break    One pulse per break of the sample stream (see below)
 fifo_overflow   Pulse when the ADC side found the FIFO full (toggle crossing)
 adc_in_reset    Synchronized ADC reset level
 cfg_ack         The ADC domain holds the current configuration
 =============== ============================================================
+
+The core sees a break in three ways: the rising synchronized ADC reset, the
+tagged word, and break_timeout cycles without a word (starvation). Only the
+first sign of a break pulses sample_break. A break that starts with a reset
+lasts until its tagged word arrives, and one that starts with starvation lasts
+until any word arrives, so a reset while the ADC clock is stopped, or the tag
+after a reset, adds no pulse. After a core reset the bridge waits for no tag,
+so the first tagged word after a reset that began before it gives the pulse.
 
 The configuration and status cross by four-phase request and acknowledge
 handshakes. The core sends the whole CAPCFG word whenever it changes, once after
@@ -528,12 +538,18 @@ capture_rayleigh    0.5 s of flat Rayleigh fading at 80 Hz (16 sinusoids) on a
                     within 20 codes of its start, at most 6e-4 of the samples
                     clipped (twice the model of the rules), no flag. A known
                     failure
+capture_train       Noise at the target outside TRACKING, 16-sample clipping
+                    bursts with LEARN 3: every 1,500 samples and every 3,000
+                    samples with offsets alternating between +60 and -60 (never
+                    learned), and every 3,000 samples with offsets of +/-5
+                    (learned at the fourth burst), one impulse per burst
 symbol_buffer       Taps and seven windows (8K and 2K) against a behavioural
                     store, count wrap, a gap on one branch, random grant delay
 symbol_buffer_small The same on the two-branch 2K-only build
 adc_bridge          Sample order, tags, status, ADC reset and core reset in
                     mid-traffic, resend after ADC reset, first-cycle transfer,
-                    starvation and overflow
+                    starvation and overflow, one break pulse for an ADC reset,
+                    a stopped ADC clock and a reset while it is stopped
 resampler_8m, _9m14 In-band error against the double-precision model, with a
 resampler_10m       break in mid-stream (10 MS/s at +200 ppm)
 resampler_burst     As resampler_10m, with the bridge stalling until its FIFO
