@@ -57,14 +57,6 @@ commit_search              The search end run fails (make test TEST=commit_searc
                            calibration run, and it should measure from the run's own search start
                            instead. The mid-search and search start runs read 22 within 92 and 22 ADC
                            samples of the calibrated decision.
-router_lists_last_point    When the last point of a transform (carrier 851 in 2K) is a continual
-                           pilot or TPS cell, the router's sums can miss 2^20 of the total (1.86
-                           pilot energies in the test, which reads 38.13 of 40 pairs from symbol 9
-                           on). The report samples the split accumulators one cycle after the last
-                           term, before its carry has reached the high half, and the next transform
-                           may already clear the low half a cycle later. The team's lists never
-                           mark carrier 851, so no top-level case meets it (make test
-                           TEST=router_lists_last_point).
 echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window stays on the
                            echo (2.91 dB, make test TEST=echo_guard_edge_half_7db). The case passed
                            on the window loop's own branch with a lead of 129 against the edge

@@ -226,6 +226,7 @@ module ool_router_products (
 
   // Accumulate per transform, 40 bits wide so that only the report saturates
   localparam integer SUM_W = 40;
+  localparam integer SUM_LOW_W = SUM_W / 2;
   localparam signed [SUM_W-1:0] REPORT_MAX = (1 <<< (ACC_W - 1)) - 1;
   localparam signed [SUM_W-1:0] REPORT_MIN = -(1 <<< (ACC_W - 1));
 
@@ -270,7 +271,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_cp_re (
       .clk    (clk),
       .rst    (rst),
@@ -283,7 +284,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_cp_im (
       .clk    (clk),
       .rst    (rst),
@@ -296,7 +297,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_cp_energy (
       .clk    (clk),
       .rst    (rst),
@@ -309,7 +310,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_tps_re (
       .clk    (clk),
       .rst    (rst),
@@ -322,7 +323,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_tps_im (
       .clk    (clk),
       .rst    (rst),
@@ -336,7 +337,7 @@ module ool_router_products (
   // Continual-pilot halves above and below the centre carrier
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_upper_re (
       .clk    (clk),
       .rst    (rst),
@@ -349,7 +350,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_upper_im (
       .clk    (clk),
       .rst    (rst),
@@ -362,7 +363,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_lower_re (
       .clk    (clk),
       .rst    (rst),
@@ -375,7 +376,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_lower_im (
       .clk    (clk),
       .rst    (rst),
@@ -389,7 +390,7 @@ module ool_router_products (
   // Outer quarters of the continual pilots
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_top_re (
       .clk    (clk),
       .rst    (rst),
@@ -402,7 +403,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_top_im (
       .clk    (clk),
       .rst    (rst),
@@ -415,7 +416,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_bottom_re (
       .clk    (clk),
       .rst    (rst),
@@ -428,7 +429,7 @@ module ool_router_products (
 
   ool_split_acc #(
       .WIDTH(SUM_W),
-      .LOW_W(SUM_W / 2)
+      .LOW_W(SUM_LOW_W)
   ) u_bottom_im (
       .clk    (clk),
       .rst    (rst),
@@ -449,12 +450,30 @@ module ool_router_products (
     end
   end
 
-  // Report two cycles after the last term, once the high halves have settled
+  // Report the sums
+  //
+  // Take the low halves one cycle after the last term and the high halves a
+  // cycle later, once the last carry has reached them. The next transform's
+  // first term can already restart the low halves in that second cycle.
   reg last_reg;
+  reg settled_reg;
   reg done_reg;
   reg routed_reg;
   reg [BRANCH_W-1:0] done_branch_reg;
   reg [SYM_W-1:0] done_symbol_reg;
+  reg [SUM_LOW_W-1:0] cp_re_low_reg;
+  reg [SUM_LOW_W-1:0] cp_im_low_reg;
+  reg [SUM_LOW_W-1:0] cp_energy_low_reg;
+  reg [SUM_LOW_W-1:0] tps_re_low_reg;
+  reg [SUM_LOW_W-1:0] tps_im_low_reg;
+  reg [SUM_LOW_W-1:0] upper_re_low_reg;
+  reg [SUM_LOW_W-1:0] upper_im_low_reg;
+  reg [SUM_LOW_W-1:0] lower_re_low_reg;
+  reg [SUM_LOW_W-1:0] lower_im_low_reg;
+  reg [SUM_LOW_W-1:0] top_re_low_reg;
+  reg [SUM_LOW_W-1:0] top_im_low_reg;
+  reg [SUM_LOW_W-1:0] bottom_re_low_reg;
+  reg [SUM_LOW_W-1:0] bottom_im_low_reg;
   reg [ACC_W-1:0] cp_re_reg;
   reg [ACC_W-1:0] cp_im_reg;
   reg [ACC_W-1:0] cp_energy_reg;
@@ -471,13 +490,15 @@ module ool_router_products (
 
   always @(posedge clk) begin
     if (rst) begin
-      last_reg   <= 1'b0;
-      done_reg   <= 1'b0;
-      routed_reg <= 1'b0;
+      last_reg    <= 1'b0;
+      settled_reg <= 1'b0;
+      done_reg    <= 1'b0;
+      routed_reg  <= 1'b0;
     end else begin
-      last_reg   <= m3_valid_reg && m3_last_reg;
-      done_reg   <= last_reg;
-      routed_reg <= done_reg;
+      last_reg    <= m3_valid_reg && m3_last_reg;
+      settled_reg <= last_reg;
+      done_reg    <= settled_reg;
+      routed_reg  <= done_reg;
     end
   end
 
@@ -488,19 +509,34 @@ module ool_router_products (
       done_drift_reg  <= tail_drift_reg;
     end
     if (last_reg) begin
-      cp_re_reg     <= report(cp_re_sum);
-      cp_im_reg     <= report(cp_im_sum);
-      cp_energy_reg <= report(cp_energy_sum);
-      tps_re_reg    <= report(tps_re_sum);
-      tps_im_reg    <= report(tps_im_sum);
-      upper_re_reg  <= report(upper_re_sum);
-      upper_im_reg  <= report(upper_im_sum);
-      lower_re_reg  <= report(lower_re_sum);
-      lower_im_reg  <= report(lower_im_sum);
-      top_re_reg    <= report(top_re_sum);
-      top_im_reg    <= report(top_im_sum);
-      bottom_re_reg <= report(bottom_re_sum);
-      bottom_im_reg <= report(bottom_im_sum);
+      cp_re_low_reg     <= cp_re_sum[SUM_LOW_W-1:0];
+      cp_im_low_reg     <= cp_im_sum[SUM_LOW_W-1:0];
+      cp_energy_low_reg <= cp_energy_sum[SUM_LOW_W-1:0];
+      tps_re_low_reg    <= tps_re_sum[SUM_LOW_W-1:0];
+      tps_im_low_reg    <= tps_im_sum[SUM_LOW_W-1:0];
+      upper_re_low_reg  <= upper_re_sum[SUM_LOW_W-1:0];
+      upper_im_low_reg  <= upper_im_sum[SUM_LOW_W-1:0];
+      lower_re_low_reg  <= lower_re_sum[SUM_LOW_W-1:0];
+      lower_im_low_reg  <= lower_im_sum[SUM_LOW_W-1:0];
+      top_re_low_reg    <= top_re_sum[SUM_LOW_W-1:0];
+      top_im_low_reg    <= top_im_sum[SUM_LOW_W-1:0];
+      bottom_re_low_reg <= bottom_re_sum[SUM_LOW_W-1:0];
+      bottom_im_low_reg <= bottom_im_sum[SUM_LOW_W-1:0];
+    end
+    if (settled_reg) begin
+      cp_re_reg     <= report({cp_re_sum[SUM_W-1:SUM_LOW_W], cp_re_low_reg});
+      cp_im_reg     <= report({cp_im_sum[SUM_W-1:SUM_LOW_W], cp_im_low_reg});
+      cp_energy_reg <= report({cp_energy_sum[SUM_W-1:SUM_LOW_W], cp_energy_low_reg});
+      tps_re_reg    <= report({tps_re_sum[SUM_W-1:SUM_LOW_W], tps_re_low_reg});
+      tps_im_reg    <= report({tps_im_sum[SUM_W-1:SUM_LOW_W], tps_im_low_reg});
+      upper_re_reg  <= report({upper_re_sum[SUM_W-1:SUM_LOW_W], upper_re_low_reg});
+      upper_im_reg  <= report({upper_im_sum[SUM_W-1:SUM_LOW_W], upper_im_low_reg});
+      lower_re_reg  <= report({lower_re_sum[SUM_W-1:SUM_LOW_W], lower_re_low_reg});
+      lower_im_reg  <= report({lower_im_sum[SUM_W-1:SUM_LOW_W], lower_im_low_reg});
+      top_re_reg    <= report({top_re_sum[SUM_W-1:SUM_LOW_W], top_re_low_reg});
+      top_im_reg    <= report({top_im_sum[SUM_W-1:SUM_LOW_W], top_im_low_reg});
+      bottom_re_reg <= report({bottom_re_sum[SUM_W-1:SUM_LOW_W], bottom_re_low_reg});
+      bottom_im_reg <= report({bottom_im_sum[SUM_W-1:SUM_LOW_W], bottom_im_low_reg});
     end
   end
 
