@@ -3,8 +3,9 @@ delay_line_prove
 
 # Two branches of the 2K build. Each slot RAM keeps one freely chosen word, so
 # the proof covers every address of every slot. The checker's helper
-# assertions place the followed cell in every stage, so induction closes at
-# depth 2. abc pdr did not finish within the time limit.
+# assertions tie its slot owners to the unit's and place the followed cell in
+# every stage, so induction closes at depth 2. abc pdr did not finish within
+# the time limit.
 [options]
 mode prove
 depth 2

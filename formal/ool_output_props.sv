@@ -12,6 +12,9 @@ module ool_output_props (
     input logic [15:0] s_cell_symbol,
     input logic        s_cell_first,
     input logic        s_cell_last,
+    input logic        refused,
+    input logic [15:0] refused_symbol,
+    input logic [12:0] refused_carrier,
     input logic        dropped,
     input logic        overflow,
     input logic        m_axis_tvalid,
@@ -57,6 +60,25 @@ module ool_output_props (
     end
   end
 
+  // Keep the first refused read of a symbol
+  logic        cut_valid_reg;
+  logic [15:0] cut_symbol_reg;
+  logic [12:0] cut_carrier_reg;
+  wire         cut_held = cut_valid_reg && refused_symbol == cut_symbol_reg;
+  wire         cut = cut_valid_reg && s_cell_symbol == cut_symbol_reg && s_cell_carrier >= cut_carrier_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cut_valid_reg <= 1'b0;
+    end else if (refused && !cut_held) begin
+      cut_valid_reg   <= 1'b1;
+      cut_symbol_reg  <= refused_symbol;
+      cut_carrier_reg <= refused_carrier;
+    end else if (cell_in && s_cell_last && s_cell_symbol == cut_symbol_reg) begin
+      cut_valid_reg <= 1'b0;
+    end
+  end
+
   // Track whether the current symbol has lost a cell
   logic lost_reg;
   logic symbol_lost_reg;
@@ -66,9 +88,9 @@ module ool_output_props (
       lost_reg        <= 1'b0;
       symbol_lost_reg <= 1'b0;
     end else begin
-      symbol_lost_reg <= cell_in && s_cell_last && (lost_reg || !write);
+      symbol_lost_reg <= cell_in && s_cell_last && (lost_reg || cut || !write);
       if (cell_in) begin
-        lost_reg <= !s_cell_last && (lost_reg || !write);
+        lost_reg <= !s_cell_last && (lost_reg || cut || !write);
       end
     end
   end
@@ -78,16 +100,20 @@ module ool_output_props (
 
   always_comb begin
     beat_in = '0;
-    beat_in[0+:16] = s_cell_i;
-    beat_in[16+:16] = s_cell_q;
-    beat_in[32+:16] = s_cell_csi;
     beat_in[48+:13] = s_cell_carrier;
-    beat_in[61] = s_cell_flags[0];
-    beat_in[62] = s_cell_flags[1];
-    beat_in[63] = s_cell_flags[2];
     beat_in[64+:16] = s_cell_symbol;
     beat_in[80] = s_cell_first;
-    beat_in[81] = s_cell_last && lost_reg;
+    beat_in[81] = s_cell_last && (lost_reg || cut);
+    if (cut) begin
+      beat_in[62] = 1'b1;
+    end else begin
+      beat_in[0+:16] = s_cell_i;
+      beat_in[16+:16] = s_cell_q;
+      beat_in[32+:16] = s_cell_csi;
+      beat_in[61] = s_cell_flags[0];
+      beat_in[62] = s_cell_flags[1];
+      beat_in[63] = s_cell_flags[2];
+    end
     beat_in[82] = s_cell_last;
   end
 
@@ -174,7 +200,10 @@ module ool_output_props (
   a_stable_while_stalled :
   assert property (@(posedge clk) !live || !stalled_reg || beat_out == stalled_beat_reg);
   a_room_accepts :
-  assert property (@(posedge clk) !live || !cell_in || s_cell_last || lost_reg || level >= OpenEntries || write);
+  assert property (@(posedge clk) !live || !cell_in || s_cell_last || lost_reg || cut || level >= OpenEntries
+                   || write);
+  a_cut_dropped :
+  assert property (@(posedge clk) !live || !cell_in || s_cell_last || !cut || !write);
   a_open_entries_only :
   assert property (@(posedge clk) !live || !write || s_cell_last || level < OpenEntries);
   a_closing_when_free :
@@ -222,9 +251,12 @@ module ool_output_props (
   ))
   else $error("beat changed while stalled");
   a_room_accepts :
-  assert property (@(posedge clk) live && cell_in && !s_cell_last && !lost_reg && level < OpenEntries
+  assert property (@(posedge clk) live && cell_in && !s_cell_last && !lost_reg && !cut && level < OpenEntries
                    |-> write)
   else $error("cell dropped with room in the FIFO");
+  a_cut_dropped :
+  assert property (@(posedge clk) live && cell_in && !s_cell_last && cut |-> !write)
+  else $error("cell of symbol %0d carrier %0d written after its read was refused", s_cell_symbol, s_cell_carrier);
   a_open_entries_only :
   assert property (@(posedge clk) live && write && !s_cell_last |-> level < OpenEntries)
   else $error("ordinary cell took the reserved entry");
@@ -274,6 +306,9 @@ bind ool_output ool_output_props u_props (
     .s_cell_symbol (s_cell_symbol),
     .s_cell_first  (s_cell_first),
     .s_cell_last   (s_cell_last),
+    .refused       (refused),
+    .refused_symbol(refused_symbol),
+    .refused_carrier(refused_carrier),
     .dropped       (dropped),
     .overflow      (overflow),
     .m_axis_tvalid (m_axis_tvalid),

@@ -20,7 +20,7 @@ module ool_cell_router #(
     cmap_router_data,
     m_dlw_valid,
     m_dlw_branch,
-    m_dlw_slot,
+    m_dlw_symbol,
     m_dlw_carrier,
     m_dlw_i,
     m_dlw_q,
@@ -84,7 +84,7 @@ module ool_cell_router #(
   input wire [CMAP_W-1:0] cmap_router_data;
   output wire m_dlw_valid;
   output wire [BRANCH_W-1:0] m_dlw_branch;
-  output wire [SLOT_W-1:0] m_dlw_slot;
+  output wire [SYM_W-1:0] m_dlw_symbol;
   output wire [CARRIER_W-1:0] m_dlw_carrier;
   output wire [CELL_W-1:0] m_dlw_i;
   output wire [CELL_W-1:0] m_dlw_q;
@@ -400,7 +400,7 @@ module ool_cell_router #(
 
   assign m_dlw_valid   = s4_valid_reg && s4_active_reg;
   assign m_dlw_branch  = s4_branch_reg;
-  assign m_dlw_slot    = s4_symbol_reg[SLOT_W-1:0];
+  assign m_dlw_symbol  = s4_symbol_reg;
   assign m_dlw_carrier = s4_carrier_reg;
   assign m_dlw_i       = s4_cell_i_reg;
   assign m_dlw_q       = s4_cell_q_reg;

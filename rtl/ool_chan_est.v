@@ -35,7 +35,7 @@ module ool_chan_est #(
     cmap_pass_data,
     m_dlw_valid,
     m_dlw_branch,
-    m_dlw_slot,
+    m_dlw_symbol,
     m_dlw_carrier,
     m_dlw_i,
     m_dlw_q,
@@ -69,7 +69,7 @@ module ool_chan_est #(
     pass_done,
     m_dlr_valid,
     m_dlr_branch,
-    m_dlr_slot,
+    m_dlr_symbol,
     m_dlr_carrier,
     m_pass_valid,
     m_pass_symbol,
@@ -152,7 +152,7 @@ module ool_chan_est #(
   input wire [CMAP_W-1:0] cmap_pass_data;
   output wire m_dlw_valid;
   output wire [BRANCH_W-1:0] m_dlw_branch;
-  output wire [SLOT_W-1:0] m_dlw_slot;
+  output wire [SYM_W-1:0] m_dlw_symbol;
   output wire [CARRIER_W-1:0] m_dlw_carrier;
   output wire [CELL_W-1:0] m_dlw_i;
   output wire [CELL_W-1:0] m_dlw_q;
@@ -186,7 +186,7 @@ module ool_chan_est #(
   output wire pass_done;
   output wire m_dlr_valid;
   output wire [BRANCH_W-1:0] m_dlr_branch;
-  output wire [SLOT_W-1:0] m_dlr_slot;
+  output wire [SYM_W-1:0] m_dlr_symbol;
   output wire [CARRIER_W-1:0] m_dlr_carrier;
   output wire m_pass_valid;
   output wire [SYM_W-1:0] m_pass_symbol;
@@ -240,7 +240,7 @@ module ool_chan_est #(
       .cmap_router_data(cmap_router_data),
       .m_dlw_valid     (m_dlw_valid),
       .m_dlw_branch    (m_dlw_branch),
-      .m_dlw_slot      (m_dlw_slot),
+      .m_dlw_symbol    (m_dlw_symbol),
       .m_dlw_carrier   (m_dlw_carrier),
       .m_dlw_i         (m_dlw_i),
       .m_dlw_q         (m_dlw_q),
@@ -715,7 +715,7 @@ module ool_chan_est #(
   assign interp_cubic       = pass_cubic_reg;
   assign m_dlr_valid        = beat_valid_reg && beat_use_reg;
   assign m_dlr_branch       = beat_branch_reg;
-  assign m_dlr_slot         = pass_symbol[SLOT_W-1:0];
+  assign m_dlr_symbol       = pass_symbol;
   assign m_dlr_carrier      = beat_carrier_reg;
   assign m_pass_valid       = beat_valid_reg;
   assign m_pass_symbol      = pass_symbol;

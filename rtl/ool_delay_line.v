@@ -8,14 +8,17 @@ module ool_delay_line #(
     rst,
     s_wr_valid,
     s_wr_branch,
-    s_wr_slot,
+    s_wr_symbol,
     s_wr_carrier,
     s_wr_i,
     s_wr_q,
     s_rd_valid,
     s_rd_branch,
-    s_rd_slot,
+    s_rd_symbol,
     s_rd_carrier,
+    refused,
+    refused_symbol,
+    refused_carrier,
     m_rd_valid,
     m_rd_i,
     m_rd_q,
@@ -33,19 +36,23 @@ module ool_delay_line #(
   localparam integer RAMS = NUM_BRANCHES * SLOTS;
   localparam integer SELECT_W = BRANCH_W + SLOT_W;
   localparam integer EXTRA_STAGES = DL_READ_LATENCY - 3;
+  localparam integer TAG_W = SYM_W - SLOT_W;
 
   input wire clk;
   input wire rst;
   input wire s_wr_valid;
   input wire [BRANCH_W-1:0] s_wr_branch;
-  input wire [SLOT_W-1:0] s_wr_slot;
+  input wire [SYM_W-1:0] s_wr_symbol;
   input wire [CARRIER_W-1:0] s_wr_carrier;
   input wire [CELL_W-1:0] s_wr_i;
   input wire [CELL_W-1:0] s_wr_q;
   input wire s_rd_valid;
   input wire [BRANCH_W-1:0] s_rd_branch;
-  input wire [SLOT_W-1:0] s_rd_slot;
+  input wire [SYM_W-1:0] s_rd_symbol;
   input wire [CARRIER_W-1:0] s_rd_carrier;
+  output wire refused;
+  output wire [SYM_W-1:0] refused_symbol;
+  output wire [CARRIER_W-1:0] refused_carrier;
   output wire m_rd_valid;
   output wire [CELL_W-1:0] m_rd_i;
   output wire [CELL_W-1:0] m_rd_q;
@@ -73,29 +80,67 @@ module ool_delay_line #(
     end
   end
 
+  wire [SLOT_W-1:0] wr_slot = s_wr_symbol[SLOT_W-1:0];
+  wire [SLOT_W-1:0] rd_slot = s_rd_symbol[SLOT_W-1:0];
+
   always @(posedge clk) begin
-    wr_select_reg <= {s_wr_branch, s_wr_slot};
+    wr_select_reg <= {s_wr_branch, wr_slot};
     wr_addr_reg   <= s_wr_carrier[ADDR_W-1:0];
     wr_code_reg   <= wr_code;
   end
+
+  // Record the symbol that last wrote each slot
+  reg [SLOTS-1:0] owner_valid_reg;
+  reg [SLOTS*TAG_W-1:0] owner_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      owner_valid_reg <= {SLOTS{1'b0}};
+    end else if (s_wr_valid) begin
+      owner_valid_reg[wr_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_wr_valid) begin
+      owner_tag_reg[wr_slot*TAG_W+:TAG_W] <= s_wr_symbol[SYM_W-1:SLOT_W];
+    end
+  end
+
+  // Serve a read only while its symbol owns the slot. A write into the slot
+  // in the same cycle takes it over, so the RAM never sees both.
+  wire rd_owned = owner_valid_reg[rd_slot]
+      && (owner_tag_reg[rd_slot*TAG_W+:TAG_W] == s_rd_symbol[SYM_W-1:SLOT_W])
+      && !(s_wr_valid && (wr_slot == rd_slot));
 
   // Register the read
   reg rd_valid_reg;
   reg [SELECT_W-1:0] rd_select_reg;
   reg [ADDR_W-1:0] rd_addr_reg;
+  reg refused_reg;
+  reg [SYM_W-1:0] refused_symbol_reg;
+  reg [CARRIER_W-1:0] refused_carrier_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       rd_valid_reg <= 1'b0;
+      refused_reg  <= 1'b0;
     end else begin
-      rd_valid_reg <= s_rd_valid;
+      rd_valid_reg <= s_rd_valid && rd_owned;
+      refused_reg  <= s_rd_valid && !rd_owned;
     end
   end
 
   always @(posedge clk) begin
-    rd_select_reg <= {s_rd_branch, s_rd_slot};
-    rd_addr_reg   <= s_rd_carrier[ADDR_W-1:0];
+    rd_select_reg       <= {s_rd_branch, rd_slot};
+    rd_addr_reg         <= s_rd_carrier[ADDR_W-1:0];
+    refused_symbol_reg  <= s_rd_symbol;
+    refused_carrier_reg <= s_rd_carrier;
   end
+
+  assign refused = refused_reg;
+  assign refused_symbol = refused_symbol_reg;
+  assign refused_carrier = refused_carrier_reg;
 
   // One single-port RAM per branch and slot
   wire [RAMS*CODE_W-1:0] ram_data;
@@ -106,8 +151,6 @@ module ool_delay_line #(
       wire write_here = wr_valid_reg && (wr_select_reg == ram);
       wire read_here = rd_valid_reg && (rd_select_reg == ram);
 
-      // The write wins a collision. The checker flags it, because the
-      // read then returns a stale word.
       ool_ram_sp #(
           .DEPTH(DEPTH),
           .WIDTH(CODE_W)

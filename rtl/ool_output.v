@@ -13,6 +13,9 @@ module ool_output (
     s_cell_symbol,
     s_cell_first,
     s_cell_last,
+    refused,
+    refused_symbol,
+    refused_carrier,
     pause,
     dropped,
     overflow,
@@ -43,6 +46,9 @@ module ool_output (
   input wire [SYM_W-1:0] s_cell_symbol;
   input wire s_cell_first;
   input wire s_cell_last;
+  input wire refused;
+  input wire [SYM_W-1:0] refused_symbol;
+  input wire [CARRIER_W-1:0] refused_carrier;
   output wire pause;
   output wire dropped;
   output wire overflow;
@@ -62,20 +68,50 @@ module ool_output (
   wire closing;
   wire write;
   wire symbol_lost;
+  wire cut;
   reg dropping_reg;
+
+  // Keep the first refused read of a symbol. A pass's reads run in carrier
+  // order and reach the delay line well ahead of their cells, and the next
+  // pass reads only after this one's cells have left the combiner.
+  reg cut_valid_reg;
+  reg [SYM_W-1:0] cut_symbol_reg;
+  reg [CARRIER_W-1:0] cut_carrier_reg;
+
+  wire cut_held = cut_valid_reg && (refused_symbol == cut_symbol_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_valid_reg <= 1'b0;
+    end else if (refused && !cut_held) begin
+      cut_valid_reg <= 1'b1;
+    end else if (cell_in && s_cell_last && (s_cell_symbol == cut_symbol_reg)) begin
+      cut_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (refused && !cut_held) begin
+      cut_symbol_reg  <= refused_symbol;
+      cut_carrier_reg <= refused_carrier;
+    end
+  end
+
+  // Lose every cell from the first refused carrier on
+  assign cut = cut_valid_reg && (s_cell_symbol == cut_symbol_reg) && (s_cell_carrier >= cut_carrier_reg);
 
   assign cell_in = s_cell_valid && !rst;
   assign room = level < OPEN_ENTRIES;
-  assign write = cell_in && (s_cell_last ? fifo_ready : room && !dropping_reg);
-  assign closing = cell_in && s_cell_last && dropping_reg;
-  assign symbol_lost = cell_in && s_cell_last && (dropping_reg || !fifo_ready);
+  assign write = cell_in && (s_cell_last ? fifo_ready : room && !dropping_reg && !cut);
+  assign closing = cell_in && s_cell_last && (dropping_reg || cut);
+  assign symbol_lost = cell_in && s_cell_last && (dropping_reg || cut || !fifo_ready);
 
   // Drop the rest of a symbol once one of its cells is lost
   always @(posedge clk) begin
     if (rst) begin
       dropping_reg <= 1'b0;
     end else if (cell_in) begin
-      dropping_reg <= !s_cell_last && (dropping_reg || !room);
+      dropping_reg <= !s_cell_last && (dropping_reg || !room || cut);
     end
   end
 
@@ -102,13 +138,14 @@ module ool_output (
   wire [ENTRY_W-1:0] entry_in;
   wire [ENTRY_W-1:0] entry_out;
 
-  assign beat_data[BEAT_I_LSB+:CELL_W] = s_cell_i;
-  assign beat_data[BEAT_Q_LSB+:CELL_W] = s_cell_q;
-  assign beat_data[BEAT_CSI_LSB+:CSI_W] = s_cell_csi;
+  // Send a cut closing beat as an erased cell, because its reads were refused
+  assign beat_data[BEAT_I_LSB+:CELL_W] = cut ? {CELL_W{1'b0}} : s_cell_i;
+  assign beat_data[BEAT_Q_LSB+:CELL_W] = cut ? {CELL_W{1'b0}} : s_cell_q;
+  assign beat_data[BEAT_CSI_LSB+:CSI_W] = cut ? {CSI_W{1'b0}} : s_cell_csi;
   assign beat_data[BEAT_CARRIER_LSB+:CARRIER_W] = s_cell_carrier;
-  assign beat_data[BEAT_IMPULSE] = s_cell_flags[FLAG_IMPULSE];
-  assign beat_data[BEAT_ERASURE] = s_cell_flags[FLAG_ERASURE];
-  assign beat_data[BEAT_CASCADE] = s_cell_flags[FLAG_CASCADE];
+  assign beat_data[BEAT_IMPULSE] = s_cell_flags[FLAG_IMPULSE] && !cut;
+  assign beat_data[BEAT_ERASURE] = s_cell_flags[FLAG_ERASURE] || cut;
+  assign beat_data[BEAT_CASCADE] = s_cell_flags[FLAG_CASCADE] && !cut;
   assign beat_user[USER_SYMBOL_LSB+:SYM_W] = s_cell_symbol;
   assign beat_user[USER_SOS] = s_cell_first;
   assign beat_user[USER_OVERFLOW] = closing;

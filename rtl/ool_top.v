@@ -253,13 +253,13 @@ module ool_top #(
   // Channel estimator outputs
   wire                      dlw_valid;
   wire [      BRANCH_W-1:0] dlw_branch;
-  wire [        SLOT_W-1:0] dlw_slot;
+  wire [         SYM_W-1:0] dlw_symbol;
   wire [     CARRIER_W-1:0] dlw_carrier;
   wire [        CELL_W-1:0] dlw_i;
   wire [        CELL_W-1:0] dlw_q;
   wire                      dlr_valid;
   wire [      BRANCH_W-1:0] dlr_branch;
-  wire [        SLOT_W-1:0] dlr_slot;
+  wire [         SYM_W-1:0] dlr_symbol;
   wire [     CARRIER_W-1:0] dlr_carrier;
   wire                      cp_valid;
   wire [      BRANCH_W-1:0] cp_branch;
@@ -305,6 +305,9 @@ module ool_top #(
   wire                      dl_rd_erase;
   wire                      dl_corrected;
   wire                      dl_uncorrectable;
+  wire                      dl_refused;
+  wire [         SYM_W-1:0] dl_refused_symbol;
+  wire [     CARRIER_W-1:0] dl_refused_carrier;
 
   // Cascade partial sums, master side read port
   wire [         SYM_W-1:0] casc_rd_symbol;
@@ -747,7 +750,7 @@ module ool_top #(
       .cmap_pass_data   (cmap_pass_data),
       .m_dlw_valid      (dlw_valid),
       .m_dlw_branch     (dlw_branch),
-      .m_dlw_slot       (dlw_slot),
+      .m_dlw_symbol     (dlw_symbol),
       .m_dlw_carrier    (dlw_carrier),
       .m_dlw_i          (dlw_i),
       .m_dlw_q          (dlw_q),
@@ -781,7 +784,7 @@ module ool_top #(
       .pass_done        (pass_done),
       .m_dlr_valid      (dlr_valid),
       .m_dlr_branch     (dlr_branch),
-      .m_dlr_slot       (dlr_slot),
+      .m_dlr_symbol     (dlr_symbol),
       .m_dlr_carrier    (dlr_carrier),
       .m_pass_valid     (pass_valid),
       .m_pass_symbol    (pass_symbol),
@@ -812,24 +815,27 @@ module ool_top #(
       .NUM_BRANCHES(NB),
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_delay_line (
-      .clk           (clk),
-      .rst           (rst),
-      .s_wr_valid    (dlw_valid),
-      .s_wr_branch   (dlw_branch),
-      .s_wr_slot     (dlw_slot),
-      .s_wr_carrier  (dlw_carrier),
-      .s_wr_i        (dlw_i),
-      .s_wr_q        (dlw_q),
-      .s_rd_valid    (dlr_valid),
-      .s_rd_branch   (dlr_branch),
-      .s_rd_slot     (dlr_slot),
-      .s_rd_carrier  (dlr_carrier),
-      .m_rd_valid    (dl_rd_valid),
-      .m_rd_i        (dl_rd_i),
-      .m_rd_q        (dl_rd_q),
-      .m_rd_erase    (dl_rd_erase),
-      .corrected     (dl_corrected),
-      .uncorrectable (dl_uncorrectable)
+      .clk            (clk),
+      .rst            (rst),
+      .s_wr_valid     (dlw_valid),
+      .s_wr_branch    (dlw_branch),
+      .s_wr_symbol    (dlw_symbol),
+      .s_wr_carrier   (dlw_carrier),
+      .s_wr_i         (dlw_i),
+      .s_wr_q         (dlw_q),
+      .s_rd_valid     (dlr_valid),
+      .s_rd_branch    (dlr_branch),
+      .s_rd_symbol    (dlr_symbol),
+      .s_rd_carrier   (dlr_carrier),
+      .refused        (dl_refused),
+      .refused_symbol (dl_refused_symbol),
+      .refused_carrier(dl_refused_carrier),
+      .m_rd_valid     (dl_rd_valid),
+      .m_rd_i         (dl_rd_i),
+      .m_rd_q         (dl_rd_q),
+      .m_rd_erase     (dl_rd_erase),
+      .corrected      (dl_corrected),
+      .uncorrectable  (dl_uncorrectable)
   );
 
   // Cascade receiver and buffer
@@ -929,26 +935,29 @@ module ool_top #(
 
   // Output stream
   ool_output u_output (
-      .clk           (clk),
-      .rst           (rst),
-      .hwm           (cfg_out_hwm),
-      .s_cell_valid  (cell_valid),
-      .s_cell_i      (cell_i),
-      .s_cell_q      (cell_q),
-      .s_cell_csi    (cell_csi),
-      .s_cell_carrier(cell_carrier),
-      .s_cell_flags  (cell_flags),
-      .s_cell_symbol (cell_symbol),
-      .s_cell_first  (cell_first),
-      .s_cell_last   (cell_last),
-      .pause         (pass_pause),
-      .dropped       (out_dropped),
-      .overflow      (out_overflow),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tlast  (m_axis_tlast),
-      .m_axis_tuser  (m_axis_tuser)
+      .clk            (clk),
+      .rst            (rst),
+      .hwm            (cfg_out_hwm),
+      .s_cell_valid   (cell_valid),
+      .s_cell_i       (cell_i),
+      .s_cell_q       (cell_q),
+      .s_cell_csi     (cell_csi),
+      .s_cell_carrier (cell_carrier),
+      .s_cell_flags   (cell_flags),
+      .s_cell_symbol  (cell_symbol),
+      .s_cell_first   (cell_first),
+      .s_cell_last    (cell_last),
+      .refused        (dl_refused),
+      .refused_symbol (dl_refused_symbol),
+      .refused_carrier(dl_refused_carrier),
+      .pause          (pass_pause),
+      .dropped        (out_dropped),
+      .overflow       (out_overflow),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser)
   );
 
   // Cascade transmitter on the forwarded clock

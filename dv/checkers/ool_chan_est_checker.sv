@@ -11,7 +11,7 @@ module ool_chan_est_checker #(
     input logic        pass_done,
     input logic        m_dlr_valid,
     input logic [ 1:0] m_dlr_branch,
-    input logic [ 2:0] m_dlr_slot,
+    input logic [15:0] m_dlr_symbol,
     input logic [12:0] m_dlr_carrier,
     input logic        m_pass_valid,
     input logic [15:0] m_pass_symbol,
@@ -60,7 +60,7 @@ module ool_chan_est_checker #(
 
   a_read_matches_beat :
   assert property (m_dlr_valid |-> m_dlr_branch == m_pass_branch && m_dlr_carrier == m_pass_carrier
-      && m_dlr_slot == m_pass_symbol[2:0])
+      && m_dlr_symbol == m_pass_symbol)
   else $error("delay-line read addresses another cell than the beat");
 
   a_last_on_last_branch :
@@ -154,7 +154,7 @@ bind ool_chan_est ool_chan_est_checker #(
     .pass_done         (pass_done),
     .m_dlr_valid       (m_dlr_valid),
     .m_dlr_branch      (m_dlr_branch),
-    .m_dlr_slot        (m_dlr_slot),
+    .m_dlr_symbol      (m_dlr_symbol),
     .m_dlr_carrier     (m_dlr_carrier),
     .m_pass_valid      (m_pass_valid),
     .m_pass_symbol     (m_pass_symbol),

@@ -10,14 +10,17 @@ module ool_delay_line_checker #(
     input logic                              rst,
     input logic                              s_wr_valid,
     input logic [                       1:0] s_wr_branch,
-    input logic [                       2:0] s_wr_slot,
+    input logic [                      15:0] s_wr_symbol,
     input logic [                      12:0] s_wr_carrier,
     input logic [                      15:0] s_wr_i,
     input logic [                      15:0] s_wr_q,
     input logic                              s_rd_valid,
     input logic [                       1:0] s_rd_branch,
-    input logic [                       2:0] s_rd_slot,
+    input logic [                      15:0] s_rd_symbol,
     input logic [                      12:0] s_rd_carrier,
+    input logic                              refused,
+    input logic [                      15:0] refused_symbol,
+    input logic [                      12:0] refused_carrier,
     input logic                              m_rd_valid,
     input logic [                      15:0] m_rd_i,
     input logic [                      15:0] m_rd_q,
@@ -40,7 +43,9 @@ module ool_delay_line_checker #(
     input logic [           AddrWidth-1:0] rd_addr_reg,
     input logic                            ret_valid_reg,
     input logic [                     4:0] ret_select_reg,
-    input logic [NumBranches*8*39-1:0]     ram_data
+    input logic [NumBranches*8*39-1:0]     ram_data,
+    input logic [                     7:0] owner_valid_reg,
+    input logic [                   8*13-1:0] owner_tag_reg
 `endif
 );
 
@@ -52,9 +57,39 @@ module ool_delay_line_checker #(
     if (rst) started_reg <= 1'b1;
   end
 
+  wire [2:0] s_wr_slot = s_wr_symbol[2:0];
+  wire [2:0] s_rd_slot = s_rd_symbol[2:0];
   wire write = s_wr_valid && !rst;
   wire read = s_rd_valid && !rst;
-  wire collision = write && read && s_wr_branch == s_rd_branch && s_wr_slot == s_rd_slot;
+  wire collision = write && read && s_wr_slot == s_rd_slot;
+
+  // Symbol that last wrote each slot
+  logic [ 7:0] owner_known_reg;
+  logic [8*16-1:0] owner_symbol_reg;
+
+  always_ff @(posedge clk) begin
+    if (!started_reg || rst) begin
+      owner_known_reg <= '0;
+    end else if (write) begin
+      owner_known_reg[s_wr_slot] <= 1'b1;
+    end
+    if (write) owner_symbol_reg[s_wr_slot*16+:16] <= s_wr_symbol;
+  end
+
+  // A read is served only while its own symbol wrote the slot last, with no write into the slot in that cycle
+  wire owned = owner_known_reg[s_rd_slot] && owner_symbol_reg[s_rd_slot*16+:16] == s_rd_symbol && !collision;
+  wire served = read && owned;
+
+  logic refused_expected_reg;
+  logic [15:0] refused_symbol_reg;
+  logic [12:0] refused_carrier_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) refused_expected_reg <= 1'b0;
+    else refused_expected_reg <= read && !owned;
+    refused_symbol_reg  <= s_rd_symbol;
+    refused_carrier_reg <= s_rd_carrier;
+  end
   wire in_range = (s_wr_branch < NumBranches || !s_wr_valid) && (s_rd_branch < NumBranches || !s_rd_valid)
       && (s_wr_carrier < Depth || !s_wr_valid) && (s_rd_carrier < Depth || !s_rd_valid);
 
@@ -63,7 +98,7 @@ module ool_delay_line_checker #(
 
   always_ff @(posedge clk) begin
     if (rst) read_pipe <= '0;
-    else read_pipe <= {read_pipe[Latency-2:0], s_rd_valid};
+    else read_pipe <= {read_pipe[Latency-2:0], served};
   end
 
   // Choose a cell to follow, freely in proofs and at random in simulation
@@ -86,7 +121,7 @@ module ool_delay_line_checker #(
 
   wire write_tracked = write && tracking_reg && s_wr_branch == tracked_branch_reg
       && s_wr_slot == tracked_slot_reg && s_wr_carrier == tracked_carrier_reg;
-  wire read_tracked = read && tracking_reg && s_rd_branch == tracked_branch_reg
+  wire read_tracked = served && tracking_reg && s_rd_branch == tracked_branch_reg
       && s_rd_slot == tracked_slot_reg && s_rd_carrier == tracked_carrier_reg;
 
   always_ff @(posedge clk) begin
@@ -136,15 +171,17 @@ module ool_delay_line_checker #(
 
   wire tracked_pending = wr_valid_reg && wr_select_reg == tracked_select && wr_addr_reg == tracked_addr;
 
-  // The reader keeps off the slot being written, and requests stay in range
+  // Requests stay in range
   always_comb begin
     if (started_reg) begin
-      assume (!collision);
       assume (in_range);
     end
   end
 
   // Proof forms
+  a_slot_owned :
+  assert property (@(posedge clk) !live || (refused == refused_expected_reg && (!refused
+                   || (refused_symbol == refused_symbol_reg && refused_carrier == refused_carrier_reg))));
   a_read_latency :
   assert property (@(posedge clk) !live || m_rd_valid == read_pipe[Latency-1]);
   a_flags_with_data :
@@ -176,21 +213,40 @@ module ool_delay_line_checker #(
   assert property (@(posedge clk) !started_reg || !(wr_valid_reg && rd_valid_reg && wr_select_reg == rd_select_reg));
   a_reads_followed :
   assert property (@(posedge clk) !started_reg || tracked_pipe == '0 || tracking_reg);
+  a_owner_model :
+  assert property (@(posedge clk) !started_reg || rst || (owner_valid_reg == owner_known_reg
+                   && (!owner_known_reg[0] || owner_tag_reg[0*13+:13] == owner_symbol_reg[0*16+3+:13])
+                   && (!owner_known_reg[1] || owner_tag_reg[1*13+:13] == owner_symbol_reg[1*16+3+:13])
+                   && (!owner_known_reg[2] || owner_tag_reg[2*13+:13] == owner_symbol_reg[2*16+3+:13])
+                   && (!owner_known_reg[3] || owner_tag_reg[3*13+:13] == owner_symbol_reg[3*16+3+:13])
+                   && (!owner_known_reg[4] || owner_tag_reg[4*13+:13] == owner_symbol_reg[4*16+3+:13])
+                   && (!owner_known_reg[5] || owner_tag_reg[5*13+:13] == owner_symbol_reg[5*16+3+:13])
+                   && (!owner_known_reg[6] || owner_tag_reg[6*13+:13] == owner_symbol_reg[6*16+3+:13])
+                   && (!owner_known_reg[7] || owner_tag_reg[7*13+:13] == owner_symbol_reg[7*16+3+:13])));
+  a_owner_slots :
+  assert property (@(posedge clk) !started_reg || rst
+                   || ((!owner_known_reg[0] || owner_symbol_reg[0*16+:3] == 3'd0)
+                   && (!owner_known_reg[1] || owner_symbol_reg[1*16+:3] == 3'd1)
+                   && (!owner_known_reg[2] || owner_symbol_reg[2*16+:3] == 3'd2)
+                   && (!owner_known_reg[3] || owner_symbol_reg[3*16+:3] == 3'd3)
+                   && (!owner_known_reg[4] || owner_symbol_reg[4*16+:3] == 3'd4)
+                   && (!owner_known_reg[5] || owner_symbol_reg[5*16+:3] == 3'd5)
+                   && (!owner_known_reg[6] || owner_symbol_reg[6*16+:3] == 3'd6)
+                   && (!owner_known_reg[7] || owner_symbol_reg[7*16+:3] == 3'd7)));
   a_requests_counted :
   assert property (@(posedge clk) !started_reg || (rd_valid_reg == read_pipe[0] && ret_valid_reg == read_pipe[1]));
 `else
-  // The writer and the reader never meet on one branch and slot
-  a_no_slot_collision :
-  assert property (@(posedge clk) disable iff (rst) !collision)
+  // A read is served exactly while its symbol owns the slot, and refused otherwise
+  a_slot_owned :
+  assert property (@(posedge clk) disable iff (rst) refused == refused_expected_reg
+      && (!refused || (refused_symbol == refused_symbol_reg && refused_carrier == refused_carrier_reg)))
   else
     $error(
-        "read and write of branch %0d slot %0d in one cycle",
-        $sampled(
-            s_rd_branch
-        ),
-        $sampled(
-            s_rd_slot
-        )
+        "read of slot %0d for symbol %0d: refused %0b, expected %0b",
+        refused_symbol_reg[2:0],
+        refused_symbol_reg,
+        refused,
+        refused_expected_reg
     );
 
   a_in_range :
@@ -229,6 +285,12 @@ module ool_delay_line_checker #(
         expected_word
     );
 
+  // Ownership events
+  c_read_refused :
+  cover property (@(posedge clk) disable iff (rst) refused);
+  c_read_at_takeover :
+  cover property (@(posedge clk) disable iff (rst) collision);
+
   // SECDED events
   c_secded_single :
   cover property (@(posedge clk) disable iff (rst) corrected);
@@ -249,14 +311,17 @@ bind ool_delay_line ool_delay_line_checker #(
     .rst          (rst),
     .s_wr_valid   (s_wr_valid),
     .s_wr_branch  (s_wr_branch),
-    .s_wr_slot    (s_wr_slot),
+    .s_wr_symbol  (s_wr_symbol),
     .s_wr_carrier (s_wr_carrier),
     .s_wr_i       (s_wr_i),
     .s_wr_q       (s_wr_q),
     .s_rd_valid   (s_rd_valid),
     .s_rd_branch  (s_rd_branch),
-    .s_rd_slot    (s_rd_slot),
+    .s_rd_symbol  (s_rd_symbol),
     .s_rd_carrier (s_rd_carrier),
+    .refused      (refused),
+    .refused_symbol(refused_symbol),
+    .refused_carrier(refused_carrier),
     .m_rd_valid   (m_rd_valid),
     .m_rd_i       (m_rd_i),
     .m_rd_q       (m_rd_q),

@@ -111,7 +111,8 @@ module tb_chan_est;
   // Outputs
   wire dlw_valid;
   wire [BRANCH_W-1:0] dlw_branch;
-  wire [SLOT_W-1:0] dlw_slot;
+  wire [SYM_W-1:0] dlw_symbol;
+  wire [SLOT_W-1:0] dlw_slot = dlw_symbol[SLOT_W-1:0];
   wire [CARRIER_W-1:0] dlw_carrier;
   wire [CELL_W-1:0] dlw_i;
   wire [CELL_W-1:0] dlw_q;
@@ -132,7 +133,8 @@ module tb_chan_est;
   wire pass_done;
   wire dlr_valid;
   wire [BRANCH_W-1:0] dlr_branch;
-  wire [SLOT_W-1:0] dlr_slot;
+  wire [SYM_W-1:0] dlr_symbol;
+  wire [SLOT_W-1:0] dlr_slot = dlr_symbol[SLOT_W-1:0];
   wire [CARRIER_W-1:0] dlr_carrier;
   wire beat_valid;
   wire [SYM_W-1:0] beat_symbol;
@@ -190,7 +192,7 @@ module tb_chan_est;
       .cmap_pass_data    (cmap_pass_data),
       .m_dlw_valid       (dlw_valid),
       .m_dlw_branch      (dlw_branch),
-      .m_dlw_slot        (dlw_slot),
+      .m_dlw_symbol      (dlw_symbol),
       .m_dlw_carrier     (dlw_carrier),
       .m_dlw_i           (dlw_i),
       .m_dlw_q           (dlw_q),
@@ -215,7 +217,7 @@ module tb_chan_est;
       .pass_done         (pass_done),
       .m_dlr_valid       (dlr_valid),
       .m_dlr_branch      (dlr_branch),
-      .m_dlr_slot        (dlr_slot),
+      .m_dlr_symbol      (dlr_symbol),
       .m_dlr_carrier     (dlr_carrier),
       .m_pass_valid      (beat_valid),
       .m_pass_symbol     (beat_symbol),

@@ -18,13 +18,13 @@ module tb_delay_line;
   logic rst = 1'b1;
   logic wr_valid = 1'b0;
   logic [BRANCH_W-1:0] wr_branch;
-  logic [SLOT_W-1:0] wr_slot;
+  logic [SYM_W-1:0] wr_symbol;
   logic [CARRIER_W-1:0] wr_carrier;
   logic [CELL_W-1:0] wr_i;
   logic [CELL_W-1:0] wr_q;
   logic rd_valid = 1'b0;
   logic [BRANCH_W-1:0] rd_branch;
-  logic [SLOT_W-1:0] rd_slot;
+  logic [SYM_W-1:0] rd_symbol;
   logic [CARRIER_W-1:0] rd_carrier;
   logic rd_out_valid;
   logic [CELL_W-1:0] rd_i;
@@ -32,6 +32,9 @@ module tb_delay_line;
   logic rd_erase;
   logic corrected;
   logic uncorrectable;
+  logic refused;
+  logic [SYM_W-1:0] refused_symbol;
+  logic [CARRIER_W-1:0] refused_carrier;
 
   always #1 clk = !clk;
 
@@ -43,14 +46,17 @@ module tb_delay_line;
       .rst          (rst),
       .s_wr_valid   (wr_valid),
       .s_wr_branch  (wr_branch),
-      .s_wr_slot    (wr_slot),
+      .s_wr_symbol  (wr_symbol),
       .s_wr_carrier (wr_carrier),
       .s_wr_i       (wr_i),
       .s_wr_q       (wr_q),
       .s_rd_valid   (rd_valid),
       .s_rd_branch  (rd_branch),
-      .s_rd_slot    (rd_slot),
+      .s_rd_symbol  (rd_symbol),
       .s_rd_carrier (rd_carrier),
+      .refused      (refused),
+      .refused_symbol(refused_symbol),
+      .refused_carrier(refused_carrier),
       .m_rd_valid   (rd_out_valid),
       .m_rd_i       (rd_i),
       .m_rd_q       (rd_q),
@@ -71,6 +77,14 @@ module tb_delay_line;
   localparam int KindDouble = 2;
   localparam int KindFlushed = 3;
   expect_t expected[$];
+  expect_t refusals[$];
+
+  // Symbol that owns each slot, and the symbol each slot is written for
+  bit owner_known[SLOTS];
+  int owner_symbol[SLOTS];
+  int slot_symbol[SLOTS];
+  int refused_seen;
+  int takeovers;
   longint cycle;
   string test_name;
   int seed;
@@ -109,7 +123,25 @@ module tb_delay_line;
   always @(posedge clk) begin
     if (rst) begin
       expected.delete();
+      refusals.delete();
     end else begin
+      if (refused) begin
+        expect_t head;
+        refused_seen++;
+        if (refusals.size() == 0) begin
+          fail("read refused with no refusal outstanding");
+        end else begin
+          head = refusals.pop_front();
+          if (cycle - head.cycle != 1) fail($sformatf("refusal after %0d cycles", cycle - head.cycle));
+          if (refused_symbol != head.data[SYM_W-1:0] || refused_carrier != head.kind[CARRIER_W-1:0])
+            fail($sformatf("refused symbol %0d carrier %0d, expected %0d and %0d", refused_symbol,
+                           refused_carrier, head.data[SYM_W-1:0], head.kind));
+        end
+      end else if (refusals.size() != 0 && cycle - refusals[0].cycle >= 1) begin
+        fail($sformatf("read of symbol %0d carrier %0d served, expected refused", refusals[0].data,
+                       refusals[0].kind));
+        void'(refusals.pop_front());
+      end
       if (rd_out_valid) begin
         expect_t head;
         if (expected.size() == 0) begin
@@ -145,22 +177,56 @@ module tb_delay_line;
     end
   end
 
+  // Write for the slot's current symbol. The new owner takes the slot from
+  // the next cycle on, and a read in the same cycle is refused.
+  int written_slot = -1;
+
   task automatic write_word(int ram, int carrier, logic [31:0] data);
+    int slot;
+    slot = ram % SLOTS;
     wr_valid <= 1'b1;
-    {wr_branch, wr_slot} <= ram[BRANCH_W+SLOT_W-1:0];
+    wr_branch <= BRANCH_W'(ram / SLOTS);
+    wr_symbol <= SYM_W'(slot_symbol[slot]);
     wr_carrier <= carrier[CARRIER_W-1:0];
     {wr_q, wr_i} <= data;
     model[ram][carrier] = data;
+    written_slot = slot;
+  endtask
+
+  bit reset_at_edge;
+
+  always @(posedge clk) reset_at_edge = rst;
+
+  task automatic take_effect();
+    if (reset_at_edge) begin
+      foreach (owner_known[slot]) owner_known[slot] = 1'b0;
+    end else if (written_slot >= 0) begin
+      owner_known[written_slot] = 1'b1;
+      owner_symbol[written_slot] = slot_symbol[written_slot];
+    end
+    written_slot = -1;
+  endtask
+
+  // Read for a symbol, served only while that symbol owns the slot
+  task automatic read_for(int ram, int carrier, int symbol, int kind);
+    int slot;
+    slot = ram % SLOTS;
+    rd_valid <= 1'b1;
+    rd_branch <= BRANCH_W'(ram / SLOTS);
+    rd_symbol <= SYM_W'(symbol);
+    rd_carrier <= carrier[CARRIER_W-1:0];
+    if (owner_known[slot] && owner_symbol[slot] == symbol && written_slot != slot)
+      expected.push_back('{data: model[ram][carrier], kind: kind, cycle: cycle});
+    else refusals.push_back('{data: 32'(symbol), kind: carrier, cycle: cycle});
   endtask
 
   task automatic read_word(int ram, int carrier, int kind);
-    rd_valid <= 1'b1;
-    {rd_branch, rd_slot} <= ram[BRANCH_W+SLOT_W-1:0];
-    rd_carrier <= carrier[CARRIER_W-1:0];
-    expected.push_back('{data: model[ram][carrier], kind: kind, cycle: cycle});
+    read_for(ram, carrier, slot_symbol[ram%SLOTS], kind);
   endtask
 
+
   task automatic idle();
+    take_effect();
     wr_valid <= 1'b0;
     rd_valid <= 1'b0;
   endtask
@@ -183,16 +249,42 @@ module tb_delay_line;
       write_ram = -1;
       if ($urandom_range(99) < 60) begin
         write_ram = $urandom_range(Rams - 1);
+        // Now and then the next symbol takes the slot over
+        if ($urandom_range(999) < 2) begin
+          slot_symbol[write_ram%SLOTS] += SLOTS;
+          takeovers++;
+        end
         write_word(write_ram, $urandom_range(Depth - 1), $urandom);
       end
       if ($urandom_range(99) < 60 && step > 10) begin
         pick_written(read_ram, carrier);
-        if (read_ram != write_ram) read_word(read_ram, carrier, KindClean);
+        // Some reads come from the previous owner, which must be refused
+        if ($urandom_range(99) < 5) read_for(read_ram, carrier, slot_symbol[read_ram%SLOTS] - SLOTS, KindClean);
+        else read_word(read_ram, carrier, KindClean);
       end
       @(negedge clk);
       if (step % 5000 == 0) $display("  traffic cycle %0d, %0d reads checked", step, reads_checked);
     end
     idle();
+  endtask
+
+  // A pass reads one slot in carrier order while the next symbol of that
+  // slot starts to write it. Reads are served up to the takeover and refused
+  // from the cycle of its first write on.
+  task automatic takeover(int branch, int slot);
+    int reader;
+    int first_write;
+    reader = slot_symbol[slot];
+    first_write = $urandom_range(20, 60);
+    for (int carrier = 0; carrier < 100; carrier++) begin
+      idle();
+      if (carrier == first_write) slot_symbol[slot] += SLOTS;
+      if (carrier >= first_write) write_word(((branch + 1) % Branches) * SLOTS + slot, carrier, $urandom);
+      if (model[branch*SLOTS+slot].exists(carrier)) read_for(branch * SLOTS + slot, carrier, reader, KindClean);
+      @(negedge clk);
+    end
+    idle();
+    takeovers++;
   endtask
 
   task automatic inject(int bits);
@@ -228,11 +320,24 @@ module tb_delay_line;
     if (!$value$plusargs("test=%s", test_name)) test_name = "delay_line";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    foreach (slot_symbol[slot]) slot_symbol[slot] = slot + SLOTS * $urandom_range(1, 1000);
     repeat (3) @(negedge clk);
     rst <= 1'b0;
     @(negedge clk);
     $display("random writes and reads over %0d RAMs", Rams);
     random_traffic(RandomCycles);
+    repeat (DL_READ_LATENCY + 2) @(negedge clk);
+
+    $display("slot taken over while a pass reads it");
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int carrier = 0; carrier < 100; carrier++) begin
+        idle();
+        write_word((slot % Branches) * SLOTS + slot, carrier, $urandom);
+        @(negedge clk);
+      end
+      takeover(slot % Branches, slot);
+    end
+    idle();
     repeat (DL_READ_LATENCY + 2) @(negedge clk);
 
     $display("injecting single and double bit errors");
@@ -263,7 +368,7 @@ module tb_delay_line;
       end
     join
     repeat (DL_READ_LATENCY + 2) @(negedge clk);
-    $display("read in the first cycle after reset");
+    $display("read in the first cycle after reset, refused because reset clears the owners");
     rst <= 1'b1;
     idle();
     @(negedge clk);
@@ -272,6 +377,7 @@ module tb_delay_line;
       int carrier;
       pick_written(ram, carrier);
       rst <= 1'b0;
+      take_effect();
       read_word(ram, carrier, KindClean);
       @(negedge clk);
       idle();
@@ -280,8 +386,10 @@ module tb_delay_line;
     random_traffic(2000);
     repeat (DL_READ_LATENCY + 2) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d reads never returned", expected.size()));
-    $display("%0d reads checked, %0d corrected, %0d uncorrectable", reads_checked, corrected_seen,
-             uncorrectable_seen);
+    if (refusals.size() != 0) fail($sformatf("%0d refusals never came", refusals.size()));
+    if (refused_seen == 0 || takeovers == 0) fail("no slot taken over or no read refused");
+    $display("%0d reads checked, %0d refused, %0d takeovers, %0d corrected, %0d uncorrectable",
+             reads_checked, refused_seen, takeovers, corrected_seen, uncorrectable_seen);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -25,6 +25,9 @@ module tb_output;
   logic [SYM_W-1:0] cell_symbol;
   logic cell_first;
   logic cell_last;
+  logic refused = 1'b0;
+  logic [SYM_W-1:0] refused_symbol;
+  logic [CARRIER_W-1:0] refused_carrier;
   logic pause;
   logic dropped;
   logic overflow;
@@ -49,6 +52,9 @@ module tb_output;
       .s_cell_symbol (cell_symbol),
       .s_cell_first  (cell_first),
       .s_cell_last   (cell_last),
+      .refused       (refused),
+      .refused_symbol(refused_symbol),
+      .refused_carrier(refused_carrier),
       .pause         (pause),
       .dropped       (dropped),
       .overflow      (overflow),
@@ -86,6 +92,10 @@ module tb_output;
   int closing_beats;
   int tlast_count[int];
   int tlast_overflow[int];
+  bit cut_valid;
+  int cut_symbol;
+  int cut_carrier;
+  int cut_cells;
 
   always @(posedge clk) begin
     if (dropped) drops_seen++;
@@ -94,9 +104,11 @@ module tb_output;
       queue.delete();
       occupancy = 0;
       dropping  = 0;
+      cut_valid = 0;
     end else begin
       bit accept;
       bit lost;
+      bit cut;
       if (tvalid && tready) begin
         beat_t head;
         if (queue.size() == 0) begin
@@ -124,9 +136,10 @@ module tb_output;
       end
       if (cell_valid) begin
         beat_t entry;
+        cut = cut_valid && cell_symbol == cut_symbol && cell_carrier >= cut_carrier;
         if (cell_last) accept = occupancy < Capacity;
-        else accept = occupancy < OpenEntries && !dropping;
-        lost = cell_last && (dropping || !accept);
+        else accept = occupancy < OpenEntries && !dropping && !cut;
+        lost = cell_last && (dropping || cut || !accept);
         entry.data = {
           cell_flags[FLAG_CASCADE],
           cell_flags[FLAG_ERASURE],
@@ -136,16 +149,27 @@ module tb_output;
           cell_q,
           cell_i
         };
+        // A closing beat whose reads were refused leaves as an erased cell
+        if (cut) entry.data = {1'b0, 1'b1, 1'b0, cell_carrier, 48'd0};
         entry.last = cell_last;
-        entry.user = {cell_last && dropping, cell_first, cell_symbol};
+        entry.user = {cell_last && (dropping || cut), cell_first, cell_symbol};
         if (accept) queue.push_back(entry);
         else drops_expected++;
+        if (cut) cut_cells++;
         if (lost) begin
           overflows_expected++;
           $display("  symbol %0d lost cells (%0d held)", cell_symbol, occupancy);
         end
-        dropping = !cell_last && (dropping || occupancy >= OpenEntries);
+        dropping = !cell_last && (dropping || occupancy >= OpenEntries || cut);
         occupancy += accept;
+      end
+      // The first refused read of a symbol marks where its cells are lost
+      if (refused && !(cut_valid && cut_symbol == refused_symbol)) begin
+        cut_valid   = 1;
+        cut_symbol  = refused_symbol;
+        cut_carrier = refused_carrier;
+      end else if (cell_valid && cell_last && cell_symbol == cut_symbol) begin
+        cut_valid = 0;
       end
       if (tvalid && tready) occupancy--;
     end
@@ -168,6 +192,7 @@ module tb_output;
   bit obey_pause = 1;
   int symbol_index = 16'hfff0;
   int carrier_index;
+  int cut_plan = -1;
 
   always @(negedge clk) pause_pipe <= {pause_pipe[PauseDelay-2:0], pause};
 
@@ -188,8 +213,18 @@ module tb_output;
   task automatic send_symbols(int symbols);
     for (int symbol = 0; symbol < symbols; symbol++) begin
       carrier_index = 0;
+      // Refuse a read ahead of its cell, and a later one that must not move the cut
+      if (cut_plan >= 0) begin
+        refused <= 1'b1;
+        refused_symbol <= 16'(symbol_index);
+        refused_carrier <= 13'(cut_plan);
+        @(negedge clk);
+        refused <= 1'b0;
+      end
       while (carrier_index < CellsPerSymbol) begin
         cell_valid <= 1'b0;
+        refused <= cut_plan >= 0 && carrier_index == cut_plan / 2 + 1 && !refused;
+        refused_carrier <= 13'(cut_plan + 3);
         if ((!obey_pause || !pause_pipe[PauseDelay-1]) && $urandom_range(1) == 0)
           send_cell(carrier_index == CellsPerSymbol - 1);
         @(negedge clk);
@@ -258,6 +293,40 @@ module tb_output;
           fail($sformatf("symbol %0d sent %0d TLAST beats with %0d OVERFLOW, expected 1 and 1",
                          symbol, count, flagged));
       end
+    end
+
+    $display("reads refused from a carrier on, with the sink keeping up");
+    begin
+      int drops_before;
+      int first_symbol;
+      int plans[3];
+      sink_frame = 1;
+      drain();
+      drops_before = drops_expected;
+      first_symbol = symbol_index;
+      tlast_count.delete();
+      tlast_overflow.delete();
+      plans = '{$urandom_range(1, CellsPerSymbol - 2), 0, CellsPerSymbol - 1};
+      foreach (plans[n]) begin
+        cut_plan = plans[n];
+        $display("  symbol %0d refused from carrier %0d", symbol_index, cut_plan);
+        send_symbols(1);
+      end
+      cut_plan = -1;
+      send_symbols(1);
+      drain();
+      for (int n = 0; n < 4; n++) begin
+        automatic int symbol = (first_symbol + n) & 16'hffff;
+        automatic int count = tlast_count.exists(symbol) ? tlast_count[symbol] : 0;
+        automatic int flagged = tlast_overflow.exists(symbol) ? tlast_overflow[symbol] : 0;
+        $display("  symbol %0d: %0d TLAST beats, %0d with OVERFLOW", symbol, count, flagged);
+        if (count != 1 || flagged != (n < 3))
+          fail($sformatf("symbol %0d sent %0d TLAST beats with %0d OVERFLOW, expected 1 and %0d",
+                         symbol, count, flagged, n < 3));
+      end
+      if (drops_expected - drops_before != CellsPerSymbol - 1 - plans[0] + CellsPerSymbol - 1)
+        fail($sformatf("%0d cells lost to refused reads, expected %0d", drops_expected - drops_before,
+                       2 * CellsPerSymbol - 2 - plans[0]));
     end
 
     $display("reset in mid-traffic and a cell in the first cycle after it");
