@@ -14,6 +14,8 @@ module ool_pass_seq #(
     routed_valid,
     routed_symbol,
     fetch_hold,
+    slot_write_valid,
+    slot_write_slot,
     pass_ended,
     plan_start,
     pass_active,
@@ -69,6 +71,8 @@ module ool_pass_seq #(
   input wire routed_valid;
   input wire [SYM_W-1:0] routed_symbol;
   input wire fetch_hold;
+  input wire slot_write_valid;
+  input wire [SLOT_W-1:0] slot_write_slot;
   input wire pass_ended;
   output wire plan_start;
   output wire pass_active;
@@ -135,6 +139,7 @@ module ool_pass_seq #(
   reg [TIME_W-1:0] budget_reg;
   reg [TIME_W-1:0] work_reg;
   reg pause_allowed_reg;
+  reg slot_reused_reg;
 
   reg [TIME_W+1:0] normal_base_reg;
   reg [TIME_W+1:0] drain_budget_reg;
@@ -179,7 +184,23 @@ module ool_pass_seq #(
           work_reg <= work_reg - 1'b1;
         end
       end
-      pause_allowed_reg <= in_walk && (budget_reg > work_reg + 1'b1);
+      pause_allowed_reg <= in_walk && (budget_reg > work_reg + 1'b1) && !slot_reused_reg;
+    end
+  end
+
+  // Stop pausing once the router writes into the pass's slot. The delay line
+  // refuses every later read of the pass, so waiting for the sink gains nothing.
+  wire accept = s_pass_valid && (state_reg == ST_IDLE);
+  wire [SLOT_W-1:0] slot = accept ? s_pass_symbol[SLOT_W-1:0] : symbol_reg[SLOT_W-1:0];
+  wire slot_written = slot_write_valid && (slot_write_slot == slot);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_reused_reg <= 1'b0;
+    end else if (accept) begin
+      slot_reused_reg <= slot_written;
+    end else if (slot_written) begin
+      slot_reused_reg <= 1'b1;
     end
   end
 

@@ -11,6 +11,9 @@ module ool_pass_seq_checker #(
     input logic        pass_mode,
     input logic        fetch_hold,
     input logic        fetch_request,
+    input logic        slot_write_valid,
+    input logic [ 2:0] slot_write_slot,
+    input logic [15:0] pass_symbol,
     input logic        pass_ended,
     input logic        plan_start,
     input logic        pass_active,
@@ -24,7 +27,8 @@ module ool_pass_seq_checker #(
     input logic [ 4:0] prologue,
     input logic [23:0] budget,
     input logic [23:0] work,
-    input logic        pause_allowed
+    input logic        pause_allowed,
+    input logic        slot_reused
 );
 
   localparam int Prologue = 16;
@@ -82,6 +86,15 @@ module ool_pass_seq_checker #(
     else if (end_wait_reg != '1) end_wait_reg <= end_wait_reg + 1'b1;
   end
 
+  // Writes into the slot of the running pass since its request
+  logic reused_reg;
+  wire  slot_written = slot_write_valid && slot_write_slot == pass_symbol[2:0];
+
+  always_ff @(posedge clk) begin
+    if (rst || (s_pass_valid && s_pass_ready)) reused_reg <= 1'b0;
+    else if (pass_active && slot_written) reused_reg <= 1'b1;
+  end
+
 `ifdef FORMAL
   // The estimator holds the mode of a running pass
   logic mode_reg;
@@ -98,7 +111,11 @@ module ool_pass_seq_checker #(
   a_credit_started :
   assert property (@(posedge clk) !live || credit_valid_reg == ((state == StateSetup && setup_count != 0) || walking
                    || state == StateEnd));
+  a_no_pause_after_reuse :
+  assert property (@(posedge clk) !live || !reused_reg || !pause_allowed || !$past(reused_reg));
   // Helper invariants
+  a_reuse_seen :
+  assert property (@(posedge clk) !live || !reused_reg || slot_reused);
   a_credit_covers :
   assert property (@(posedge clk) !live || !credit_valid_reg || owed <= credit_reg);
   a_pause_has_budget :
@@ -121,6 +138,11 @@ module ool_pass_seq_checker #(
   a_work_counts_beats :
   assert property (@(posedge clk) disable iff (rst) walking |-> work == walk_left[23:0])
   else $error("work count %0d with %0d beats left", work, walk_left);
+
+  // The pass stops pausing one cycle after the router writes into its slot
+  a_no_pause_after_reuse :
+  assert property (@(posedge clk) disable iff (rst) reused_reg && $past(reused_reg) |-> !pause_allowed)
+  else $error("pass of symbol %0d still pauses after its slot was written", pass_symbol);
 
   a_pass_ended_after_end :
   assert property (@(posedge clk) disable iff (rst) end_wait_reg <= EndBound)
@@ -145,6 +167,9 @@ bind ool_pass_seq ool_pass_seq_checker #(
     .pass_mode    (pass_mode),
     .fetch_hold   (fetch_hold),
     .fetch_request(fetch_request),
+    .slot_write_valid(slot_write_valid),
+    .slot_write_slot(slot_write_slot),
+    .pass_symbol  (symbol_reg),
     .pass_ended   (pass_ended),
     .plan_start   (plan_start),
     .pass_active  (pass_active),
@@ -157,5 +182,6 @@ bind ool_pass_seq ool_pass_seq_checker #(
     .prologue     (prologue_reg),
     .budget       (budget_reg),
     .work         (work_reg),
-    .pause_allowed(pause_allowed_reg)
+    .pause_allowed(pause_allowed_reg),
+    .slot_reused  (slot_reused_reg)
 );
