@@ -19,15 +19,14 @@ the simulator checks. Run every proof with the following command.
 Each task of every ``formal/*.sby`` file is started at once, with up to JOBS
 processes for each file. The target prints a PASS or FAIL line per task and a
 closing count, and it fails on any failed, timed-out or undecided task. A task
-named in ``formal/known_failures.txt`` is reported as XFAIL with its reason
-and not counted, and the known issues list it. A task
-stops after 480 s, or 1,800 s for the combiner and the output unit and 1,200 s
-for the delay line, whose tasks took 716 s, 415 s and 328 s on a loaded
-machine and run beside the tests in CI. The work folders and logs are placed in
-build/formal/. Because every task starts at once, the target takes as long as
-its slowest task. The cell-path tasks were timed one file at a time (see
-Results). The whole target took about 10 minutes on eight otherwise idle
-cores, with 15 tasks passing and casc_accept_prove a known failure.
+named in ``formal/known_failures.txt`` is reported as XFAIL with its reason and
+not counted, and the known issues list it. A task stops after 480 s, or 1,800 s
+for the combiner and the output unit and 1,200 s for the delay line, whose
+longest tasks took 716 s, 300 s and 66 s (see Results). The work folders and
+logs are placed in build/formal/. Because every task starts at once, the target
+takes as long as its slowest task. The cell-path tasks were timed one file at a
+time (see Results). The whole target took about 10 minutes on eight otherwise
+idle cores, with 15 tasks passing and casc_accept_prove a known failure.
 
 Free choices
 ------------
@@ -57,21 +56,23 @@ is a k-induction with smtbmc. The helpers are proved along with the property.
 
 The delay line is proved with two branches of the 2K build (16 slot RAMs of
 1,705 words). Each RAM is replaced by formal/ool_ram_sp_watch.sv, which keeps
-one freely chosen word. The checker follows one cell of any branch, slot and
-carrier and keeps the last word written to it. Every read of that cell must
-return exactly that word DL_READ_LATENCY cycles later, neither corrected nor
-erased, and every read request gets exactly one answer. The environment keeps
-reads and writes of one branch and slot out of the same cycle and requests in
-range, which the checker asserts in simulation.
+one freely chosen word. The checker keeps its own record of the symbol that
+last wrote each slot. A read must be served exactly when that record names the
+read's symbol and no write into the slot arrives in the same cycle, and
+refused otherwise, with the refusal's symbol and carrier one cycle later. This
+is the slot ownership of the cell path, proved for every sequence of writes
+and reads and without any rule on their timing. No RAM sees a read and a write
+in the same cycle. The checker also follows one cell of any branch, slot and
+carrier and keeps the last word written to it. Every served read of that cell
+must return exactly that word DL_READ_LATENCY cycles later, neither corrected
+nor erased, and every served read gets exactly one answer. The environment
+keeps requests in range, which the checker asserts in simulation.
 
-The delay line does not know which symbol a slot holds, so slot ownership
-across units is checked in simulation only, by ool_cell_path_checker bound into
-ool_top. It records the symbol of every cell that the cell router writes, and
-fails when a pass of symbol m reads a cell that does not hold symbol m, reads a
-cell twice, or when the router writes into the slot of a pass between the pass
-request and pass_done. No hardware interlock enforces this order. It holds
-while every pass ends before symbol m+8 reaches the delay line, which the pass
-bound below and the symbol timing decide.
+Across units, ool_cell_path_checker, bound into ool_top, records the symbol of
+every cell that the cell router writes. It fails when a pass of symbol m is
+served a cell that does not hold symbol m, reads a cell twice or outside its
+pass, or is served any read after the router has written another symbol into
+its slot between the pass request and pass_done.
 
 The combiner is proved with two branches. A beat is admitted exactly when its
 use bit, the VALID bit of its symbol's metadata entry and a valid, unerased
@@ -108,9 +109,10 @@ is the budget loaded at the request (at most 2^24 - 1, zero while the symbol
 period is unknown), W = (16 + K) x NUM_BRANCHES is the number of beats and S is
 the number of cycles in which the pilot history holds a fetch back for a router
 write. The sink's pause input is free in the proof. The sequencer pauses only
-while budget is left, so every pause falls within B. The channel estimator's
-pipeline then raises pass_done, which the simulation checks within 256 cycles
-of the last beat.
+while budget is left, so every pause falls within B, and it does not pause from
+the second cycle after a write into its slot (slot_write_valid, free in the
+proof) on. The channel estimator's pipeline then raises pass_done, which the
+simulation checks within 256 cycles of the last beat.
 
 Results
 -------
@@ -143,12 +145,15 @@ Cell accepted while the open entries last    output     unbounded (pdr)         
 Ordinary cells never take the last two       output     unbounded (pdr)               pass
 entries
 Closing beat written when an entry is free   output     unbounded (pdr)               pass
+No cell of a symbol from its first refused   output     unbounded (pdr)               pass
+carrier written, except the closing beat
 overflow pulse after a symbol that lost      output     unbounded (pdr)               pass
 Head offered within 2 cycles                 output     unbounded (pdr)               pass
 FIFO level, addresses and queue agree        output     unbounded (pdr)               pass
 Followed cell leaves in its position, with   output     16 cycles (bmc)               pass
 OVERFLOW exactly on a closing beat of a
-symbol that lost cells
+symbol that lost cells, and a closing beat
+of refused reads erased
 Closing beat written unless the previous     output     unbounded (pdr)               pass
 closing beat filled the last entry and no
 beat was taken since
@@ -161,15 +166,22 @@ word and every pair of flipped bits.
 
 The cell-path proofs below were run one file at a time, with make formal
 FORMAL_PROOFS=formal/FILE.sby, and the cascade buffer's two tasks with sby
-directly. The machine was shared and its load average was between 36 and 44.
-Time is the wall time that sby reports for the task.
+directly. The machine was shared and its load average was between 36 and 44,
+except for delay_line_prove and pass_seq_prove, which were run with sby
+directly at a load average near 20. The output unit's three tasks took 300 s
+(output_prove), 239 s (output_order) and 247 s (output_closing) at the same
+load. Time is the wall time that sby reports for the task.
 
 =============================================== ================= ================= ================ ================ ======= =======
 Property                                        Task              Size              Engine           Depth            Result  Time
 =============================================== ================= ================= ================ ================ ======= =======
-Followed cell reads back as last written,       delay_line_prove  2 branches, 2K    smtbmc bitwuzla  unbounded        pass    328 s
-unflagged, after exactly 3 cycles; one answer                                       (k-induction)    (induction 2)
-per read; flags only with data
+Read served exactly while its symbol last       delay_line_prove  2 branches, 2K    smtbmc bitwuzla  unbounded        pass    66 s
+wrote the slot and no write meets it, else                                          (k-induction)    (induction 2)
+refused with its symbol and carrier; no RAM
+read and write in one cycle; followed cell
+reads back as last written, unflagged, after
+exactly 3 cycles; one answer per served read;
+flags only with data
 Admission equals use, VALID bit and a good      combiner_prove    2 branches        abc pdr          unbounded        pass    113 s
 delay-line word; unadmitted operands zero;
 cascade entry zero unless casc_rd_ok on the
@@ -187,8 +199,9 @@ have only for a whole, correctly indexed slot   casc_accept_prove 2K (K = 1,705)
 that no pass has taken; casc_rd_ok only for
 the last accepted symbol; offset only learned
 casc_rd_data zero while casc_rd_ok is low       casc_read_zero    2K (K = 1,705)    abc pdr          unbounded        pass    2 s
-Last beat of a pass within its budget, beats,   pass_seq_prove    2 branches        smtbmc yices     unbounded        pass    12 s
-6 setup and held-fetch cycles, any pause                                            (k-induction)    (induction 3)
+Last beat of a pass within its budget, beats,   pass_seq_prove    2 branches        smtbmc yices     unbounded        pass    2 s
+6 setup and held-fetch cycles, any pause; no                                        (k-induction)    (induction 3)
+pause after a write into the pass's slot
 =============================================== ================= ================= ================ ================ ======= =======
 
 Simulation forms
@@ -242,6 +255,9 @@ c_fault_late             ool_casc_fault_cover    A pass without its cascade symb
 c_fault_incomplete       ool_casc_fault_cover    A pass without its cascade symbol (a carrier missed)
 c_fault_duplicate        ool_casc_fault_cover    A symbol dropped as resent, duplicate or early
 c_fault_index            ool_casc_fault_cover    A symbol dropped as misindexed
+c_read_refused           ool_delay_line_checker  A delay-line read refused because its symbol does not
+                                                 own the slot
+c_read_at_takeover       ool_delay_line_checker  A read that meets a write into its slot
 c_secded_single          ool_delay_line_checker  A corrected single-bit error on a delay-line read
 c_secded_double          ool_delay_line_checker  An erased word on a delay-line read
 c_pass_paused            ool_pass_seq_checker    The sink pauses a pass

@@ -182,7 +182,7 @@ c_release_after_deadline ool_casc_gate_checker   No cascade unit case completes 
                                                  deadline offer while the estimator is still busy.
 c_fetch_stalled          ool_pass_seq_checker    No unit case holds a pilot-history fetch back for a
                                                  router write while a pass walks, and the top-level
-                                                 tests do not count the unit checkers (see Pass budget).
+                                                 tests do not count the unit checkers.
 c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
                                                  level tests, where a search can fail near the clock
                                                  limit, do not bind the unit checkers.
@@ -348,12 +348,6 @@ Delay-line ownership       No interlock keeps the cell router out of a slot that
                            delay line, so it depends on the symbol timing, CASC_DEADLINE and the
                            pass bound. It is checked in simulation (ool_cell_path_checker), not
                            proved.
-Pass budget                The pause budget counts no cycle in which the pilot history holds a fetch
-                           back for a router write. The proved bound on a pass is its budget, its
-                           beats, six setup cycles and those held cycles. A 2K symbol at four
-                           branches brings about 570 scattered-pilot writes, against a margin of
-                           256 cycles. No test pauses a pass to the end of its budget while pilots
-                           are routed.
 Cell-path proofs           The combiner proof covers admission, operands, the cascade entry and the
                            cell flags, not the cell values. The delay-line proof follows one cell at
                            two branches of the 2K build. Proof times in Formal proofs were taken

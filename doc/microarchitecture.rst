@@ -127,9 +127,10 @@ Combine-pass request       valid/ready with the symbol index and a drain flag. p
 Pass stream                One beat per (data carrier, branch) in carrier order, branches 0
                            to B-1, no back-pressure. use marks an admitted branch with a
                            usable estimate. last_branch on branch B-1, last on the last beat
-                           of the symbol. The delay-line read for the same (branch, slot,
+                           of the symbol. The delay-line read for the same (branch, symbol,
                            carrier) is issued in the same cycle and its data return
-                           DL_READ_LATENCY cycles later.
+                           DL_READ_LATENCY cycles later, unless the read is refused because
+                           another symbol has written the slot since.
 Cells                      One beat per data cell, no back-pressure, first and last mark a
                            symbol's first and last data cells. The output unit's pause output
                            (FIFO above OUT_HWM) asks the channel estimator to hold the pass

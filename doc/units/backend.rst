@@ -12,18 +12,28 @@ Delay line
 Each branch has eight slots, and each slot is its own single-port RAM of K
 words of 39 bits (K = 6,817 with FFT_LOG2_MAX = 13, 1,705 with 11). A word
 holds Q in bits [31:16] and I in bits [15:0] under the (39,32) SECDED code.
-Because the writer of slot l and the reader of slot l-7 use different RAMs,
-you can issue one write and one read in every cycle. A read and a write of the
-same branch and slot in one cycle is a protocol error: the write wins and the
-checker fails.
+Both ports carry the symbol index l, and the slot is l mod 8. Because the
+writer of slot l and the reader of slot l-7 use different RAMs, you can issue
+one write and one read in every cycle.
+
+The unit keeps, for each slot, the symbol that last wrote it (a valid bit and
+bits [15:3] of the index, cleared in reset). A read is served only while its
+own symbol owns the slot and no write into that slot arrives in the same
+cycle. Any other read is refused. Its RAM is not accessed, no data are
+returned, and refused pulses one cycle after the request, with the request's
+symbol and carrier. Once the cell router starts to write symbol m + 8 into a slot, every
+later read of the pass of m is refused, so a pass can never read a cell of
+another symbol and a RAM never sees a read and a write in one cycle. Ownership
+is kept per slot over all branches, so a carrier whose branches straddle the
+takeover is refused as a whole at the output.
 
 Writes are encoded and registered, and the RAM is written one cycle later.
-Reads follow this schedule.
+Served reads follow this schedule.
 
 ===== ==========================================================
 Cycle Step
 ===== ==========================================================
-0     s_rd_valid with branch, slot and carrier
+0     s_rd_valid with branch, symbol and carrier
 1     Request registered, RAM read
 2     Word selected from the slot's RAM, decoded and corrected
 3     m_rd_valid with data and flags
@@ -40,7 +50,15 @@ m_rd_i, m_rd_q   Corrected cell, zero when the word is uncorrectable
 m_rd_erase       The word was uncorrectable, so the cell is erased
 corrected        One-cycle pulse with a single-bit correction
 uncorrectable    One-cycle pulse with an erased word (same as m_rd_erase)
+refused          One-cycle pulse one cycle after a refused read, with
+                 refused_symbol and refused_carrier
 ================ ============================================================
+
+A refused beat reaches the combiner without read data, so it is not admitted.
+The output unit, not the combiner, turns the refusal into lost cells. In slave
+mode no cell leaves through the output unit, so the carrier at which the
+refusal falls is sent to the master as the sum of the branches read before it,
+and every later carrier of the symbol as an empty entry.
 
 Combiner
 --------
@@ -172,11 +190,22 @@ OVERFLOW set when the symbol lost cells. A symbol that lost nothing closes in
 the first kept entry at the latest, so the last one stays free for the next
 symbol's closing beat while the sink takes nothing.
 
+The unit also keeps the first refused delay-line read of a symbol (its symbol
+and carrier) until that symbol's last cell arrives. A later refusal of the
+same symbol does not move it. Every cell of that symbol from the refused
+carrier on is lost under the same rules as a cell that finds no room: ordinary
+cells are dropped and counted, and the last one is still written as the
+closing beat, with TLAST and OVERFLOW, but as an erased cell (I, Q and CSI
+zero, ERASURE set, IMPULSE and CASCADE clear), because its reads were refused.
+A pass reads the delay line in carrier order and well ahead of its cells, and
+the next pass reads only after the previous pass's cells have left the
+combiner, so one record is enough.
+
 ============ ================================================================
 Output       Behaviour
 ============ ================================================================
 pause        High while the FIFO holds at least hwm beats (combinational)
-dropped      One-cycle pulse, one cycle after each dropped cell
+dropped      One-cycle pulse, one cycle after each cell not written
 overflow     One-cycle pulse, one cycle after the last cell of a symbol that
              lost cells (its own last cell included)
 m_axis_*     TVALID is low in reset and comes straight from the FIFO head
@@ -192,8 +221,13 @@ Tests
 Test             What it shows
 ================ ===================================================================
 delay_line       20,000 cycles of random writes and reads over all 32 RAMs against a
-                 model, 20 single and 20 double bit errors flipped in the RAM models,
-                 a reset in mid-traffic and a read in the first cycle after reset
+                 model of the data and the slot owners, with reads of a previous
+                 owner, reads that meet a write into their slot, and symbols that take
+                 a slot over; a pass reading each slot in carrier order while the
+                 next symbol starts to write it (served up to the takeover, refused
+                 from its first write on); 20 single and 20 double bit errors flipped
+                 in the RAM models; a reset in mid-traffic and a read in the first
+                 cycle after reset, which is refused because reset clears the owners
 combiner         576 cells of nine symbols (random H, Y, weights, use bits and
                  valid masks, erasures, an all-invalid symbol, extreme values,
                  cascade entries, a symbol from the cascade alone with some empty
@@ -206,17 +240,21 @@ output           A sink ready one cycle in 23 with the pass held by pause loses
                  nothing, a sink ready one cycle in 200 with the pass running on
                  gives the drop count and closing beats of the model, a sink that
                  takes nothing across two symbol ends receives one TLAST beat
-                 with OVERFLOW for each, then a reset in mid-traffic and a cell
-                 in the first cycle after it
+                 with OVERFLOW for each, three symbols whose reads are refused
+                 from a random carrier, from the first and from the last carrier
+                 each lose exactly those cells and close with one erased TLAST
+                 beat with OVERFLOW, then a reset in mid-traffic and a cell in the
+                 first cycle after it
 ================ ===================================================================
 
 The combiner testbench runs gen_combiner.py through $system to write its
 vectors into the test's build folder. The bound checkers hold the
-concurrent assertions: ool_delay_line_checker (no slot collision, read
-latency, flags), ool_combiner_checker (admission from the metadata alone,
-carrier order, first flag, CSI zero exactly on cells without a contribution)
-and ool_output_checker (AXI4-Stream rules, FIFO level, OVERFLOW only on
-TLAST).
+concurrent assertions: ool_delay_line_checker (reads served exactly while
+their symbol owns the slot, read latency, flags), ool_combiner_checker
+(admission from the metadata alone, carrier order, first flag, CSI zero
+exactly on cells without a contribution) and ool_output_checker (AXI4-Stream
+rules, FIFO level, OVERFLOW only on TLAST). The output test also binds
+formal/ool_output_props.sv, which adds the drop rules and the refused cells.
 
 Cascade path
 ------------
