@@ -107,17 +107,13 @@ table_switch_tps           A COMMIT that brings back the full 2K TPS list (17 ca
                            nothing. The one-branch build (table_switch_tps_1b) excludes symbol 25
                            and loses lock at 29, and switching the CP list between 45 and 23
                            carriers (table_switch_cp, table_switch_cp_1b) does the same.
-window_move_stall          With the sink stopped from the first beat of symbol 26 on the one-branch
-                           build (2K guard 1/32, 22 dB), a path growing in 8 samples ahead of the
-                           first over symbols 27 and 28 moves the window 8 samples earlier, and
-                           symbol 37 is written into slot 5 while the paused pass of symbol 29 still
-                           reads it (a_slot_owned and a_no_slot_collision fire). Unknown values then
-                           reach the combiner and IRQ_STATUS. The losses at the port follow the
-                           flow-control rules and COUNT8 (10,000) and COUNT14 (7) match them (make
-                           test TEST=window_move_stall). At guard 1/4 with a move of 64 samples
-                           symbol 41 overwrites slot 1 under the pass of symbol 33
-                           (window_move_stall_g4). The same stop without the move passes
-                           (window_stall_no_move).
+window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, with a path growing in
+                           64 samples ahead of the first over symbols 30 and 31 and the sink stopped
+                           from symbol 29, the last six symbols after the sink is ready again measure
+                           9.71 dB against the test's 12 dB (make test TEST=window_move_stall_g4).
+                           The losses follow the flow-control rules, COUNT8 (10,001) and COUNT14 (7)
+                           match them, and no cell-path assertion fires. The cause of the low MER
+                           has not been found.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
