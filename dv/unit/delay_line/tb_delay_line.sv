@@ -42,27 +42,27 @@ module tb_delay_line;
       .NUM_BRANCHES(Branches),
       .FFT_LOG2_MAX(FftLog2Max)
   ) u_dut (
-      .clk          (clk),
-      .rst          (rst),
-      .s_wr_valid   (wr_valid),
-      .s_wr_branch  (wr_branch),
-      .s_wr_symbol  (wr_symbol),
-      .s_wr_carrier (wr_carrier),
-      .s_wr_i       (wr_i),
-      .s_wr_q       (wr_q),
-      .s_rd_valid   (rd_valid),
-      .s_rd_branch  (rd_branch),
-      .s_rd_symbol  (rd_symbol),
-      .s_rd_carrier (rd_carrier),
-      .refused      (refused),
-      .refused_symbol(refused_symbol),
+      .clk            (clk),
+      .rst            (rst),
+      .s_wr_valid     (wr_valid),
+      .s_wr_branch    (wr_branch),
+      .s_wr_symbol    (wr_symbol),
+      .s_wr_carrier   (wr_carrier),
+      .s_wr_i         (wr_i),
+      .s_wr_q         (wr_q),
+      .s_rd_valid     (rd_valid),
+      .s_rd_branch    (rd_branch),
+      .s_rd_symbol    (rd_symbol),
+      .s_rd_carrier   (rd_carrier),
+      .refused        (refused),
+      .refused_symbol (refused_symbol),
       .refused_carrier(refused_carrier),
-      .m_rd_valid   (rd_out_valid),
-      .m_rd_i       (rd_i),
-      .m_rd_q       (rd_q),
-      .m_rd_erase   (rd_erase),
-      .corrected    (corrected),
-      .uncorrectable(uncorrectable)
+      .m_rd_valid     (rd_out_valid),
+      .m_rd_i         (rd_i),
+      .m_rd_q         (rd_q),
+      .m_rd_erase     (rd_erase),
+      .corrected      (corrected),
+      .uncorrectable  (uncorrectable)
   );
 
   // Reference contents, by RAM and carrier
@@ -132,14 +132,23 @@ module tb_delay_line;
           fail("read refused with no refusal outstanding");
         end else begin
           head = refusals.pop_front();
-          if (cycle - head.cycle != 1) fail($sformatf("refusal after %0d cycles", cycle - head.cycle));
+          if (cycle - head.cycle != 1)
+            fail($sformatf("refusal after %0d cycles", cycle - head.cycle));
           if (refused_symbol != head.data[SYM_W-1:0] || refused_carrier != head.kind[CARRIER_W-1:0])
-            fail($sformatf("refused symbol %0d carrier %0d, expected %0d and %0d", refused_symbol,
-                           refused_carrier, head.data[SYM_W-1:0], head.kind));
+            fail($sformatf(
+                 "refused symbol %0d carrier %0d, expected %0d and %0d",
+                 refused_symbol,
+                 refused_carrier,
+                 head.data[SYM_W-1:0],
+                 head.kind
+                 ));
         end
       end else if (refusals.size() != 0 && cycle - refusals[0].cycle >= 1) begin
-        fail($sformatf("read of symbol %0d carrier %0d served, expected refused", refusals[0].data,
-                       refusals[0].kind));
+        fail($sformatf(
+             "read of symbol %0d carrier %0d served, expected refused",
+             refusals[0].data,
+             refusals[0].kind
+             ));
         void'(refusals.pop_front());
       end
       if (rd_out_valid) begin
@@ -201,7 +210,7 @@ module tb_delay_line;
     if (reset_at_edge) begin
       foreach (owner_known[slot]) owner_known[slot] = 1'b0;
     end else if (written_slot >= 0) begin
-      owner_known[written_slot] = 1'b1;
+      owner_known[written_slot]  = 1'b1;
       owner_symbol[written_slot] = slot_symbol[written_slot];
     end
     written_slot = -1;
@@ -211,9 +220,9 @@ module tb_delay_line;
   task automatic read_for(int ram, int carrier, int symbol, int kind);
     int slot;
     slot = ram % SLOTS;
-    rd_valid <= 1'b1;
-    rd_branch <= BRANCH_W'(ram / SLOTS);
-    rd_symbol <= SYM_W'(symbol);
+    rd_valid   <= 1'b1;
+    rd_branch  <= BRANCH_W'(ram / SLOTS);
+    rd_symbol  <= SYM_W'(symbol);
     rd_carrier <= carrier[CARRIER_W-1:0];
     if (owner_known[slot] && owner_symbol[slot] == symbol && written_slot != slot)
       expected.push_back('{data: model[ram][carrier], kind: kind, cycle: cycle});
@@ -259,7 +268,8 @@ module tb_delay_line;
       if ($urandom_range(99) < 60 && step > 10) begin
         pick_written(read_ram, carrier);
         // Some reads come from the previous owner, which must be refused
-        if ($urandom_range(99) < 5) read_for(read_ram, carrier, slot_symbol[read_ram%SLOTS] - SLOTS, KindClean);
+        if ($urandom_range(99) < 5)
+          read_for(read_ram, carrier, slot_symbol[read_ram%SLOTS] - SLOTS, KindClean);
         else read_word(read_ram, carrier, KindClean);
       end
       @(negedge clk);
@@ -279,8 +289,10 @@ module tb_delay_line;
     for (int carrier = 0; carrier < 100; carrier++) begin
       idle();
       if (carrier == first_write) slot_symbol[slot] += SLOTS;
-      if (carrier >= first_write) write_word(((branch + 1) % Branches) * SLOTS + slot, carrier, $urandom);
-      if (model[branch*SLOTS+slot].exists(carrier)) read_for(branch * SLOTS + slot, carrier, reader, KindClean);
+      if (carrier >= first_write)
+        write_word(((branch + 1) % Branches) * SLOTS + slot, carrier, $urandom);
+      if (model[branch*SLOTS+slot].exists(carrier))
+        read_for(branch * SLOTS + slot, carrier, reader, KindClean);
       @(negedge clk);
     end
     idle();
