@@ -103,17 +103,13 @@ mer_2k_sfo                 One chip, 2K guard 1/4, four branches, AWGN 15 dB, th
                            TEST=mer_2k_sfo), for the cause given under cascade_8_clocks. The same
                            case at -150 ppm and -685 Hz reads 19.21 against 19.24 dB. With the
                            window moved by BACKOFF at TRACK it passed with 19.17 against 19.17 dB.
-window_move_stall          With the sink stopped from the first beat of symbol 26 on the one-branch
-                           build (2K guard 1/32, 22 dB), a path growing in 8 samples ahead of the
-                           first over symbols 27 and 28 moves the window 8 samples earlier, and
-                           symbol 37 is written into slot 5 while the paused pass of symbol 29 still
-                           reads it (a_slot_owned and a_no_slot_collision fire). Unknown values then
-                           reach the combiner and IRQ_STATUS. The losses at the port follow the
-                           flow-control rules and COUNT8 (10,000) and COUNT14 (7) match them (make
-                           test TEST=window_move_stall). At guard 1/4 with a move of 64 samples
-                           symbol 41 overwrites slot 1 under the pass of symbol 33
-                           (window_move_stall_g4). The same stop without the move passes
-                           (window_stall_no_move).
+window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, with a path growing in
+                           64 samples ahead of the first over symbols 30 and 31 and the sink stopped
+                           from symbol 29, the last six symbols after the sink is ready again measure
+                           9.71 dB against the test's 12 dB (make test TEST=window_move_stall_g4).
+                           The losses follow the flow-control rules, COUNT8 (10,001) and COUNT14 (7)
+                           match them, and no cell-path assertion fires. The cause of the low MER
+                           has not been found.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
@@ -215,7 +211,7 @@ c_release_after_deadline ool_casc_gate_checker   No cascade unit case completes 
                                                  deadline offer while the estimator is still busy.
 c_fetch_stalled          ool_pass_seq_checker    No unit case holds a pilot-history fetch back for a
                                                  router write while a pass walks, and the top-level
-                                                 tests do not count the unit checkers (see Pass budget).
+                                                 tests do not count the unit checkers.
 c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
                                                  level tests, where a search can fail near the clock
                                                  limit, do not bind the unit checkers.
@@ -376,17 +372,11 @@ Cascade pacing             The slave paces at 15/16 of its measured period, so a
                            symbols in 15 periods.
 Transmit buffer proof      The formal check of the cascade transmit buffer is bounded to 16 cycles at
                            eight entries. Unbounded and at depth 24 it did not finish in 480 s.
-Delay-line ownership       No interlock keeps the cell router out of a slot that a pass still reads.
-                           Ownership holds only while each pass ends before symbol m+8 reaches the
-                           delay line, so it depends on the symbol timing, CASC_DEADLINE and the
-                           pass bound. It is checked in simulation (ool_cell_path_checker), not
-                           proved.
-Pass budget                The pause budget counts no cycle in which the pilot history holds a fetch
-                           back for a router write. The proved bound on a pass is its budget, its
-                           beats, six setup cycles and those held cycles. A 2K symbol at four
-                           branches brings about 570 scattered-pilot writes, against a margin of
-                           256 cycles. No test pauses a pass to the end of its budget while pilots
-                           are routed.
+Refused slave reads         A slave's pass whose delay-line slot is reused sends the carrier where the
+                           refusal falls as the sum of the branches read before it, and every later
+                           carrier as an empty entry, and the slave counts nothing. A slave never
+                           pauses, so this needs a pass that starts more than a symbol period late.
+                           Found by reasoning, no test shows it.
 Cell-path proofs           The combiner proof covers admission, operands, the cascade entry and the
                            cell flags, not the cell values. The delay-line proof follows one cell at
                            two branches of the 2K build. Proof times in Formal proofs were taken
