@@ -372,7 +372,7 @@ Cascade pacing             The slave paces at 15/16 of its measured period, so a
                            symbols in 15 periods.
 Transmit buffer proof      The formal check of the cascade transmit buffer is bounded to 16 cycles at
                            eight entries. Unbounded and at depth 24 it did not finish in 480 s.
-Refused slave reads         A slave's pass whose delay-line slot is reused sends the carrier where the
+Refused slave reads        A slave's pass whose delay-line slot is reused sends the carrier where the
                            refusal falls as the sum of the branches read before it, and every later
                            carrier as an empty entry, and the slave counts nothing. A slave never
                            pauses, so this needs a pass that starts more than a symbol period late.
