@@ -150,13 +150,26 @@ csi_adc_stop_1b            After adc_clk stops for 5,000 clk cycles in LOCKED, t
                            (index 23) reads a mean CSI of 9,196.3 against 2,331.5, as the first symbol
                            after the first LOCK does. The first symbol after the relock is within
                            0.6 dB (make test TEST=csi_adc_stop_1b).
-echo_first_path_4b_p90     With the echo 6 dB above the first path at 0.5 G the window stays on the
-                           echo until the 13th symbol sent (9.54 to 9.92 dB against an ideal 27.2
-                           dB), and the 12th to 14th symbols sent fail the 2 dB bound (make test
-                           TEST=echo_first_path_4b_p90).
-echo_first_path_1b_p0      The window leaves the echo at the 11th symbol sent (3.59 to 4.12 dB
-                           before), and the 12th reads 17.24 dB against an ideal 19.34 dB, 0.1 dB
-                           past the bound (make test TEST=echo_first_path_1b_p0).
+echo_first_path_*          With the echo 6 dB above the first path at 0.5 G the window stays on the
+                           echo in 15 of the 72 points of make sweep-echo (second path every 30
+                           degrees, three draws, one and four branches): settled 1.47 to 1.77 dB
+                           against an ideal 19.35 to 19.46 dB on one branch (draw 1 at 120 to 180
+                           degrees, draw 2 at 0 to 60 and 270 to 330), 9.14 to 9.23 dB against 27.35
+                           dB on four (draw 2 at the same six phases). On four branches the window
+                           otherwise leaves the echo only at the 13th or 14th symbol sent (draw 1,
+                           9.28 to 9.74 dB from the 12th against a settled 25.64 to 25.79 dB) or
+                           settles slowly (draw 3, 23.50 to 24.78 dB against 26.10 to 26.40 dB), so
+                           35 of 36 four-branch points fail. On one branch 27 of 36 pass, settling at
+                           17.83 to 18.20 dB. The tests in the suite are four failing points:
+                           _1b_p0 (draw 2), _1b_p180 (draw 1), _4b_p90 (draw 1) and _4b_p270 (draw
+                           2).
+window_fading_4b           On four fading branches the 14th symbol sent reads 15.49 dB against an
+                           ideal 26.32 dB, while the median loss of the run is 2.25 dB, as when the
+                           window follows one branch's faded first path. Branch 3's first path lies
+                           7 to 12 dB below its echo over the symbols before (make test
+                           TEST=window_fading_4b, generator seed 6). Generator seeds 1, 2, 7 and 10
+                           of the same channel pass, with the largest loss 0.8 to 1.9 dB above the
+                           median.
 energy_drop_4b             Branch 1, whose input drops by 10 dB with its SNR unchanged, is excluded at
                            the first low symbol and readmitted eight symbols later, because its
                            window energy falls below the reset ENERGY_FLOOR (make test
@@ -288,6 +301,12 @@ Window loop range          The loop sees N/32 early and N/4 + N/32 late, and wit
                            channel with a weak late echo whose tail stays below G/4 can still pull
                            the window onto the echo's early image. Found by reasoning, no test shows
                            it.
+Window position at lock    No register shows where the FFT window sits, so the tests see it only
+                           through MER. A window on the first path instead of BACKOFF samples ahead
+                           of it costs nothing on AWGN or with an echo inside the guard, so
+                           window_backoff_first, window_backoff_echo and window_backoff_8k pass
+                           whether or not the window was backed off. They fail only on a window late
+                           of the first path, which none of their draws showed.
 Edge check bias            The bias of a tap comes from the branch's own tap powers, while the edges
                            come from the correlation summed over branches, so on branches that fade
                            apart the bias can be wrong. The tail reads up to about G/4 late at 10

@@ -13,6 +13,7 @@ CASE = ("--mode 2k --guard 1/4 --branches {branches} --channel static-two-path -
         "--seed {draw}")
 LINE = re.compile(r"^echo_first_path: symbol sent (\d+) \(index \d+, tx (\d+)\): MER\s+(-?[\d.]+) dB, "
                   r"ideal MRC\s+(-?[\d.]+) dB")
+SETTLED = re.compile(r"^echo_first_path: settled (-?[\d.]+) dB, ideal MRC (-?[\d.]+) dB")
 
 
 def parse_list(text):
@@ -59,34 +60,38 @@ def main():
                     str(folder / "tests.txt"), "--jobs", str(args.jobs), "--work",
                     str(ROOT / folder / "test")] + (["--sim", args.sim] if args.sim else []), cwd=ROOT)
 
-    # Read each run's MER from the settling point on
+    # Read each run's worst MER from the settling point on and its settled MER
     rows = []
     missing = 0
     for name, branches, phase, draw in points:
         log = ROOT / folder / "test" / name / "sim.log"
         text = log.read_text(errors="replace") if log.exists() else ""
-        checked = [(float(m.group(3)), float(m.group(4)))
-                   for m in map(LINE.match, text.splitlines()) if m]
+        lines = text.splitlines()
+        checked = [float(m.group(3)) for m in map(LINE.match, lines) if m]
+        settled = [(float(m.group(1)), float(m.group(2))) for m in map(SETTLED.match, lines) if m]
         passed = f"PASS {name}" in text
-        if not checked:
+        if not checked or not settled:
             missing += 1
-            rows.append((branches, phase, draw, None, None, "no result"))
+            rows.append((branches, phase, draw, None, None, None, "no result"))
             continue
-        worst = min(checked, key=lambda pair: pair[0] - pair[1])
-        rows.append((branches, phase, draw, worst[0], worst[1], "pass" if passed else "fail"))
+        rows.append((branches, phase, draw, min(checked), settled[0][0], settled[0][1],
+                     "pass" if passed else "fail"))
 
     # Report every point and a summary per branch count
-    print("branches phase draw   worst MER  ideal MRC  result")
-    for branches, phase, draw, mer, ideal, result in rows:
-        figures = f"{mer:9.2f}  {ideal:9.2f}" if mer is not None else f"{'-':>9}  {'-':>9}"
+    print("branches phase draw  worst MER  settled  ideal MRC  result")
+    for branches, phase, draw, worst, settled, ideal, result in rows:
+        if worst is None:
+            figures = f"{'-':>9}  {'-':>7}  {'-':>9}"
+        else:
+            figures = f"{worst:9.2f}  {settled:7.2f}  {ideal:9.2f}"
         print(f"{branches:8d} {phase:5d} {draw:4d}  {figures}  {result}")
     for branches in parse_list(args.branches):
         mine = [row for row in rows if row[0] == branches]
-        failed = [row for row in mine if row[5] != "pass"]
+        failed = [row for row in mine if row[6] != "pass"]
         print(f"sweep: {branches} branches: {len(mine) - len(failed)} of {len(mine)} pass")
     if missing:
         print(f"sweep: {missing} runs gave no result", file=sys.stderr)
-    return 1 if missing or any(row[5] != "pass" for row in rows) else 0
+    return 1 if missing or any(row[6] != "pass" for row in rows) else 0
 
 
 if __name__ == "__main__":

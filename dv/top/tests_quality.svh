@@ -122,14 +122,19 @@
     if (count_events(EventLoss) != 0) tb_error("LOSS during the run");
   endtask
 
-  // A static echo stronger than the first path, inside the guard: from the
-  // ceil(8 d / G) + 8-th symbol sent on the window must hold the first path
+  // A static echo stronger than the first path, inside the guard. The settled MER, from the
+  // last four of settle + 6 symbols sent, must be that of the first path, and every symbol
+  // from the ceil(8 d / G) + 8-th sent must stay within settle_db of it.
   task automatic test_echo_first_path();
     bit ok;
     int measured;
     int settle;
-    int count = 4;
-    real mer_bound = 2.0;
+    int count = 7;
+    real settle_db = 1.5;
+    real ideal_db = 2.0;
+    real ideal = 0.0;
+    real settled;
+    real tail[$];
     settle = $rtoi($ceil(8.0 * tc.path_delay / tc.guard_len())) + 8;
     $display("echo_first_path: echo %.1f dB above the first path at %.0f samples, guard %0d, check from the %0d-th symbol sent",
              tc.path_gain_db, tc.path_delay, tc.guard_len(), settle);
@@ -140,7 +145,25 @@
     if (!ok) return;
     void'(sb.measure(0, settle + count - 1, 0, measured, 1));
     check_sent_symbols("echo_first_path (settling)", 0, settle - 1, -1.0, -1.0);
-    check_sent_symbols("echo_first_path", settle - 1, count, mer_bound, -1.0);
+    check_sent_symbols("echo_first_path", settle - 1, count, -1.0, -1.0);
+    if (measured < settle + count - 1) return;
+
+    // Settled MER from the middle two of the last four symbols
+    for (int i = measured - 4; i < measured; i++) begin
+      tail.push_back(sb.mer_value[i]);
+      ideal += tc.figure($sformatf("mrc_ideal_db_%0d", sb.mer_tx[i])) / 4.0;
+    end
+    tail.sort();
+    settled = (tail[1] + tail[2]) / 2.0;
+    $display("echo_first_path: settled %.2f dB, ideal MRC %.2f dB (bound %.1f dB below), symbols from the %0d-th within %.1f dB of it",
+             settled, ideal, ideal_db, settle, settle_db);
+    if (settled < ideal - ideal_db)
+      tb_error($sformatf("echo_first_path: settled MER %.2f dB, more than %.1f dB below the ideal MRC %.2f dB",
+                         settled, ideal_db, ideal));
+    for (int i = settle - 1; i < measured; i++)
+      if (sb.mer_value[i] < settled - settle_db)
+        tb_error($sformatf("echo_first_path: symbol sent %0d (tx %0d) MER %.2f dB, more than %.1f dB below the settled %.2f dB",
+                           i + 1, sb.mer_tx[i], sb.mer_value[i], settle_db, settled));
     read_history();
     if (count_events(EventLoss) != 0) tb_error("LOSS during the run");
   endtask
