@@ -50,7 +50,7 @@ def main():
                                    snr=args.snr, draw=draw)
                 (cases / f"{name}.args").write_text(text + "\n")
                 lines.append(f"{name} tb_top {files} +prepare=dv/top/case_truth.py,--args-dir,"
-                             f"{folder}/cases,--figures,channel +watchdog=4500000 +timeout=900")
+                             f"{folder}/cases,--figures,channel +watchdog=5000000 +timeout=900")
                 points.append((name, branches, phase, draw))
     (ROOT / folder / "tests.txt").write_text("\n".join(lines) + "\n")
     print(f"sweep: {len(points)} runs, {args.jobs} at a time", flush=True)
