@@ -169,7 +169,8 @@ window_fading_4b           On four fading branches the 14th symbol sent reads 15
                            7 to 12 dB below its echo over the symbols before (make test
                            TEST=window_fading_4b, generator seed 6). Generator seeds 1, 2, 7 and 10
                            of the same channel pass, with the largest loss 0.8 to 1.9 dB above the
-                           median.
+                           median. window_fading_linear, with linear interpolation forced, reads
+                           the same 15.49 dB.
 energy_drop_4b             Branch 1, whose input drops by 10 dB with its SNR unchanged, is excluded at
                            the first low symbol and readmitted eight symbols later, because its
                            window energy falls below the reset ENERGY_FLOOR (make test

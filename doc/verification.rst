@@ -316,6 +316,9 @@ window_fading_4b     Four branches, 2K guard 1/4,       Window placement      No
                      two-path Rayleigh at 80 Hz, second from several fading   more than 3 dB beyond the run's median
                      path 3 dB down at 0.4 G, 20 dB,    branches              loss against the ideal MRC receiver
                      generator seed 6
+window_fading_linear As window_fading_4b, FORCE with    As window_fading_4b   As window_fading_4b
+                     INTERP_EN set and INTERP clear     with linear
+                     before GO                          interpolation
 energy_fade_1b       One-branch build, the channel of   Branch check in a     No EXCLUDED, no LOSS and no erased
                      window_fading_4b, 48 symbols,      fade                  cell while the branch's channel power
                      fading to 9 dB below the mean at                         is within 10 dB of its mean

@@ -542,7 +542,7 @@ module tb_top;
       "csi_first_1b", "csi_weak_branch": test_csi_first();
       "csi_adc_stop_1b": test_csi_adc_stop();
       "window_backoff_first", "window_backoff_echo", "window_backoff_8k": test_window_backoff();
-      "window_fading_4b": test_window_fading();
+      "window_fading_4b", "window_fading_linear": test_window_fading();
       "energy_fade_1b", "energy_fade_4b", "energy_drop_4b": test_energy_fade();
       default:
         if (test_name.substr(0, 14) == "echo_first_path") test_echo_first_path();

@@ -180,6 +180,12 @@
     real median;
     real ideal;
     void'($value$plusargs("check_symbols=%d", count));
+
+    // Force linear interpolation from the start when asked
+    if ($test$plusargs("force_linear")) begin
+      $display("window_fading: linear interpolation forced");
+      host.write(RegForce, ForceInterpEn);
+    end
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
