@@ -38,6 +38,11 @@ export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 2
 
+# Move each macro by a few nm after placement so that no M5 track crosses its
+# M4 pin column. A VIA45 dropped into a pin on such a track reached the
+# macro's own M4 supply straps and left nearly all the router's violations.
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_tracks.tcl
+
 # Repair hold to 5 ps above zero, because detailed routing moves hold slack
 # by a few ps after the last repair
 export HOLD_SLACK_MARGIN = 5
