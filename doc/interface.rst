@@ -232,7 +232,15 @@ CSI is the combined sum of ``|H|^2 / sigma^2`` over the contributing branches
 and the cascade's den, the per-cell signal-to-noise ratio of the equalized
 cell. It is zero exactly on cells to which nothing contributed (blanked beyond
 the limit, erased by an uncorrectable delay-line word, or from branches that
-were all invalid), and at least 1 (one LSB) on every other cell.
+were all invalid) and on the closing beat of a symbol whose delay-line reads
+were refused (see Flow control), and at least 1 (one LSB) on every other cell.
+
+Each branch's sigma^2 is its own noise variance, which the channel estimator
+measures from its scattered pilots. Every symbol sent, the first after each
+LOCK and every drained symbol included, is combined with each contributing
+branch's own estimate. A branch keeps its estimate across a symbol that it
+failed, and every acquisition start clears all estimates once the combine pass
+in flight has ended.
 
 Symbol index
 ~~~~~~~~~~~~
@@ -252,7 +260,8 @@ Flow control
 TVALID stays high until TREADY, and TDATA, TLAST and TUSER are stable while
 TVALID is high and TREADY low. The pipeline never waits for the sink beyond
 the output FIFO, which holds 512 beats. The combine pass pauses while the FIFO
-holds OUT_HWM beats or more. A sink that accepts on average at least one beat
+holds OUT_HWM beats or more, for at most about one symbol period, and no longer
+once its delay-line slot is being reused. A sink that accepts on average at least one beat
 in every 24 clk cycles, measured over any 8,192 cycles, never loses a cell at
 the reset OUT_HWM.
 
@@ -272,6 +281,15 @@ when the previous closing beat filled the last entry and the sink has taken no
 beat since. It is then dropped, and its symbol sends no beat at all. When the
 sink stops taking beats while the FIFO holds fewer than 510, the next two
 symbols to end still send their closing beats.
+
+The cells of symbol m are read from a delay-line slot that symbol m + 8
+reuses. A cell not read when symbol m + 8 starts to arrive, because the sink
+held the pass back or the window moved earlier and shortened the symbol period,
+is lost, and so is every later cell of that symbol. Each but the last is
+dropped and counted in COUNT8. The last is written whenever the FIFO is not
+full, as the closing beat with TLAST and OVERFLOW, I, Q and CSI zero, ERASURE
+set and IMPULSE and CASCADE clear. The symbol counts once in COUNT14 and
+OUT_OVERFLOW.
 
 COUNT8 counts every cell not written, closing beats included. COUNT14 and the
 OUT_OVERFLOW interrupt count each symbol that lost at least one cell, once,
@@ -555,7 +573,8 @@ Offset  Name             Access Fields (reset value)
                                 scale of the DOPPLER thresholds (reset 0, saturates at
                                 0xFFFF)
 0x080   BRANCH0_MER      RO     [15:0] MER estimate, mean ``|H|^2 / sigma^2``, 1.0 = 16.
-                                Every acquisition start clears it to 0. A disabled
+                                Every acquisition start clears it to 0 once the
+                                combine pass in flight has ended. A disabled
                                 branch reads 0, and a branch that stops passing keeps
                                 its last value
 0x084   BRANCH0_CFO      RO     NCO word minus the IF word, signed, ADC_RATE / 2^32 Hz
@@ -655,6 +674,18 @@ shadow RAM for a cycle or two. Table writes during the copy are accepted and
 reach only the shadow bank, as at any other time. A combine pass that would
 start during the copy waits for its end, so every pass accepted after a GO or
 COMMIT takes effect uses the new FIR sets, as does every later pass.
+
+After a COMMIT in TRACK or LOCKED, symbols are routed with the new lists from
+the first symbol boundary after the carrier map rebuild ends (the switch
+symbol). The continual-pilot and TPS products of the switch symbol are formed
+over the old lists, each cell with the same carrier of the branch's previous
+symbol, and those of every later symbol over the new lists. The switch
+symbol's continual-pilot quality and TPS entry therefore come from the old
+lists, and a COMMIT by itself excludes no branch. The output's carrier set
+follows the new lists from the first combine pass that starts after the switch
+symbol's boundary. In normal operation that is the pass of the seventh symbol
+before the switch symbol, so the set of data carriers sent changes seven
+symbols ahead of the products.
 
 Every reader of the active bank sees one activation at a time. The carrier map
 is rebuilt from the new lists after the copy, and the frequency filter loads
@@ -878,9 +909,9 @@ Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
                                  on static channels
 BRANCHn_CFO                      Within 0.02 carrier spacings of the true
                                  carrier offset after 60 locked symbols, in 2K
-                                 with one to four branches at 20 dB on AWGN
-                                 channels, carrier offsets up to 150 kHz and
-                                 clock offsets up to 120 ppm
+                                 at 20 dB on AWGN channels, with one branch at
+                                 -135.7 kHz and -120 ppm or four branches at
+                                 +150 kHz and +100 ppm
 CLOCK_OFFSET                     Within 8 ppm of the true clock offset after
                                  60 locked symbols, in the conditions of
                                  BRANCHn_CFO. The reading keeps settling after
