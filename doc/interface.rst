@@ -902,7 +902,9 @@ BRANCHn_MER                      Within 1 dB of the branch's channel power over
 Mean CSI of a symbol             Within 1 dB of the contributing branches'
                                  channel power over noise variance plus the
                                  cascade's den, wherever BRANCHn_MER holds its
-                                 bound
+                                 bound, and on static channels on every symbol
+                                 sent, the first after each LOCK and every
+                                 drained symbol included
 Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
                                  dB (1/8) and 4.5 dB (1/4) below that of an
                                  MRC receiver with perfect channel knowledge,
