@@ -17,6 +17,7 @@ module ool_tracking_edge #(
     input  wire [POWER_W-1:0] s_power,
     input  wire [DELAY_W-1:0] s_delay,
     input  wire               s_in_range,
+    input  wire               s_in_cap,
     input  wire               s_early,
     input  wire               s_above,
     input  wire [DELAY_W-1:0] s_origin,
@@ -46,6 +47,7 @@ module ool_tracking_edge #(
   reg     [POWER_W-1:0] c_power_reg         [     1:6];
   reg     [DELAY_W-1:0] c_delay_reg         [     1:6];
   reg     [        6:1] c_in_range_reg;
+  reg     [        5:1] c_in_cap_reg;
   reg     [        5:1] c_early_reg;
   reg     [        6:1] c_above_reg;
   reg     [        5:2] c_visible_reg;
@@ -103,10 +105,13 @@ module ool_tracking_edge #(
   // edge in by up to (G/8)(V/p - 1). Ahead of det_start it leaves a lead
   // between -x less that bias and -x, behind it a tail between x less that
   // bias and x. The tap powers bound V/p from above only, because the
-  // frequency filter attenuates taps near the edges of its passband. An edge
-  // counts from G/4 on. A late tap is read as early when its early reading
-  // fits the lead and its late reading does not fit the tail, and a tap in
-  // the early range is dropped in the opposite case.
+  // frequency filter attenuates taps near the edges of its passband. A lead
+  // counts from G/16 and a tail from G/4. The lead floor is low because a
+  // first path far weaker than a later echo leaves a lead of only G/16 to
+  // G/8, while the tail floor keeps a weak late path, whose tail reads near
+  // zero, from counting as no path. A late tap is read as early when its
+  // early reading fits the lead and its late reading does not fit the tail,
+  // and a tap in the early range is dropped in the opposite case.
   always @(posedge clk) begin
     if (rst) begin
       lead_value_reg  <= {DELAY_W{1'b0}};
@@ -119,7 +124,7 @@ module ool_tracking_edge #(
     end else begin
       lead_value_reg  <= {4'd0, det_lead};
       tail_value_reg  <= {4'd0, det_tail};
-      lead_big_reg    <= {4'd0, det_lead} >= (guard_len >> 2);
+      lead_big_reg    <= {4'd0, det_lead} >= (guard_len >> 4);
       tail_big_reg    <= {4'd0, det_tail} >= (guard_len >> 2);
       edge_margin_reg <= guard_len >> 3;
       spacing_reg     <= (log2n == LOG2N_8K[3:0]) ? SPACING_8K : SPACING_2K;
@@ -140,12 +145,14 @@ module ool_tracking_edge #(
     c_power_reg[1]    <= s_power;
     c_delay_reg[1]    <= s_delay;
     c_in_range_reg[1] <= s_in_range;
+    c_in_cap_reg[1]   <= s_in_cap;
     c_early_reg[1]    <= s_early;
     c_above_reg[1]    <= s_above;
     for (b = 2; b <= 5; b = b + 1) begin
       c_power_reg[b]    <= c_power_reg[b-1];
       c_delay_reg[b]    <= c_delay_reg[b-1];
       c_in_range_reg[b] <= c_in_range_reg[b-1];
+      c_in_cap_reg[b]   <= c_in_cap_reg[b-1];
       c_early_reg[b]    <= c_early_reg[b-1];
       c_above_reg[b]    <= c_above_reg[b-1];
     end
@@ -153,7 +160,7 @@ module ool_tracking_edge #(
     c_above_reg[6]    <= c_above_reg[5];
     c_delay_reg[6]    <= read_early ? c5_window_early_reg : c_delay_reg[5];
     c6_late_at_reg    <= c5_late_at_reg;
-    c_in_range_reg[6] <= c_in_range_reg[5] && !drop_early;
+    c_in_range_reg[6] <= (c_in_range_reg[5] && !drop_early) || read_early;
     c_visible_reg     <= {c_visible_reg[4:2], visible_next};
   end
 
@@ -241,7 +248,10 @@ module ool_tracking_edge #(
 
   assign lead_fit = c5_lead_fit_reg;
   assign tail_fit = c5_tail_fit_reg;
-  assign read_early = c_visible_reg[5] && !c5_near_reg && c_in_range_reg[5] && !c_early_reg[5]
+  // A late tap up to the late cap counts here, also past the late limit that
+  // keeps late images out of the early range. A first path just beyond the
+  // early range shows there, and would otherwise be seen in neither range.
+  assign read_early = c_visible_reg[5] && !c5_near_reg && c_in_cap_reg[5] && !c_early_reg[5]
       && lead_fit && !tail_fit && c5_reachable_reg;
   assign drop_early = c_visible_reg[5] && !c5_near_reg && c_early_reg[5] && tail_fit && !lead_fit;
 

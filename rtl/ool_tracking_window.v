@@ -69,6 +69,7 @@ module ool_tracking_window #(
   reg     [     POWER_W-1:0] p3_power_reg;
   reg     [     DELAY_W-1:0] p3_delay_reg;
   reg                        p3_in_range_reg;
+  reg                        p3_in_cap_reg;
   reg                        p3_early_reg;
   reg                        p3_above_reg;
   reg     [     DELAY_W-1:0] p3_origin_reg;
@@ -101,6 +102,7 @@ module ool_tracking_window #(
   reg     [     DELAY_W-1:0] early_next_reg;
   reg     [     DELAY_W-1:0] early_reg;
   reg     [     DELAY_W-1:0] late_reg;
+  reg     [     DELAY_W-1:0] late_cap_reg;
   reg     [     DELAY_W-1:0] points_reg;
 
   // Transform context, taken at its first point
@@ -111,6 +113,14 @@ module ool_tracking_window #(
   reg     [             6:0] align_reg;
   reg                        align_left_reg;
   reg                        cur_have_reg;
+  reg                        cur_own_reg;
+  reg                        last_own_reg;
+  reg     [     POWER_W-1:0] level_high_reg;
+  reg     [     POWER_W-1:0] level_low_reg;
+  reg                        strong_reg;
+  reg                        matched_reg;
+  wire                       strong_next;
+  wire                       matched_next;
   reg     [     POWER_W-1:0] threshold_reg;
   reg     [     POWER_W-1:0] peak_reg;
   reg     [     DELAY_W-1:0] earliest_reg;
@@ -129,6 +139,20 @@ module ool_tracking_window #(
   reg     [          NB-1:0] ref_have_reg;
   reg     [     DELAY_W-1:0] position_reg      [          0:NB-1];
   reg     [          NB-1:0] position_have_reg;
+  reg     [          NB-1:0] position_due_reg;
+  reg                        complete_reg;
+  reg                        complete_move_reg;
+
+  // Latest profile of any branch, for a branch that has none of its own
+  reg     [     POWER_W-1:0] latest_ref_reg;
+  reg     [     POWER_W-1:0] latest_peak_reg;
+  reg     [     DELAY_W-1:0] latest_peak_at_reg;
+  reg     [       EXP_W-1:0] latest_exp_reg;
+  reg                        latest_have_reg;
+  reg     [     POWER_W-1:0] cur_ref_reg;
+  reg     [     POWER_W-1:0] cur_ref_peak_reg;
+  reg     [     DELAY_W-1:0] cur_ref_peak_at_reg;
+  reg     [       EXP_W-1:0] cur_ref_exp_reg;
 
   // End of transform
   reg                        done_reg;
@@ -251,6 +275,7 @@ module ool_tracking_window #(
       early_next_reg <= 16'd64;
       early_reg      <= 16'd64;
       late_reg       <= 16'd576;
+      late_cap_reg   <= 16'd576;
       points_reg     <= 16'd2048;
     end else begin
       if (inverse && s_bin_first) begin
@@ -268,9 +293,10 @@ module ool_tracking_window #(
         end
       end
       if (p1_valid_reg && p1_first_reg) begin
-        early_reg  <= early_next_reg;
-        late_reg   <= (late_alias < late_cap) ? late_alias : late_cap;
-        points_reg <= cur_points;
+        early_reg    <= early_next_reg;
+        late_reg     <= (late_alias < late_cap) ? late_alias : late_cap;
+        late_cap_reg <= late_cap;
+        points_reg   <= cur_points;
       end
     end
   end
@@ -334,6 +360,7 @@ module ool_tracking_window #(
     p3_power_reg    <= p2_power_reg;
     p3_delay_reg    <= delay_next;
     p3_in_range_reg <= late_range || early_range;
+    p3_in_cap_reg   <= index_ext < late_cap_reg;
     p3_early_reg    <= early_range;
     p3_above_reg    <= p2_power_reg > threshold_reg;
     p3_origin_reg   <= origin_reg;
@@ -358,6 +385,7 @@ module ool_tracking_window #(
       .s_power      (p3_power_reg),
       .s_delay      (p3_delay_reg),
       .s_in_range   (p3_in_range_reg),
+      .s_in_cap     (p3_in_cap_reg),
       .s_early      (p3_early_reg),
       .s_above      (p3_above_reg),
       .s_origin     (p3_origin_reg),
@@ -386,14 +414,14 @@ module ool_tracking_window #(
     end
   endfunction
 
-  // Threshold from the branch's previous profile, brought to this exponent
-  assign exp_diff = ref_exp_reg[cur_branch_reg] - cur_exp_reg;
+  // Threshold from the previous profile, brought to this exponent
+  assign exp_diff = cur_ref_exp_reg - cur_exp_reg;
   assign threshold_next = align_left_reg ? shift_up(
-      ref_reg[cur_branch_reg], align_reg
-  ) : (ref_reg[cur_branch_reg] >> align_reg);
+      cur_ref_reg, align_reg
+  ) : (cur_ref_reg >> align_reg);
   assign level_next = align_left_reg ? shift_up(
-      ref_peak_reg[cur_branch_reg], align_reg
-  ) : (ref_peak_reg[cur_branch_reg] >> align_reg);
+      cur_ref_peak_reg, align_reg
+  ) : (cur_ref_peak_reg >> align_reg);
 
   function [POWER_W-1:0] shift_up;
     input [POWER_W-1:0] value;
@@ -416,6 +444,7 @@ module ool_tracking_window #(
       cur_exp_reg    <= {EXP_W{1'b0}};
       cur_log2n_reg  <= LOG2N_2K[3:0];
       cur_have_reg   <= 1'b0;
+      cur_own_reg    <= 1'b0;
       align_reg      <= 7'd0;
       align_left_reg <= 1'b0;
       threshold_reg  <= {POWER_W{1'b1}};
@@ -427,7 +456,8 @@ module ool_tracking_window #(
         cur_symbol_reg <= s_bin_tag[TAG_SYMBOL_LSB+:SYM_W];
         cur_exp_reg    <= s_bin_exp;
         cur_log2n_reg  <= s_bin_log2n;
-        cur_have_reg   <= ref_have_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
+        cur_have_reg   <= ref_have_reg[s_bin_tag[TAG_BRANCH_LSB+:2]] || latest_have_reg;
+        cur_own_reg    <= ref_have_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
       end
       if (p0_valid_reg && p0_first_reg) begin
         align_left_reg <= !exp_diff[EXP_W-1];
@@ -436,7 +466,26 @@ module ool_tracking_window #(
       if (p1_valid_reg && p1_first_reg) begin
         threshold_reg <= threshold_next;
         level_reg     <= cur_have_reg ? level_next : {POWER_W{1'b0}};
-        peak_at_cur_reg <= ref_peak_at_reg[cur_branch_reg];
+        peak_at_cur_reg <= cur_ref_peak_at_reg;
+      end
+    end
+  end
+
+  // Select the branch's own previous profile, or the latest of any branch when
+  // the branch has none. A first response then has a path threshold, so it
+  // gives a position instead of waiting a further round of all branches.
+  always @(posedge clk) begin
+    if (inverse && s_bin_first) begin
+      if (ref_have_reg[s_bin_tag[TAG_BRANCH_LSB+:2]]) begin
+        cur_ref_reg         <= ref_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
+        cur_ref_peak_reg    <= ref_peak_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
+        cur_ref_peak_at_reg <= ref_peak_at_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
+        cur_ref_exp_reg     <= ref_exp_reg[s_bin_tag[TAG_BRANCH_LSB+:2]];
+      end else begin
+        cur_ref_reg         <= latest_ref_reg;
+        cur_ref_peak_reg    <= latest_peak_reg;
+        cur_ref_peak_at_reg <= latest_peak_at_reg;
+        cur_ref_exp_reg     <= latest_exp_reg;
       end
     end
   end
@@ -448,8 +497,21 @@ module ool_tracking_window #(
       last_symbol_reg <= cur_symbol_reg;
       last_exp_reg    <= cur_exp_reg;
       last_have_reg   <= cur_have_reg;
+      last_own_reg    <= cur_own_reg;
     end
   end
+
+  // A profile taken from another branch sets a usable threshold only while
+  // this branch's own peak lies within a factor of two of that profile's
+  // peak. Branch powers differ by far more in fading, and a threshold set
+  // from a weaker branch lets noise taps ahead of the first path through.
+  always @(posedge clk) begin
+    level_high_reg <= shift_up(level_reg, 7'd1);
+    level_low_reg  <= level_reg >> 1;
+  end
+
+  assign strong_next  = strong_reg || check_power > level_high_reg;
+  assign matched_next = matched_reg || check_power >= level_low_reg;
 
   // Earliest tap above the threshold and the profile peak
   always @(posedge clk) begin
@@ -459,10 +521,14 @@ module ool_tracking_window #(
       range_peak_reg <= {POWER_W{1'b0}};
       earliest_reg <= {DELAY_W{1'b0}};
       found_reg    <= 1'b0;
+      strong_reg   <= 1'b0;
+      matched_reg  <= 1'b0;
       done_reg     <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       if (check_valid) begin
+        strong_reg  <= strong_next;
+        matched_reg <= matched_next;
         if (check_power > peak_reg) begin
           peak_reg <= check_power;
         end
@@ -483,6 +549,8 @@ module ool_tracking_window #(
           peak_reg  <= {POWER_W{1'b0}};
           range_peak_reg <= {POWER_W{1'b0}};
           found_reg <= 1'b0;
+          strong_reg  <= 1'b0;
+          matched_reg <= 1'b0;
         end
       end
     end
@@ -496,7 +564,8 @@ module ool_tracking_window #(
       done_peak_reg <= (check_power > peak_reg) ? check_power : peak_reg;
       done_peak_at_reg <= (check_in_range && check_power > range_peak_reg) ? check_late_at
           : peak_at_reg;
-      done_found_reg    <= last_have_reg && (found_reg || (check_in_range && check_above));
+      done_found_reg    <= last_have_reg && (last_own_reg || (!strong_next && matched_next))
+          && (found_reg || (check_in_range && check_above));
       done_earliest_reg <= (check_in_range && check_above
           && (!found_reg || $signed(
           check_delay
@@ -586,6 +655,22 @@ module ool_tracking_window #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst || load) begin
+      latest_have_reg    <= 1'b0;
+      latest_ref_reg     <= {POWER_W{1'b0}};
+      latest_peak_reg    <= {POWER_W{1'b0}};
+      latest_peak_at_reg <= {DELAY_W{1'b0}};
+      latest_exp_reg     <= {EXP_W{1'b0}};
+    end else if (sum_reg) begin
+      latest_have_reg    <= 1'b1;
+      latest_ref_reg     <= scale_product_reg[POWER_W+7:8];
+      latest_peak_reg    <= sum_peak_reg;
+      latest_peak_at_reg <= sum_peak_at_reg;
+      latest_exp_reg     <= sum_exp_reg;
+    end
+  end
+
   // First path of each valid branch on the common timebase
   assign done_entry = done_symbol_reg[3:0];
   assign done_meta = meta_entry(meta_table, done_entry);
@@ -595,10 +680,12 @@ module ool_tracking_window #(
   always @(posedge clk) begin
     if (rst || load) begin
       position_have_reg <= {NB{1'b0}};
+      position_due_reg  <= {NB{1'b0}};
       for (b = 0; b < NB; b = b + 1) begin
         position_reg[b] <= {DELAY_W{1'b0}};
       end
     end else if (done_reg) begin
+      position_due_reg <= done_valid_mask[NB-1:0];
       for (b = 0; b < NB; b = b + 1) begin
         if (!done_valid_mask[b]) begin
           position_have_reg[b] <= 1'b0;
@@ -655,17 +742,22 @@ module ool_tracking_window #(
   end
 
   always @(posedge clk) begin
-    first_path_reg   <= earliest;
-    target_value_reg <= first_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
-    move_reg         <= target_value_reg - offset_reg;
-    move_have_reg    <= first_path_reg[DELAY_W];
+    first_path_reg    <= earliest;
+    complete_reg      <= &(position_have_reg | ~position_due_reg);
+    target_value_reg  <= first_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
+    move_reg          <= target_value_reg - offset_reg;
+    move_have_reg     <= first_path_reg[DELAY_W];
+    complete_move_reg <= complete_reg;
   end
 
-  // Move later only on a response taken at the current offset. Responses
-  // arrive seven symbols late, and one taken before the last moves can miss
-  // a weak first path that a later one showed, which would pull the window
-  // back to the echo for several symbols. An earlier window is the safe
-  // side, so moves earlier take every response.
+  // Move later only on a response taken at the current offset, and only once
+  // every branch valid for its symbol holds a position. Responses arrive
+  // seven symbols late, and one taken before the last moves can miss a weak
+  // first path that a later one showed, and a single branch can have its
+  // first path faded below the echo. Either would pull the window back to
+  // the echo for several symbols. An earlier window is the safe side, and
+  // the earliest of some branches is never earlier than that of all, so
+  // moves earlier take every response.
   always @(posedge clk) begin
     if (rst || load) begin
       fresh_reg <= 1'b0;
@@ -674,13 +766,13 @@ module ool_tracking_window #(
     end
   end
 
-  // Move to the acquisition's first path as the loop is enabled. Impulse
-  // responses reach the loop only several symbols after TRACK begins, and
-  // before LOCK no cell is sent, so the window is moved there at once
-  // rather than G/8 per response. The loop refines it from the first
-  // response on.
+  // Move BACKOFF ahead of the acquisition's first path as the loop is
+  // enabled. Impulse responses reach the loop only after the first combine
+  // pass in LOCKED, and the symbols sent before their moves take effect keep
+  // this window. A lead within the floor is taken as zero.
   always @(posedge clk) begin
-    lead_move_reg <= 16'd0 - {4'd0, det_lead} - {8'd0, window_backoff};
+    lead_move_reg <= 16'd0 - (lead_on_reg[mode] ? {4'd0, det_lead} : 16'd0)
+        - {8'd0, window_backoff};
   end
 
   always @(posedge clk) begin
@@ -696,13 +788,11 @@ module ool_tracking_window #(
         lead_taken_reg <= 1'b0;
       end else if (enable && !lead_taken_reg) begin
         lead_taken_reg <= 1'b1;
-        if (lead_on_reg[mode]) begin
-          win_adj_valid <= 1'b1;
-          win_adj       <= lead_move_reg;
-          offset_reg    <= offset_reg + lead_move_reg;
-        end
+        win_adj_valid  <= 1'b1;
+        win_adj        <= lead_move_reg;
+        offset_reg     <= offset_reg + lead_move_reg;
       end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND
-          && (fresh_reg || move_reg[DELAY_W-1])) begin
+          && ((fresh_reg && complete_move_reg) || move_reg[DELAY_W-1])) begin
         win_adj_valid <= 1'b1;
         win_adj       <= move_clamped;
         offset_reg    <= offset_reg + move_clamped;

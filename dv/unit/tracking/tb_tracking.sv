@@ -696,6 +696,7 @@ module tb_tracking;
   real side_amplitude = 0.0;
   bit stale = 0;
   int stale_offset = 0;
+  int lead_cases[3] = '{40, 65, 109};
 
   task automatic send_profile(input int branch, input int index, input int exponent);
     int n;
@@ -750,9 +751,11 @@ module tb_tracking;
 
   int moves;
   int largest_move;
+  int last_move;
   always @(posedge clk) begin
     if (win_adj_valid) begin
       moves++;
+      last_move = $signed(win_adj);
       if ($signed(win_adj) > largest_move) largest_move = $signed(win_adj);
       if (-$signed(win_adj) > largest_move) largest_move = -$signed(win_adj);
       offset_now = offset_now + $signed(win_adj);
@@ -967,6 +970,85 @@ module tb_tracking;
     path_fraction <= 8'd32;
   endtask
 
+  // Window after a load: the move at TRACK, then responses of a first path
+  // far weaker than the echo and responses while branches report one by one
+  task automatic start_window(input int lead, input int tail);
+    enable <= 1'b0;
+    pulse_load(1'b0, 2'd3, 0.0);
+    offset_now = 0;
+    det_lead <= 12'(lead);
+    det_tail <= 12'(tail);
+    repeat (4) @(posedge clk);
+    moves = 0;
+    enable <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_window_start();
+    int expected;
+    $display("tracking: window after a load");
+
+    // A lead within the floor still moves the window by the backoff at TRACK,
+    // before any response arrives
+    $display("tracking: lead of 8 within the floor, move at TRACK");
+    start_window(8, 0);
+    if (moves != 1 || offset_now != -16)
+      fail($sformatf("%0d moves to %0d at TRACK with a lead of 8, expected one to -16", moves,
+                     offset_now));
+
+    // The first path 6 dB below an echo 256 samples later (0.5 G), whose
+    // leading edge reads about 190 samples late. Each lead leaves the first
+    // path beyond the early range, and it shows only as its late image: 443,
+    // 508 and 552 samples late, the last one on the late limit.
+    images = 1;
+    weak_amplitude = 0.5;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = -256;
+      late_path[b]  = 0;
+      fade[b] = 0;
+    end
+    foreach (lead_cases[c]) begin
+      $display("tracking: first path 6 dB below an echo 256 samples later, lead %0d, tail 0",
+               lead_cases[c]);
+      start_window(lead_cases[c], 0);
+      for (int index = 0; index < 16; index++) begin
+        write_meta(index, 4'b1111, offset_now);
+        send_profile(index % NB, index, index % 3);
+      end
+      if (offset_now != -256 - 16)
+        fail($sformatf("window at %0d with a lead of %0d, expected %0d", offset_now,
+                       lead_cases[c], -256 - 16));
+    end
+
+    // Branch 1 has its first path faded and reports the echo 64 samples late
+    // while the other branches hold no position. Branch 0's response comes
+    // first and finds no path, because no branch has a profile yet. The
+    // others' first responses take branch 0's profile as their threshold and
+    // find the first path, so the window never moves later.
+    $display("tracking: faded branch 1 reports alone, then the others");
+    images = 0;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = 0;
+      late_path[b]  = 64;
+      fade[b] = (b == 1);
+    end
+    start_window(0, 0);
+    expected = offset_now;
+    for (int index = 0; index < 8; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+      if (index >= 2 && !dut.u_window.position_have_reg[index % NB])
+        fail($sformatf("branch %0d first response found no path", index % NB));
+    end
+    if (moves != 1 || offset_now != expected)
+      fail($sformatf("window at %0d after %0d moves with branch 1 faded, expected %0d", offset_now,
+                     moves, expected));
+    fade[1] = 0;
+    weak_amplitude = 0.5;
+    det_lead <= 12'd0;
+    det_tail <= 12'd0;
+  endtask
+
   // Every word back at the bare IF mixer and the nominal rate
   task automatic check_cleared(input string when);
     for (int b = 0; b < NB; b++) begin
@@ -1014,7 +1096,11 @@ module tb_tracking;
     check_cleared("after restart");
     repeat (200) @(posedge clk);
     check_cleared("200 cycles after restart");
-    if (moves != restart_moves) fail("window moved after the restart");
+    // The load beside the restart finds the loop enabled, so the window moves
+    // once by the backoff, as it does when TRACK begins
+    if (moves != restart_moves + 1 || last_move != -16)
+      fail($sformatf("%0d window moves of %0d after the restart, expected one of -16",
+                     moves - restart_moves, last_move));
 
     $display("tracking: restart alone, then a fresh load of -0.125 carrier and -2 carriers");
     restart <= 1'b1;
@@ -1058,6 +1144,7 @@ module tb_tracking;
     run_loops(150.0);
     run_restart();
     run_window();
+    run_window_start();
     run_fading_clock(1'b0, 150.0);
     run_seed_words();
     run_seeded_clock(0, -200.0);
