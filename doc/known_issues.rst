@@ -57,16 +57,18 @@ commit_search              The search end run fails (make test TEST=commit_searc
                            calibration run, and it should measure from the run's own search start
                            instead. The mid-search and search start runs read 22 within 92 and 22 ADC
                            samples of the calibrated decision.
-echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window stays on the
-                           echo (2.91 dB, make test TEST=echo_guard_edge_half_7db). The case passed
-                           on the window loop's own branch with a lead of 129 against the edge
-                           check's floor of G/4 (128). It fails on the merged design, which adds the
-                           capture's new AGC and the acquisition's extra edge stages, so the lead no
-                           longer clears the floor. This was not confirmed with a probe. The limit at
-                           0.5 G is 6 dB (echo_guard_edge_half_6db).
+echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window reaches the
+                           first path two responses after LOCK (20.2 to 21.6 dB for nine symbols)
+                           and then returns to the echo (14.92 dB settled from the 30th symbol sent,
+                           limit 12, make test TEST=echo_guard_edge_half_7db). With the window
+                           BACKOFF ahead of the first path, the first path's own tap reads below
+                           the path threshold of 1/8 of the peak, while its pilot-grid images 681
+                           and 1,364 taps later read about 2.5 dB stronger and lie beyond the late
+                           cap, so the loop sees only the echo and moves later by G/8 twice. This
+                           was seen with a probe of the window loop's taps, which is not part of the
+                           repository. The limit at 0.5 G is 6 dB (echo_guard_edge_half_6db).
 echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
-                           echo (4.13 dB). The lead is expected to read the first path beyond the
-                           early range's margin of 9G/32, which no probe has confirmed.
+                           echo (4.13 dB). Its cause was not probed.
 capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
                            to 111 against 96, one code past its band of 20 codes, which comes from a
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate
@@ -407,6 +409,20 @@ CI run time                .ci/run took 2,688 s (45 minutes) on eight cores agai
                            of time while waiting for a core, so the proofs now run alone after the
                            tests, which adds several minutes. On two cores a run will take several
                            times longer, within the two-hour limit.
+Window lead floor          The window loop counts acquisition's lead from G/16, which noise can
+                           reach when no path lies ahead of det_start. A late echo
+                           7 to 8.5 dB below the first path and 250 to 400 samples behind it reads a
+                           tail below G/4, and with such a lead its image is read as a first path
+                           ahead of the window, which would move the window ahead by that image's
+                           early reading. This follows from the edge check's rules and was not seen
+                           in a run.
+Window on a false lead     In make test TEST=dropout SEED=3 acquisition reads a lead of 151 for an
+                           echo 3 dB below the first path, and responses of single branches in
+                           fades read images as early paths that fit that lead (-392, -456 and -328
+                           samples). The window moves to 575 samples ahead of det_start by symbol 44.
+                           The test passes (11.68 against 11.70 dB) and the design before the window
+                           loop's last change moved the same way. This was seen with a probe of the
+                           window loop, which is not part of the repository.
 Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
                            and half-band filters (it resamples ideally), the background mode monitor
                            (it finds a mode switch through the loss rule), the 8K guard correlation

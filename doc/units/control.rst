@@ -417,15 +417,24 @@ Window loop
 -----------
 
 For each inverse transform the power ``|x|^2`` is compared with PATH_FRACTION/256
-of the same branch's previous peak, brought to the current block exponent. The
-first path is the earliest tap above it, counting taps below the late limit as
-late (positive delay) and taps within the early reach E of the top as early
-(negative delay). Other taps are images of the pilot grid. The first path of
-symbol m is referred to the common timebase with symbol m's own OFFSET, and the
-latest value of every branch admitted for m is kept. The window target is the
-earliest of them minus BACKOFF. A move is made when the target differs from
-the current offset by more than one sample, limited to G/8, and at most once
-per inverse transform.
+of the same branch's previous peak, brought to the current block exponent. A
+branch that has no previous profile since the last load takes the latest
+profile of any branch instead, so its first response already gives a position.
+Only the first response after a load has no profile at all, and it finds no
+path. The first path is the earliest tap above the threshold, counting taps
+below the late limit as late (positive delay) and taps within the early reach
+E of the top as early (negative delay). Other taps are images of the pilot
+grid. The first path of symbol m is referred to the common timebase with
+symbol m's own OFFSET, and the latest value of every branch admitted for m is
+kept. The window target is the earliest of them minus BACKOFF. A move is made
+when the target differs from the current offset by more than one sample,
+limited to G/8, and at most once per inverse transform.
+
+A move later needs a position from every branch admitted for the response's
+symbol. In fading, one branch can have its first path faded below the echo,
+and its report alone would pull the window onto the echo. A move earlier
+takes any response, because the earliest of some branches is never earlier
+than the earliest of all of them.
 
 The impulse response comes from pilots on every third carrier, so it repeats
 every P = N/3 taps (682.7 in 2K). A first path d samples ahead of the window
@@ -436,8 +445,9 @@ det_start (see the acquisition unit). A lead within N/32 is covered by the
 early range without it. The loop uses a larger lead in two ways:
 
 * When the loop is enabled (TRACK) it moves the window once by
-  -(det_lead + BACKOFF). Responses arrive only several symbols later, and no
-  cell is sent before LOCK.
+  -(det_lead + BACKOFF), or by -BACKOFF when det_lead is N/32 or less.
+  Responses arrive only after the first combine pass in LOCKED, so the first
+  symbols sent keep this window.
 * For each inverse transform the early reach is
   E = O + det_lead + 9G/32, limited to N/32 to G + N/32, where O is the
   transform's own OFFSET. The late limit is the smaller of N/4 + N/32 and
@@ -461,12 +471,14 @@ upper bound for b, because the frequency filter attenuates taps near the edges
 of its passband and the tap power bounds V/p from above only. Each tap has an
 early reading x_e and a late reading x_e + P on the common timebase.
 
-* The early reading fits the lead when det_lead is at least G/4 and lies
+* The early reading fits the lead when det_lead is at least G/16 and lies
   within G/8 of the span from -x_e - b to -x_e.
 * The late reading fits the tail when det_tail is at least G/4 and lies within
   G/8 of the span from x_e + P - b to x_e + P.
 * A late tap whose early reading fits and whose late reading does not is taken
-  at its early delay, if that lies within G + N/32 of the window start.
+  at its early delay, if that lies within G + N/32 of the window start. Taps
+  up to N/4 + N/32 count here, also past the late limit, because a first path
+  just beyond E shows there and in neither range.
 * A tap in the early range whose late reading fits and whose early reading
   does not is dropped.
 
@@ -492,11 +504,14 @@ Late range                       N/4 + N/32 taps, P - 2 - E with a lead
 Lead used                        det_lead > N/32
 Margin for a late lead estimate  9G/32 (144 samples in 2K guard 1/4)
 First path found, stronger echo  see the echo cases below
-Edge check                       a lead or tail counts from G/4, tolerance G/8,
-                                 bias from the upper bound of the V/p bin
+Edge check                       a lead counts from G/16 and a tail from G/4,
+                                 tolerance G/8, bias from the upper bound of
+                                 the V/p bin
 Late echo with a false lead      delay below P - 9G/32 - det_lead, or a tail of
                                  G/4 or more
-Move later                       only on a response taken at the current offset
+Move later                       only on a response taken at the current
+                                 offset, once every admitted branch holds a
+                                 position
 Move per inverse transform       at most G/8, plus the one move at TRACK
 Recovery bound                   the first path is held from the
                                  ceil(8 d / G) + 8-th symbol sent (echo d
@@ -512,6 +527,12 @@ echo's image inside E is dropped when the echo's tail fits, and otherwise the
 late limit keeps it out as before: with an echo at 461 samples and a false lead
 of 70, E leaves 8 samples to the echo's image.
 
+The lead floor of G/16 is within reach of noise when no path lies ahead. A late echo 7 to 8.5
+dB below the first path and 250 to 400 samples behind it reads a tail below
+G/4, so its late reading fits nothing, and with such a lead its early reading
+fits. The loop would then move the window ahead by that early reading. This
+follows from the rules above and was not seen in a run.
+
 The echo cases run 2K, guard 1/4, one branch, a static echo at 461 samples
 (0.9 G) or 256 samples (0.5 G), 25 dB, +30 kHz and +20 ppm (make test
 TEST=<name>, seed 1). The settled MER must be reached by the
@@ -523,7 +544,7 @@ Test                     Echo       First sent Settled                    Result
 ======================== ========== ========== ========================== ========
 echo_guard_edge          +3 dB, 461 3.12 dB    18.37 dB from the 11th     passes
                                                symbol sent (limit 16)
-echo_guard_edge_0db      0 dB, 461  5.01 dB    4.57 dB from the first     passes
+echo_guard_edge_0db      0 dB, 461  5.55 dB    4.54 dB from the first     passes
                                                (limit 16)
 echo_guard_edge_6db      +6 dB, 461 1.67 dB    20.93 dB from the 13th     passes
                                                (limit 16)
@@ -533,33 +554,35 @@ echo_guard_edge_half_5db +5 dB, 256 5.64 dB    20.41 dB from the 11th     passes
                                                (limit 12)
 echo_guard_edge_half_6db +6 dB, 256 5.19 dB    21.06 dB from the 11th     passes
                                                (limit 12)
-echo_guard_edge_half_7db +7 dB, 256 4.60 dB    2.91 dB, on the echo       fails
+echo_guard_edge_half_7db +7 dB, 256 4.60 dB    14.92 dB from the 30th     fails
+                                               (limit 12), back on the
+                                               echo at the end
 echo_guard_edge_half_8db +8 dB, 256 4.52 dB    4.13 dB, on the echo       fails
 ======================== ========== ========== ========================== ========
 
-The figures in the table come from one CI run of the merged design (.ci/run,
-seed 1). The strongest echo that works is 7 dB above the first path at 0.9 G
-(8 dB was not run) and 6 dB at 0.5 G, in steps of 1 dB, and this is the limit
-of the window loop. On the window loop's own design, before the capture's new
-AGC and the acquisition's extra edge stages were merged, 7 dB at 0.9 G failed
-and 7 dB at 0.5 G passed, so both cases sit at the margin.
-The figures below come from a probe that printed the window loop's state
-while these cases ran on that earlier design. At 0.5 G the first path lies within reach of the early
-range: in echo_guard_edge_half_7db acquisition reads a lead of 129 for the true
-256, and the first path shows 113 samples ahead of the window after the move at
-TRACK. The lead is then just above the floor of G/4 for the edge check and 17
-samples inside the 9G/32 margin, and with an echo 8 dB up the window stays on
-the echo. In echo_guard_edge_6db acquisition reads a lead of 251 for the true
-461 and the loop moves by -267 at TRACK. The first path then lies 195 samples ahead of the
+The figures in the table come from make test TEST=<name> at seed 1 on the
+design as it stands. The strongest echo that the window loop follows is 7 dB
+above the first path at 0.9 G (8 dB was not run) and 6 dB at 0.5 G, in steps of
+1 dB.
+
+In echo_guard_edge_6db acquisition reads a lead of 251 for the true 461 and the
+loop moves by -267 at TRACK. The first path then lies 195 samples ahead of the
 window, outside the early range of 128, and shows at its late image 488
-samples behind the window, whose power is between 1/8 and 1/7 of the echo's
-after the frequency filter. Its early reading fits the lead, nothing fits the
-tail of 0, and the loop moves to the first path in four responses. Before the
-change the loop returned the window to the echo (2.02 dB). With an echo 7 dB
-up the image is expected below the path threshold of 1/8, so the first path
-is not seen; this was not confirmed with a probe. echo_guard_edge and
-echo_guard_edge_0db give the same figures as the design before the change, run
-at the same seed.
+samples behind the window. Its early reading fits the lead, nothing fits the
+tail of 0, and the loop moves to the first path in four responses.
+
+At 0.5 G the leading edge reads a first path 6 dB below the echo late by up to
+(G/8)(V/p1 - 1) = 224 samples, which leaves a lead below G/4 for the true 256
+on many noise draws. The edge check therefore counts a lead from G/16. Such a first path lies beyond the early range after the move at
+TRACK and is taken at its late image, which for leads near 110 falls on the
+late limit itself. With the echo 7 dB up (echo_guard_edge_half_7db)
+acquisition reads a lead of 129, and the loop reaches the first path in two
+responses, where the symbols read 20.2 to 21.6 dB for nine symbols. With the
+window BACKOFF ahead of the first path, the first path's own tap then reads
+below the path threshold of 1/8 of the peak, while its images 681 and 1,364
+taps later read about 2.5 dB stronger and lie beyond the late cap. The loop
+sees only the echo and moves back to it by G/8 twice. In
+echo_guard_edge_half_8db the window stays on the echo, which was not probed.
 
 Arctangent
 ----------
@@ -633,7 +656,15 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        tail of 269 (back to -16), all with the pilot grid's
                        images, each
                        profile's next threshold checked, last with full-scale
-                       taps and a fraction of 211/256, then 300 symbols in 2K,
+                       taps and a fraction of 211/256, then the window after a
+                       load: the move at TRACK with a lead of 8 within the
+                       floor (-16), a first path 6 dB below an echo 256
+                       samples later with leads of 40, 65 and 109, whose
+                       image lies 443, 508 and 552 samples late (to -272),
+                       and a faded branch that reports the echo while the
+                       other branches hold no position (no move later, a
+                       position from every first response after the first),
+                       then 300 symbols in 2K,
                        guard 1/4, at +150 ppm on four branches of a two-path
                        Rayleigh channel fading at 80 Hz (echo 6 dB down at 128
                        samples, 12 dB SNR), with the continual-pilot band
