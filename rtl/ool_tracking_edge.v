@@ -80,6 +80,7 @@ module ool_tracking_edge #(
   reg                   c5_reachable_reg;
   reg                   lead_big_reg;
   reg                   tail_big_reg;
+  reg                   tail_open_reg;
   reg     [DELAY_W-1:0] c5_window_early_reg;
   reg     [DELAY_W-1:0] lead_value_reg;
   reg     [DELAY_W-1:0] tail_value_reg;
@@ -118,6 +119,7 @@ module ool_tracking_edge #(
       tail_value_reg  <= {DELAY_W{1'b0}};
       lead_big_reg    <= 1'b0;
       tail_big_reg    <= 1'b0;
+      tail_open_reg   <= 1'b0;
       edge_margin_reg <= {DELAY_W{1'b0}};
       spacing_reg     <= SPACING_2K;
       bias_shift_reg  <= 4'd0;
@@ -126,6 +128,7 @@ module ool_tracking_edge #(
       tail_value_reg  <= {4'd0, det_tail};
       lead_big_reg    <= {4'd0, det_lead} >= (guard_len >> 4);
       tail_big_reg    <= {4'd0, det_tail} >= (guard_len >> 2);
+      tail_open_reg   <= {4'd0, det_tail} >= guard_len;
       edge_margin_reg <= guard_len >> 3;
       spacing_reg     <= (log2n == LOG2N_8K[3:0]) ? SPACING_8K : SPACING_2K;
       bias_shift_reg  <= log2n + {2'd0, guard} - 4'd11;
@@ -251,8 +254,12 @@ module ool_tracking_edge #(
   // A late tap up to the late cap counts here, also past the late limit that
   // keeps late images out of the early range. A first path just beyond the
   // early range shows there, and would otherwise be seen in neither range.
+  // A tail of G is what acquisition reports when the correlation never fell
+  // behind its peaks, so it tells nothing of late paths and no late tap is
+  // read as early on it. A false lead would otherwise take a late echo's
+  // image as a first path far ahead.
   assign read_early = c_visible_reg[5] && !c5_near_reg && c_in_cap_reg[5] && !c_early_reg[5]
-      && lead_fit && !tail_fit && c5_reachable_reg;
+      && lead_fit && !tail_fit && !tail_open_reg && c5_reachable_reg;
   assign drop_early = c_visible_reg[5] && !c5_near_reg && c_early_reg[5] && tail_fit && !lead_fit;
 
   assign m_valid = c_valid_reg[5];

@@ -727,7 +727,10 @@ module ool_tracking_window #(
   end
 
   assign guard_len = 16'd1 << ({1'b0, cur_log2n_reg} - 5'd5 + {3'd0, guard});
-  assign step_limit = guard_len >> 3;
+  // Limit a move later to G/8 and a move earlier to G/4. An earlier window
+  // is the safe side, and a first path found at its image lies up to G
+  // ahead, which G/8 steps reach only after the first symbols sent.
+  assign step_limit = move_reg[DELAY_W-1] ? (guard_len >> 2) : (guard_len >> 3);
   assign move_abs = move_reg[DELAY_W-1] ? (~move_reg + 1'b1) : move_reg;
   assign move_clamped = (move_abs <= step_limit) ? move_reg
       : (move_reg[DELAY_W-1] ? (~step_limit + 1'b1) : step_limit);

@@ -828,7 +828,7 @@ module tb_tracking;
     // N/3, so the first path also shows 222 samples late. The lead of 340
     // samples is what acquisition's leading edge reads about 120 samples late.
     // The window moves by the lead and the backoff as the loop is enabled,
-    // then twice more, G/8 and the rest.
+    // then once more by the rest, which is within the G/4 of a move earlier.
     $display("tracking: first path 461 samples ahead with a lead of 340");
     enable <= 1'b0;
     pulse_load(1'b0, 2'd3, 0.0);
@@ -848,14 +848,14 @@ module tb_tracking;
     end
     if (offset_now != -461 - 16)
       fail($sformatf("window offset %0d with a lead of 340, expected %0d", offset_now, -461 - 16));
-    if (moves != 3) fail($sformatf("%0d moves to the first path, expected 3", moves));
+    if (moves != 2) fail($sformatf("%0d moves to the first path, expected 2", moves));
 
     // The first path 6 dB below the echo. The leading edge reads it about
     // 200 samples late, so after the move at TRACK it lies 187 samples ahead
     // of the window, beyond the early range, and shows only as its image 496
     // samples late. Its early reading accounts for the lead of 258 and
     // nothing behind det_start needs the late one, so the loop takes it as
-    // early and moves to it in four steps. The echo spreads into the next
+    // early and moves to it in two steps after the move at TRACK. The echo spreads into the next
     // tap at 8.9 dB below it, whose power alone would give the bias of a
     // much weaker path, so the check leaves taps next to the last peak alone.
     $display("tracking: first path 6 dB below an echo 461 samples later, lead 258, tail 0");
@@ -881,7 +881,7 @@ module tb_tracking;
     if (offset_now != -461 - 16)
       fail($sformatf("window offset %0d with the first path 6 dB down, expected %0d", offset_now,
                      -461 - 16));
-    if (moves != 4) fail($sformatf("%0d moves to the first path 6 dB down, expected 4", moves));
+    if (moves != 2) fail($sformatf("%0d moves to the first path 6 dB down, expected 2", moves));
 
     // One response per branch of symbols taken before the moves, at offset -274, in
     // which the first path fell below the threshold. They would move the
@@ -1044,6 +1044,26 @@ module tb_tracking;
       fail($sformatf("window at %0d after %0d moves with branch 1 faded, expected %0d", offset_now,
                      moves, expected));
     fade[1] = 0;
+
+    // A false lead of 245 with a tail of G, which acquisition reports when the
+    // correlation never fell. An echo 8 dB below the first path 205 samples
+    // behind it has its image where that lead would put a first path, but a
+    // tail of G fits nothing, so the window returns to the first path.
+    $display("tracking: echo 8 dB down 205 samples late, false lead 245, tail 512");
+    images = 1;
+    weak_amplitude = 0.4;
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = 205;
+      late_path[b]  = 0;
+    end
+    start_window(245, 512);
+    for (int index = 0; index < 16; index++) begin
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != -16)
+      fail($sformatf("window at %0d with a false lead and a tail of G, expected -16", offset_now));
+    images = 0;
     weak_amplitude = 0.5;
     det_lead <= 12'd0;
     det_tail <= 12'd0;
