@@ -58,8 +58,8 @@ commit_search              The search end run fails (make test TEST=commit_searc
                            instead. The mid-search and search start runs read 22 within 92 and 22 ADC
                            samples of the calibrated decision.
 echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window reaches the
-                           first path two responses after LOCK (20.2 to 21.6 dB for nine symbols)
-                           and then returns to the echo (14.92 dB settled from the 30th symbol sent,
+                           first path two responses after LOCK (19.7 to 21.6 dB for nine symbols)
+                           and then returns to the echo (9.68 dB settled from the 30th symbol sent,
                            limit 12, make test TEST=echo_guard_edge_half_7db). With the window
                            BACKOFF ahead of the first path, the first path's own tap reads below
                            the path threshold of 1/8 of the peak, while its pilot-grid images 681
@@ -152,13 +152,13 @@ csi_adc_stop_1b            After adc_clk stops for 5,000 clk cycles in LOCKED, t
                            (index 23) reads a mean CSI of 9,196.3 against 2,331.5, as the first symbol
                            after the first LOCK does. The first symbol after the relock is within
                            0.6 dB (make test TEST=csi_adc_stop_1b).
-echo_first_path_4b_p90     With the echo 6 dB above the first path at 0.5 G the window stays on the
-                           echo until the 13th symbol sent (9.54 to 9.92 dB against an ideal 27.2
-                           dB), and the 12th to 14th symbols sent fail the 2 dB bound (make test
-                           TEST=echo_first_path_4b_p90).
-echo_first_path_1b_p0      The window leaves the echo at the 11th symbol sent (3.59 to 4.12 dB
-                           before), and the 12th reads 17.24 dB against an ideal 19.34 dB, 0.1 dB
-                           past the bound (make test TEST=echo_first_path_1b_p0).
+echo_first_path_4b_p270    With the echo 6 dB above the first path at 0.5 G on four branches the
+                           window reaches the first path at the 11th symbol sent (22.50 dB), and the
+                           12th reads 25.12 dB against an ideal 27.32 dB, 0.2 dB past the bound (make
+                           test TEST=echo_first_path_4b_p270). The loop moves at the second and third
+                           responses after LOCK, whose moves reach the symbols captured seven symbols
+                           later, and the first response after a load finds no path because no
+                           branch has a profile yet.
 energy_drop_4b             Branch 1, whose input drops by 10 dB with its SNR unchanged, is excluded at
                            the first low symbol and readmitted eight symbols later, because its
                            window energy falls below the reset ENERGY_FLOOR (make test

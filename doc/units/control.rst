@@ -427,8 +427,10 @@ E of the top as early (negative delay). Other taps are images of the pilot
 grid. The first path of symbol m is referred to the common timebase with
 symbol m's own OFFSET, and the latest value of every branch admitted for m is
 kept. The window target is the earliest of them minus BACKOFF. A move is made
-when the target differs from the current offset by more than one sample,
-limited to G/8, and at most once per inverse transform.
+when the target differs from the current offset by more than one sample, at
+most once per inverse transform, and is limited to G/8 later and G/4 earlier.
+A first path found at its late image can lie up to G ahead, and an earlier
+window is the safe side.
 
 A move later needs a position from every branch admitted for the response's
 symbol. In fading, one branch can have its first path faded below the echo,
@@ -481,6 +483,10 @@ early reading x_e and a late reading x_e + P on the common timebase.
   just beyond E shows there and in neither range.
 * A tap in the early range whose late reading fits and whose early reading
   does not is dropped.
+* No late tap is read as early when det_tail is G. Acquisition reports that
+  tail when its correlation never fell behind the peaks, so it tells nothing
+  of late paths, and a false lead would otherwise take a late echo's image as
+  a first path far ahead.
 
 Taps at or below V/8 and taps within three taps of the previous profile's
 strongest tap in the ranges keep their range. A path between two taps spreads
@@ -512,7 +518,8 @@ Late echo with a false lead      delay below P - 9G/32 - det_lead, or a tail of
 Move later                       only on a response taken at the current
                                  offset, once every admitted branch holds a
                                  position
-Move per inverse transform       at most G/8, plus the one move at TRACK
+Move per inverse transform       at most G/8 later and G/4 earlier, plus the
+                                 one move at TRACK
 Recovery bound                   the first path is held from the
                                  ceil(8 d / G) + 8-th symbol sent (echo d
                                  samples behind a first path within the limit
@@ -546,15 +553,15 @@ echo_guard_edge          +3 dB, 461 3.12 dB    18.37 dB from the 11th     passes
                                                symbol sent (limit 16)
 echo_guard_edge_0db      0 dB, 461  5.55 dB    4.54 dB from the first     passes
                                                (limit 16)
-echo_guard_edge_6db      +6 dB, 461 1.67 dB    20.93 dB from the 13th     passes
+echo_guard_edge_6db      +6 dB, 461 1.67 dB    20.92 dB from the 12th     passes
                                                (limit 16)
-echo_guard_edge_7db      +7 dB, 461 2.91 dB    21.39 dB from the 14th     passes
+echo_guard_edge_7db      +7 dB, 461 2.91 dB    21.39 dB from the 13th     passes
                                                (limit 16)
-echo_guard_edge_half_5db +5 dB, 256 5.64 dB    20.41 dB from the 11th     passes
+echo_guard_edge_half_5db +5 dB, 256 5.64 dB    20.42 dB from the 11th     passes
                                                (limit 12)
 echo_guard_edge_half_6db +6 dB, 256 5.19 dB    21.06 dB from the 11th     passes
                                                (limit 12)
-echo_guard_edge_half_7db +7 dB, 256 4.60 dB    14.92 dB from the 30th     fails
+echo_guard_edge_half_7db +7 dB, 256 4.60 dB    9.68 dB from the 30th      fails
                                                (limit 12), back on the
                                                echo at the end
 echo_guard_edge_half_8db +8 dB, 256 4.52 dB    4.13 dB, on the echo       fails
@@ -569,7 +576,7 @@ In echo_guard_edge_6db acquisition reads a lead of 251 for the true 461 and the
 loop moves by -267 at TRACK. The first path then lies 195 samples ahead of the
 window, outside the early range of 128, and shows at its late image 488
 samples behind the window. Its early reading fits the lead, nothing fits the
-tail of 0, and the loop moves to the first path in four responses.
+tail of 0, and the loop moves to the first path in two responses.
 
 At 0.5 G the leading edge reads a first path 6 dB below the echo late by up to
 (G/8)(V/p1 - 1) = 224 samples, which leaves a lead below G/4 for the true 256
@@ -577,7 +584,8 @@ on many noise draws. The edge check therefore counts a lead from G/16. Such a fi
 TRACK and is taken at its late image, which for leads near 110 falls on the
 late limit itself. With the echo 7 dB up (echo_guard_edge_half_7db)
 acquisition reads a lead of 129, and the loop reaches the first path in two
-responses, where the symbols read 20.2 to 21.6 dB for nine symbols. With the
+responses, where the symbols from the 11th sent read 19.7 to 21.6 dB for
+nine symbols. With the
 window BACKOFF ahead of the first path, the first path's own tap then reads
 below the path threshold of 1/8 of the peak, while its images 681 and 1,364
 taps later read about 2.5 dB stronger and lie beyond the late cap. The loop
@@ -646,10 +654,10 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        a fresh load, then the window loop in 2K with a fading
                        first path, a 110-sample move and an early echo, a
                        first path 461 samples ahead of a stronger echo with a
-                       lead of 340 (three moves to -477), the same path 6 dB
+                       lead of 340 (two moves to -477), the same path 6 dB
                        down with a lead of 258, seen only at its late image,
-                       and the echo spread into its next tap (four moves to
-                       -477), responses from before those moves without the
+                       and the echo spread into its next tap (two moves to
+                       -477 after the one at TRACK), responses from before those moves without the
                        first path (no move), an echo 4.4 dB down 380 samples
                        late with a false lead of 150 and a tail of 268 (back
                        to -16), and the pair reversed with a lead of 70 and a
@@ -664,6 +672,8 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        and a faded branch that reports the echo while the
                        other branches hold no position (no move later, a
                        position from every first response after the first),
+                       and a false lead of 245 with a tail of 512 and an echo
+                       8 dB down 205 samples late (back to -16),
                        then 300 symbols in 2K,
                        guard 1/4, at +150 ppm on four branches of a two-path
                        Rayleigh channel fading at 80 Hz (echo 6 dB down at 128
