@@ -437,6 +437,14 @@ CI run time                .ci/run took 2,688 s (45 minutes) on eight cores agai
                            of time while waiting for a core, so the proofs now run alone after the
                            tests, which adds several minutes. On two cores a run will take several
                            times longer, within the two-hour limit.
+Window settling at 0.5 G   make sweep-echo SWEEP_DRAWS=2 (the echo 6 dB above the first path at 256
+                           samples, 2K guard 1/4, 22 dB, the second path's phase every 30 degrees)
+                           finds the first path at every point, but 8 of 24 one-branch points and 6
+                           of 24 four-branch points miss the 2 dB bound at the 12th symbol sent, by
+                           up to 0.94 dB (16.28 against 19.22 dB) and 0.46 dB (24.91 against 27.37
+                           dB). The loop's moves reach the window only about seven symbols after
+                           LOCK, the first response after a load finds no path, and the symbols
+                           after a move of G/4 read low for two or three symbols.
 Window lead floor          The window loop counts acquisition's lead from G/16, which noise can
                            reach when no path lies ahead of det_start. A late echo
                            7 to 8.5 dB below the first path and 250 to 400 samples behind it reads a
