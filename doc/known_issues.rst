@@ -57,16 +57,18 @@ commit_search              The search end run fails (make test TEST=commit_searc
                            calibration run, and it should measure from the run's own search start
                            instead. The mid-search and search start runs read 22 within 92 and 22 ADC
                            samples of the calibrated decision.
-echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window stays on the
-                           echo (2.91 dB, make test TEST=echo_guard_edge_half_7db). The case passed
-                           on the window loop's own branch with a lead of 129 against the edge
-                           check's floor of G/4 (128). It fails on the merged design, which adds the
-                           capture's new AGC and the acquisition's extra edge stages, so the lead no
-                           longer clears the floor. This was not confirmed with a probe. The limit at
-                           0.5 G is 6 dB (echo_guard_edge_half_6db).
+echo_guard_edge_half_7db   With the echo 7 dB above the first path at 0.5 G the window reaches the
+                           first path two responses after LOCK (19.7 to 21.6 dB for nine symbols)
+                           and then returns to the echo (9.68 dB settled from the 30th symbol sent,
+                           limit 12, make test TEST=echo_guard_edge_half_7db). With the window
+                           BACKOFF ahead of the first path, the first path's own tap reads below
+                           the path threshold of 1/8 of the peak, while its pilot-grid images 681
+                           and 1,364 taps later read about 2.5 dB stronger and lie beyond the late
+                           cap, so the loop sees only the echo and moves later by G/8 twice. This
+                           was seen with a probe of the window loop's taps, which is not part of the
+                           repository. The limit at 0.5 G is 6 dB (echo_guard_edge_half_6db).
 echo_guard_edge_half_8db   With the echo 8 dB above the first path at 0.5 G the window stays on the
-                           echo (4.13 dB). The lead is expected to read the first path beyond the
-                           early range's margin of 9G/32, which no probe has confirmed.
+                           echo (4.13 dB). Its cause was not probed.
 capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the tracking code moves over 75
                            to 111 against 96, one code past its band of 20 codes, which comes from a
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate
@@ -160,19 +162,13 @@ Netlist simulation         make gates runs reset_x and apb_regs on the synthesiz
                            72 minutes and was stopped. No data-path test has passed on the netlist.
                            acquire_cold was not run on this netlist and failed its 3,600 s
                            time-out on an earlier one.
-echo_first_path_*          With the echo 6 dB above the first path at 0.5 G the window stays on the
-                           echo in 15 of the 72 points of make sweep-echo (second path every 30
-                           degrees, three draws, one and four branches): settled 1.47 to 1.77 dB
-                           against an ideal 19.35 to 19.46 dB on one branch (draw 1 at 120 to 180
-                           degrees, draw 2 at 0 to 60 and 270 to 330), 9.14 to 9.23 dB against 27.35
-                           dB on four (draw 2 at the same six phases). On four branches the window
-                           otherwise leaves the echo only at the 13th or 14th symbol sent (draw 1,
-                           9.28 to 9.74 dB from the 12th against a settled 25.64 to 25.79 dB) or
-                           settles slowly (draw 3, 23.50 to 24.78 dB against 26.10 to 26.40 dB), so
-                           35 of 36 four-branch points fail. On one branch 27 of 36 pass, settling at
-                           17.83 to 18.20 dB. The tests in the suite are four failing points:
-                           _1b_p0 (draw 2), _1b_p180 (draw 1), _4b_p90 (draw 1) and _4b_p270 (draw
-                           2).
+echo_first_path_4b_p270    With the echo 6 dB above the first path at 0.5 G on four branches the
+                           window reaches the first path at the 11th symbol sent (22.50 dB), and the
+                           12th reads 25.12 dB against an ideal 27.32 dB, 0.2 dB past the bound (make
+                           test TEST=echo_first_path_4b_p270). The loop moves at the second and third
+                           responses after LOCK, whose moves reach the symbols captured seven symbols
+                           later, and the first response after a load finds no path because no
+                           branch has a profile yet.
 window_fading_4b           On four fading branches the 14th symbol sent reads 15.49 dB against an
                            ideal 26.32 dB, while the median loss of the run is 2.25 dB, as when the
                            window follows one branch's faded first path. Branch 3's first path lies
@@ -450,6 +446,28 @@ CI run time                .ci/run took 2,688 s (45 minutes) on eight cores agai
                            of time while waiting for a core, so the proofs now run alone after the
                            tests, which adds several minutes. On two cores a run will take several
                            times longer, within the two-hour limit.
+Window settling at 0.5 G   make sweep-echo SWEEP_DRAWS=2 (the echo 6 dB above the first path at 256
+                           samples, 2K guard 1/4, 22 dB, the second path's phase every 30 degrees)
+                           finds the first path at every point, but 8 of 24 one-branch points and 6
+                           of 24 four-branch points miss the 2 dB bound at the 12th symbol sent, by
+                           up to 0.94 dB (16.28 against 19.22 dB) and 0.46 dB (24.91 against 27.37
+                           dB). The loop's moves reach the window only about seven symbols after
+                           LOCK, the first response after a load finds no path, and the symbols
+                           after a move of G/4 read low for two or three symbols.
+Window lead floor          The window loop counts acquisition's lead from G/16, which noise can
+                           reach when no path lies ahead of det_start. A late echo
+                           7 to 8.5 dB below the first path and 250 to 400 samples behind it reads a
+                           tail below G/4, and with such a lead its image is read as a first path
+                           ahead of the window, which would move the window ahead by that image's
+                           early reading. This follows from the edge check's rules and was not seen
+                           in a run.
+Window on a false lead     In make test TEST=dropout SEED=3 acquisition reads a lead of 151 for an
+                           echo 3 dB below the first path, and responses of single branches in
+                           fades read images as early paths that fit that lead (-392, -456 and -328
+                           samples). The window moves to 575 samples ahead of det_start by symbol 44.
+                           The test passes (11.68 against 11.70 dB) and the design before the window
+                           loop's last change moved the same way. This was seen with a probe of the
+                           window loop, which is not part of the repository.
 Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
                            and half-band filters (it resamples ideally), the background mode monitor
                            (it finds a mode switch through the loss rule), the 8K guard correlation

@@ -17,6 +17,7 @@ module ool_tracking_edge #(
     input  wire [POWER_W-1:0] s_power,
     input  wire [DELAY_W-1:0] s_delay,
     input  wire               s_in_range,
+    input  wire               s_in_cap,
     input  wire               s_early,
     input  wire               s_above,
     input  wire [DELAY_W-1:0] s_origin,
@@ -46,6 +47,7 @@ module ool_tracking_edge #(
   reg     [POWER_W-1:0] c_power_reg         [     1:6];
   reg     [DELAY_W-1:0] c_delay_reg         [     1:6];
   reg     [        6:1] c_in_range_reg;
+  reg     [        5:1] c_in_cap_reg;
   reg     [        5:1] c_early_reg;
   reg     [        6:1] c_above_reg;
   reg     [        5:2] c_visible_reg;
@@ -78,6 +80,7 @@ module ool_tracking_edge #(
   reg                   c5_reachable_reg;
   reg                   lead_big_reg;
   reg                   tail_big_reg;
+  reg                   tail_open_reg;
   reg     [DELAY_W-1:0] c5_window_early_reg;
   reg     [DELAY_W-1:0] lead_value_reg;
   reg     [DELAY_W-1:0] tail_value_reg;
@@ -103,24 +106,29 @@ module ool_tracking_edge #(
   // edge in by up to (G/8)(V/p - 1). Ahead of det_start it leaves a lead
   // between -x less that bias and -x, behind it a tail between x less that
   // bias and x. The tap powers bound V/p from above only, because the
-  // frequency filter attenuates taps near the edges of its passband. An edge
-  // counts from G/4 on. A late tap is read as early when its early reading
-  // fits the lead and its late reading does not fit the tail, and a tap in
-  // the early range is dropped in the opposite case.
+  // frequency filter attenuates taps near the edges of its passband. A lead
+  // counts from G/16 and a tail from G/4. The lead floor is low because a
+  // first path far weaker than a later echo leaves a lead of only G/16 to
+  // G/8, while the tail floor keeps a weak late path, whose tail reads near
+  // zero, from counting as no path. A late tap is read as early when its
+  // early reading fits the lead and its late reading does not fit the tail,
+  // and a tap in the early range is dropped in the opposite case.
   always @(posedge clk) begin
     if (rst) begin
       lead_value_reg  <= {DELAY_W{1'b0}};
       tail_value_reg  <= {DELAY_W{1'b0}};
       lead_big_reg    <= 1'b0;
       tail_big_reg    <= 1'b0;
+      tail_open_reg   <= 1'b0;
       edge_margin_reg <= {DELAY_W{1'b0}};
       spacing_reg     <= SPACING_2K;
       bias_shift_reg  <= 4'd0;
     end else begin
       lead_value_reg  <= {4'd0, det_lead};
       tail_value_reg  <= {4'd0, det_tail};
-      lead_big_reg    <= {4'd0, det_lead} >= (guard_len >> 2);
+      lead_big_reg    <= {4'd0, det_lead} >= (guard_len >> 4);
       tail_big_reg    <= {4'd0, det_tail} >= (guard_len >> 2);
+      tail_open_reg   <= {4'd0, det_tail} >= guard_len;
       edge_margin_reg <= guard_len >> 3;
       spacing_reg     <= (log2n == LOG2N_8K[3:0]) ? SPACING_8K : SPACING_2K;
       bias_shift_reg  <= log2n + {2'd0, guard} - 4'd11;
@@ -140,12 +148,14 @@ module ool_tracking_edge #(
     c_power_reg[1]    <= s_power;
     c_delay_reg[1]    <= s_delay;
     c_in_range_reg[1] <= s_in_range;
+    c_in_cap_reg[1]   <= s_in_cap;
     c_early_reg[1]    <= s_early;
     c_above_reg[1]    <= s_above;
     for (b = 2; b <= 5; b = b + 1) begin
       c_power_reg[b]    <= c_power_reg[b-1];
       c_delay_reg[b]    <= c_delay_reg[b-1];
       c_in_range_reg[b] <= c_in_range_reg[b-1];
+      c_in_cap_reg[b]   <= c_in_cap_reg[b-1];
       c_early_reg[b]    <= c_early_reg[b-1];
       c_above_reg[b]    <= c_above_reg[b-1];
     end
@@ -153,7 +163,7 @@ module ool_tracking_edge #(
     c_above_reg[6]    <= c_above_reg[5];
     c_delay_reg[6]    <= read_early ? c5_window_early_reg : c_delay_reg[5];
     c6_late_at_reg    <= c5_late_at_reg;
-    c_in_range_reg[6] <= c_in_range_reg[5] && !drop_early;
+    c_in_range_reg[6] <= (c_in_range_reg[5] && !drop_early) || read_early;
     c_visible_reg     <= {c_visible_reg[4:2], visible_next};
   end
 
@@ -241,8 +251,15 @@ module ool_tracking_edge #(
 
   assign lead_fit = c5_lead_fit_reg;
   assign tail_fit = c5_tail_fit_reg;
-  assign read_early = c_visible_reg[5] && !c5_near_reg && c_in_range_reg[5] && !c_early_reg[5]
-      && lead_fit && !tail_fit && c5_reachable_reg;
+  // A late tap up to the late cap counts here, also past the late limit that
+  // keeps late images out of the early range. A first path just beyond the
+  // early range shows there, and would otherwise be seen in neither range.
+  // A tail of G is what acquisition reports when the correlation never fell
+  // behind its peaks, so it tells nothing of late paths and no late tap is
+  // read as early on it. A false lead would otherwise take a late echo's
+  // image as a first path far ahead.
+  assign read_early = c_visible_reg[5] && !c5_near_reg && c_in_cap_reg[5] && !c_early_reg[5]
+      && lead_fit && !tail_fit && !tail_open_reg && c5_reachable_reg;
   assign drop_early = c_visible_reg[5] && !c5_near_reg && c_early_reg[5] && tail_fit && !lead_fit;
 
   assign m_valid = c_valid_reg[5];
