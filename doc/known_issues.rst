@@ -74,37 +74,6 @@ capture_rayleigh           In 0.5 s of flat Rayleigh fading at 80 Hz the trackin
                            floating-point model of the loop's rules (-14 to +16). No attack, clip rate
                            4.9e-5 against 6e-4, no flag (make test TEST=capture_rayleigh). A step sum
                            of 256 gave 83 to 102 but broke the return-from-null case of capture.
-cascade_8_clocks           With the slave's clk 300 ppm fast and its ADCs 150 ppm slow, the slave
-                           sees the transmitter 150 ppm and 685 Hz fast, and its four-branch sums on
-                           the link read 16.9 to 18.3 dB (symbols 19 to 30) against the model's
-                           19.15 dB. The eight-branch MER reads 21.30 dB, 0.83 dB below the model's
-                           22.13 dB, and the combining gain 8.18 dB against 9.03 dB (make test
-                           TEST=cascade_8_clocks). The loss is in the slave's own window, not in
-                           the link. While the sample clock loop pulls in, the symbols drift about
-                           4 samples earlier. The window loop backs the window off by BACKOFF at
-                           TRACK only when the acquisition's lead is above its floor, so with no
-                           echo the window stays at det_start until the first impulse response
-                           moves it, about 12 symbols after LOCK. Until then it starts about 4
-                           samples after the first path, and every measured symbol takes about -23
-                           dB of interference from the next one. mer_2k_sfo shows the same loss on
-                           one chip. With the window moved by BACKOFF at TRACK the sums read 18.9 to
-                           19.4 dB and the test passed with 22.08 dB against 22.13 dB and a gain of
-                           8.95 dB (a run of the change, which is not in the design). With the
-                           offsets the other way (cascade_8_clocks_s2) the drift puts the window in
-                           the guard and the test passes.
-cascade_8_adc_slow         The same case with the slave's clk 300 ppm slow and the link words
-                           alternating between the ends of the input window gives the same slave
-                           sums, each within 0.01 dB, and the same 21.30 dB, so the loss follows the
-                           slave's ADC offset and not its core clock or the link timing (make test
-                           TEST=cascade_8_adc_slow). The cause is that of cascade_8_clocks. With the
-                           same change of the window loop the test passed with 22.08 dB and a gain
-                           of 8.96 dB.
-mer_2k_sfo                 One chip, 2K guard 1/4, four branches, AWGN 15 dB, the transmitter
-                           clock 150 ppm fast and the carrier 685 Hz high (as an ADC clock 150 ppm
-                           slow gives): 17.78 dB against the model's 19.16 dB (make test
-                           TEST=mer_2k_sfo), for the cause given under cascade_8_clocks. The same
-                           case at -150 ppm and -685 Hz reads 19.21 against 19.24 dB. With the
-                           window moved by BACKOFF at TRACK it passed with 19.17 against 19.17 dB.
 window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, with a path growing in
                            64 samples ahead of the first over symbols 30 and 31 and the sink stopped
                            from symbol 29, the last six symbols after the sink is ready again measure
@@ -140,16 +109,6 @@ window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, wi
                            integer search's margin_low_reg (67 to 92 ps), the combiner's high
                            reciprocal products (84 and 98 ps) and the supervisor's pass_ptr_reg (97
                            ps).
-Layout of the small build  make pnr takes the two-branch, 2K-only build whole: 350,781 cells after
-                           synthesis, 451,515 after the clock tree, on a 665 um square die. With a
-                           10 um macro halo and rows 4 um from the pin edges, detailed routing ended
-                           with 1,577 violations, nearly all on M4 at the pin edges of the
-                           fakeregfile_128x64 macros (at most three at any fakeram). Extraction
-                           refused the layout for its 219 shorts, so the flow wrote no final timing
-                           report. A second run with rows kept out of the whole halo beside the pin
-                           edges ended with 1,507 violations at the same pins and 218 shorts, so it
-                           has no final timing report either. The second run took the same
-                           netlist through the flow alone.
 casc_accept_prove (formal) The proof that the cascade buffer offers only whole, correctly indexed
                            and unused symbols is undecided: abc pdr proved one of five properties
                            and timed out on the rest after 480 s. No helper invariants relating
@@ -169,14 +128,6 @@ echo_first_path_4b_p270    With the echo 6 dB above the first path at 0.5 G on f
                            responses after LOCK, whose moves reach the symbols captured seven symbols
                            later, and the first response after a load finds no path because no
                            branch has a profile yet.
-window_fading_4b           On four fading branches the 14th symbol sent reads 15.49 dB against an
-                           ideal 26.32 dB, while the median loss of the run is 2.25 dB, as when the
-                           window follows one branch's faded first path. Branch 3's first path lies
-                           7 to 12 dB below its echo over the symbols before (make test
-                           TEST=window_fading_4b, generator seed 6). Generator seeds 1, 2, 7 and 10
-                           of the same channel pass, with the largest loss 0.8 to 1.9 dB above the
-                           median. window_fading_linear, with linear interpolation forced, reads
-                           the same 15.49 dB.
 ========================== ==========================================================================
 
 Not built yet
