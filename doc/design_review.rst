@@ -13,7 +13,9 @@ the folded resampler (rows FR-n), the capture's impulse and overload rules
 (rows AG-1 to AG-6). Rows IS-1, IS-2, HT-1, AG-7 and AG-8 were found by the
 tests, and row HT-2 from the known issues. Rows IR-1 to IR-3 were found by a
 reading of the RTL against the interface specification, and row FP-1 by a
-proof.
+proof. Rows RX-1 to RX-12 were found by top-level runs of given input cases
+against the interface specification, and each has a test that failed before
+its fix.
 Each row gives the failing case they showed, its severity, the fix, and the
 tests that cover it now. The tests are described in doc/verification.rst.
 
@@ -351,4 +353,76 @@ FP-1     low      casc_rd_data was not zero in the first cycle The read data reg
                   accepted slot, while casc_rd_ok was low. No
                   cell changed, because the combiner adds the
                   entry only with casc_rd_ok.
+RX-1     high     2K guard 1/32, 21 dB, one branch: the first  A pass that uses a valid branch without an   csi_first_1b, csi_weak_branch,
+                  symbol sent after LOCK has mean CSI 9,097    estimate of its own runs twice. The first    mrc_unequal
+                  against a true 1,851, and with one branch at run sends nothing and forms the estimates,
+                  5 dB beside three at 20 to 24 dB it reads    and the second sends the cells with them.
+                  17.6 dB against 26.7 dB, because a branch
+                  without a noise estimate is weighted with
+                  the placeholder sigma^2 of 256.
+RX-2     high     A branch that fails a symbol forgets its     A branch keeps its estimate across a failed  csi_adc_stop_1b, chan_est
+                  estimate, so its next pass uses the          symbol. An acquisition start reaches the
+                  placeholder. An acquisition start clears the noise estimator only after the pass in
+                  estimates while the last drain pass runs, so flight ends.
+                  that pass reads CSI 9,196 against 2,332.
+RX-3     high     One branch, 2K guard 1/4, two-path fading at ENERGY_FLOOR resets to 0, which fails a      energy_fade_1b, energy_fade_4b,
+                  80 Hz, 20 dB: in a fade the window energy    branch only at a window energy of 65,535 or  energy_drop_4b
+                  falls below the reset ENERGY_FLOOR (about 9  less, about 27 dB below the target in 2K.
+                  dB below the AGC target) while the pilots
+                  are 94 % coherent, so the branch is excluded
+                  and LOSS follows.
+RX-4     high     A COMMIT of another TPS or CP list in LOCKED Kept cells carry their carrier and are       table_switch_tps,
+                  pairs each pilot of the first symbol on the  paired only with the same carrier. The       table_switch_tps_1b,
+                  new lists with the cell that held its        switch symbol's products are formed over the table_switch_cp, table_switch_cp_1b,
+                  ordinal under the old lists. The pilot sum   old lists and later symbols' over the new    router_lists
+                  falls to 27 to 41 % of its energy, every     ones.
+                  branch is excluded and LOSS follows.
+RX-5     medium   A pilot or TPS cell on a transform's last    The low halves are held one cycle after the  router_lists_last_point,
+                  point: the router's report reads the split   last term and joined with the complete high  router_lists
+                  sums before the last carry reaches the high  halves a cycle later.
+                  half, so the sums miss 2^20. The team's
+                  lists never mark that carrier.
+RX-6     low      An ADC reset of 40 clk cycles in ACQUIRE     The bridge holds a break open from its first adc_reset_break, adc_clock_break,
+                  counts two sample breaks in COUNT12, one for sign to the sample that ends it and pulses   reset_adc, adc_bridge
+                  the synchronized reset and one for the       once.
+                  tagged sample after it.
+RX-7     medium   Bursts every 1,500 samples, or every 3,000   The learner keeps two older starts and       impulse_train_1500,
+                  with offsets of +/-60, are learned as an     checks only the triples that include the     impulse_train_swing,
+                  impulse train from a start that is no longer newest.                                      impulse_train_even, capture_train
+                  among the last four.
+RX-8     medium   The paths between clk, adc_clk and           Each crossing has its own maximum-delay      make pnr-summary (crossings section)
+                  casc_rx_clk were declared asynchronous, so   bound with its reason, and the corner report
+                  no timing run checked that a Gray pointer's  lists the crossing paths and fails on an
+                  bits or a held word arrive inside the        unbounded or late one.
+                  handshake's margin.
+RX-9     high     One branch, 2K guard 1/32, sink stopped      The delay line serves a read only while the  window_move_stall,
+                  while the window moves 8 samples earlier:    read's symbol owns the slot. Refused cells   window_stall_no_move, delay_line,
+                  the pass budget, taken from the last period  are lost by the flow-control rules with an   output, delay_line_prove,
+                  less 256 cycles, outlasts the slot, and      erased closing beat, and a pass stops        output_prove
+                  symbol m + 8 is written into the slot that   pausing once its slot is written.
+                  the paused pass of symbol m still reads.
+RX-10    medium   2K guard 1/4, four branches, 15 dB,          TRACK always moves the window by BACKOFF,    mer_2k_sfo, cascade_8_clocks,
+                  transmitter clock 150 ppm fast (as an ADC    plus the lead when it is above N/32.         cascade_8_adc_slow,
+                  clock 150 ppm slow gives): acquisition's                                                  window_backoff_first,
+                  lead is under its floor, so TRACK moves                                                   window_backoff_echo,
+                  nothing, the clock pull-in leaves the window                                              window_backoff_8k, tracking
+                  about 4 samples after the first path until
+                  the first response moves it, and the chip
+                  reads 17.78 dB against the model's 19.16 dB.
+                  The slave of a two-chip pair on such a clock
+                  costs the combination 0.85 dB.
+RX-11    high     2K guard 1/4, an echo 6 dB above the first   The lead counts from G/16, late taps are     echo_first_path_1b_p0,
+                  path at 0.5 G with its own phases on every   checked up to the late cap, a move earlier   echo_first_path_1b_p180,
+                  branch: the lead reads 40 to 130 samples,    may take G/4, and a tail of G reads no late  echo_first_path_4b_p90,
+                  under the G/4 that the edge check needs, so  tap as early.                                echo_first_path_4b_p270, make
+                  the window stays on the echo (1.5 to 1.8 dB                                               sweep-echo, tracking
+                  with one branch, 9.1 to 9.2 dB with four).
+RX-12    high     2K guard 1/4, four branches, two-path fading A move later waits for a position from every window_fading_4b,
+                  at 80 Hz: the first branch to report, whose  branch valid for the symbol. A branch        window_fading_linear, tracking
+                  first path is faded below its echo, moves    without a profile of its own takes the
+                  the window 64 samples later on its own       latest profile of any branch while its own
+                  report, and two symbols read 6 to 8 dB       peak is within a factor of two of it.
+                  against 20 dB. A branch's first response
+                  finds no path, because its threshold comes
+                  from its own previous profile.
 ======== ======== ============================================ ============================================ ====================================
