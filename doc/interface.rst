@@ -909,6 +909,13 @@ Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
                                  dB (1/8) and 4.5 dB (1/4) below that of an
                                  MRC receiver with perfect channel knowledge,
                                  on static channels
+First symbols after a lock       The Settled cells bound holds on every symbol
+                                 sent after each LOCK, the first included, on
+                                 static channels with carrier offsets up to 280
+                                 kHz and clock offsets up to 200 ppm of either
+                                 sign. The window is placed BACKOFF samples
+                                 ahead of the first path from the first symbol
+                                 sent
 BRANCHn_CFO                      Within 0.02 carrier spacings of the true
                                  carrier offset after 60 locked symbols, in 2K
                                  at 20 dB on AWGN channels, with one branch at

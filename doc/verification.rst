@@ -361,6 +361,11 @@ window_backoff_echo  As window_backoff_first at 25 dB,  Window placement at   As
                      second path 6 dB down at G/2       lock with an echo
 window_backoff_8k    As window_backoff_echo in 8K       Window placement at   As window_backoff_first, over the
                      (second path at 128 samples)       lock, 8K              first eight symbols sent
+window_backoff_lim*  Four branches, 2K guard 1/32,      Window placement and  As window_backoff_first, over the
+                     AWGN 22 dB, the carrier 280 kHz    first symbols at the  first sixteen symbols sent
+                     and the clock 200 ppm high         acquisition limits
+                     (window_backoff_limits) or both
+                     low (window_backoff_limits_neg)
 echo_first_path_*    2K guard 1/4, static echo 6 dB     Window on the first   Settled MER (the middle two of the
                      above the first path at 0.5 G, 22  path under a          15th to 18th symbols sent) no more
                      dB, each branch with its own path  stronger echo         than 2 dB below the ideal MRC

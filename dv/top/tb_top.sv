@@ -554,7 +554,9 @@ module tb_top;
       "impulse_train_1500", "impulse_train_swing", "impulse_train_even": test_impulse_train();
       "csi_first_1b", "csi_weak_branch": test_csi_first();
       "csi_adc_stop_1b": test_csi_adc_stop();
-      "window_backoff_first", "window_backoff_echo", "window_backoff_8k": test_window_backoff();
+      "window_backoff_first", "window_backoff_echo", "window_backoff_8k", "window_backoff_limits",
+        "window_backoff_limits_neg":
+        test_window_backoff();
       "window_fading_4b", "window_fading_linear": test_window_fading();
       "energy_fade_1b", "energy_fade_4b", "energy_drop_4b": test_energy_fade();
       default:

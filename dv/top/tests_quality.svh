@@ -111,6 +111,7 @@
     int count = 10;
     real mer_bound = 2.0;
     void'($value$plusargs("check_symbols=%d", count));
+    void'($value$plusargs("mer_bound=%f", mer_bound));
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
