@@ -550,7 +550,10 @@ Offset  Name             Access Fields (reset value)
                                 runner-up by (16 + INT_MARGIN)/16 (8)
 0x040   WINDOW           RW     [7:0] BACKOFF, samples ahead of the first path (16).
                                 [15:8] PATH_FRACTION, first-path threshold as x/256 of
-                                the previous profile's peak (32)
+                                the peak of the branch's previous profile, or, while
+                                the branch has none, of the latest profile of any
+                                branch whose peak is within a factor of two of its own
+                                (32)
 0x044   CASC_DEADLINE    RW     [23:0] cascade deadline in clk cycles (40000)
 0x048   LOOP_CARRIER     RW     [7:0] KP shift (4). [15:8] KI shift (8)
 0x04C   LOOP_CLOCK       RW     [7:0] KP shift (3). [15:8] KI shift (7). Used once the
