@@ -43,9 +43,10 @@ export MACRO_ROWS_HALO_Y = 2
 # macro's own M4 supply straps and left nearly all the router's violations.
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_tracks.tcl
 
-# Repair hold to 5 ps above zero, because detailed routing moves hold slack
-# by a few ps after the last repair
-export HOLD_SLACK_MARGIN = 5
+# Repair hold to 15 ps above zero, because detailed routing moves hold slack
+# by up to about 10 ps after the last repair (a margin of 5 ps left one
+# endpoint 1.25 ps short at the fast corner)
+export HOLD_SLACK_MARGIN = 15
 
 export NUM_CORES ?= $(shell nproc)
 
