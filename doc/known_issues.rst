@@ -79,8 +79,25 @@ window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, wi
                            from symbol 29, the last six symbols after the sink is ready again measure
                            9.71 dB against the test's 12 dB (make test TEST=window_move_stall_g4).
                            The losses follow the flow-control rules, COUNT8 (10,001) and COUNT14 (7)
-                           match them, and no cell-path assertion fires. The cause of the low MER
-                           has not been found.
+                           match them, and no cell-path assertion fires. The six symbols are 36 to
+                           41, and the window reaches the new path only at the last of them. The
+                           first response that shows the path is symbol 31's, and the loop then moves
+                           the window by -64 to BACKOFF ahead of it. The move takes effect from
+                           symbol 40 without the stop and from symbol 41 with it, because the paused
+                           pass holds the responses back by about a symbol period. Until then the
+                           window starts 48 samples into the new path's useful part, so it takes 48
+                           samples of that path's next symbol, and the path lies outside the
+                           frequency filter's passband, which reaches 16 samples ahead of the window.
+                           Symbols 29 to 38 read 7.3 to 10.6 dB in the design with and without the
+                           stop and in the floating-point model, and from symbol 42 on the model and
+                           the design without the stop read 16.6 to 17.4 dB, 3 dB below the 20.1 dB
+                           before the path as the two-path channel's noise enhancement gives. Over
+                           symbols 36 to 41 the model reads 11.35 dB (it moves from symbol 39) and
+                           the design without the stop 10.70 dB, so the bound fails on these symbols
+                           without any stop. The test should judge symbols taken after the move can
+                           reach them, from symbol 42 on. This was seen with a probe of the window
+                           loop and a copy of the test without the stop, neither of which is part of
+                           the repository.
 360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
                            seed, on one endpoint: the middle part product of the Farrow
                            interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
