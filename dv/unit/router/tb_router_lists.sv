@@ -58,7 +58,7 @@ module tb_router_lists;
       .cmap_router_data(cmap_router_data),
       .m_dlw_valid     (),
       .m_dlw_branch    (),
-      .m_dlw_slot      (),
+      .m_dlw_symbol    (),
       .m_dlw_carrier   (),
       .m_dlw_i         (),
       .m_dlw_q         (),
