@@ -98,16 +98,16 @@ window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, wi
                            reach them, from symbol 42 on. This was seen with a probe of the window
                            loop and a copy of the test without the stop, neither of which is part of
                            the repository.
-360 MHz at full size       make synth misses 2,778 ps by 26.3 ps in its path report at the default
-                           seed, on one endpoint: the middle part product of the Farrow
-                           interpolator's Horner step (hb_mid_i_reg[27], from the mu copy
-                           ha_mu_i_reg[1][8]), whose final adder synthesis builds as a ripple chain
-                           behind a mu fan-out of 12 to 19. On the same RTL make synth SYNTH_SEED=1
-                           meets the clock with 81.4 ps to spare (frequency FIR, t3_q_reg[0][0] to
-                           t4_q_reg[0][34]), and SYNTH_SEED=2 misses it by 8.0 ps (hb_mid_q_reg[27]).
-                           The layout estimate meets the clock at all three seeds, by 180, 306 and
-                           162 ps. 425,651 cells at the default seed. Two rounds of RTL fixes were
-                           made and the work stopped there. They covered the endpoints under 100 ps
+360 MHz at full size       make synth misses 2,778 ps by 54.8 ps in its path report at the default
+                           seed, at the middle part product of the Farrow interpolator's Horner
+                           step (hb_mid_i_reg[27]), whose final adder synthesis builds as a ripple
+                           chain behind a mu fan-out of 12 to 19. The next endpoints are
+                           hb_mid_i_reg[26] (-37.8 ps) and the acquisition phase unit's
+                           pattern_sum_reg[0][31] (-31.9 ps). The layout estimate meets the clock
+                           by 220 ps, with 439,856 cells. Before the fixes of review rows RX-1 to RX-12
+                           the same run missed by 26.3 ps, and seeds 1 and 2 gave +81.4 and -8.0
+                           ps. Two rounds of RTL fixes were made and the work stopped there.
+                           They covered the endpoints under 100 ps
                            in the runs before them (the earlier runs, and seeds 0 and 1 of the
                            unchanged RTL), except the FIR's last adder level, which already holds one
                            add per stage. They split the peak detector's leading-edge products over
@@ -130,14 +130,12 @@ casc_accept_prove (formal) The proof that the cascade buffer offers only whole, 
                            and unused symbols is undecided: abc pdr proved one of five properties
                            and timed out on the rest after 480 s. No helper invariants relating
                            the slot states to the checker's fill counts have been written.
-Netlist simulation         make gates runs reset_x and apb_regs on the synthesized small build and
-                           both pass. cells_forced, the shortest case that sends cells through the
-                           data path, needs about 2,110,000 clk cycles. The netlist ran at 210 to
-                           260 clk cycles a second on a loaded machine, reached symbol 12.9 (about
-                           1,080,000 cycles, in TRACK, every status read equal to the RTL run's) in
-                           72 minutes and was stopped. No data-path test has passed on the netlist.
-                           acquire_cold was not run on this netlist and failed its 3,600 s
-                           time-out on an earlier one.
+Netlist simulation         make gates runs reset_x and apb_regs on the synthesized small build of
+                           the layout above, and both pass. cells_forced, the shortest case that
+                           sends cells through the data path, needs about 2,110,000 clk cycles, and
+                           on an earlier netlist it ran at 210 to 260 clk cycles a second and was
+                           stopped at symbol 12.9 after 72 minutes. No data-path test has passed
+                           on a netlist.
 echo_first_path_4b_p270    With the echo 6 dB above the first path at 0.5 G on four branches the
                            window reaches the first path at the 11th symbol sent (22.50 dB), and the
                            12th reads 25.12 dB against an ideal 27.32 dB, 0.2 dB past the bound (make
@@ -153,11 +151,14 @@ Not built yet
 ========================== ==========================================================================
 Item                       Reason
 ========================== ==========================================================================
-Routed equivalence         make equiv on the routed netlist of the first run above gave no answer
-                           within its 3,600 s budget (exit 2), which is a failure. On an earlier
-                           build it passed on the synthesized netlist and on the netlist after clock
-                           tree and global route, with unknown reference values taken as don't-care
-                           and with crossings and glitches unchecked.
+Routed equivalence         make equiv was not run on the routed netlist of this layout. On the flat
+                           netlist of an earlier layout it gave no answer within its 3,600 s budget
+                           (exit 2), which is a failure. A trial that kept the top's units as
+                           modules through synthesis and layout proved all 24 units and the top's
+                           own cells on a global-routed netlist in 345 s, but it cost 155 ps of
+                           setup slack at global route, its detailed route left one open net and
+                           1,709 violations, and it needed a netlist repair of unread unit pins,
+                           so it is not in the flow.
 Later work                 ICI cancellation, the soft demapper, echoes beyond the guard, clock gating
                            of excluded branches and three-chip cascades, as the requirements defer
                            them.
