@@ -87,9 +87,10 @@ outputs are removed from the model, so the proof says nothing about cell values
 The cascade gate takes its cascade symbol only at the handshake, only if the
 receiver reports it complete and the offer did not come from the deadline, and
 always in that case. It releases exactly at the handshake, holds a request at
-most CASC_DEADLINE cycles (one for a drain pass) and opens casc_window exactly
-while a non-drain request waits before its deadline. The receiver's have input
-is free. That only a whole symbol at the expected index is offered, and a copy
+most CASC_DEADLINE cycles after the estimator stops preparing it (one for a
+drain pass) and opens casc_window exactly while a non-drain request waits
+before its deadline. The receiver's have input and the estimator's preparing
+input are free. That only a whole symbol at the expected index is offered, and a copy
 only once, is a property of the cascade buffer (ool_casc_accept_checker): have
 requires a slot that received carriers 0 to K-1 in order for one slave index,
 whose index plus the learned offset is the queried symbol, and which no pass
@@ -194,7 +195,8 @@ aligned beat                                                                    
 Cascade entry taken only at the handshake for   casc_gate_prove   full              smtbmc yices     unbounded        pass    3 s
 a complete symbol offered in time, and always                                       (k-induction)    (induction 3)
 then; release at the handshake; wait at most
-CASC_DEADLINE (1 for drain); window
+CASC_DEADLINE after preparing ends (1 for
+drain); window
 have only for a whole, correctly indexed slot   casc_accept_prove 2K (K = 1,705)    abc pdr          unbounded        fail    481 s
 that no pass has taken; casc_rd_ok only for
 the last accepted symbol; offset only learned

@@ -402,6 +402,10 @@ Deadline
 When the master's combine pass of symbol m is ready, the master waits until
 the slave symbol for m is complete or CASC_DEADLINE clk cycles have passed,
 whichever comes first, and then starts the pass. A drain pass never waits.
+The first pass after every acquisition start forms its noise estimates first
+(see Output stream). On the master that run takes place while the pass
+waits, and the CASC_DEADLINE cycles are counted from its end, because the
+slave's symbol is delayed by the same run.
 The default CASC_DEADLINE (40,000) suits 2K. In 8K you must raise it to cover
 the link time and the skew between the chips, while still leaving the pass
 time to end before symbol m + 8 leaves the FFT.

@@ -456,7 +456,11 @@ Energy floor by mode       ENERGY_FLOOR is compared with the window energy, whic
 First pass after lock      The first pass after every acquisition start runs twice, once for the
                            noise estimates and once for the beats, which adds (K + 16) B cycles and
                            the noise update (about 250 cycles a branch) to that pass, about 8,000
-                           cycles in 2K at four branches. It stays within the 25,536 cycles left at
-                           the shortest symbol after the default cascade deadline, but no test
-                           starves the sink or holds the cascade gate to its deadline on that pass.
+                           cycles in 2K at four branches. On a cascade master the first run takes place
+                           while the gate holds the pass, and the deadline counts from its end, so the
+                           pass ends no later than when the first run followed the wait. It stays
+                           within the 25,536 cycles left at the shortest symbol after the default
+                           cascade deadline. cascade_carry holds the gate on that pass until the
+                           slave's symbol is complete, but no test starves the sink or holds the gate
+                           to its deadline on it.
 ========================== ==========================================================================

@@ -16,6 +16,8 @@ module ool_casc_gate (
     input  wire        m_pass_ready,
     output wire [15:0] m_pass_symbol,
     output wire        m_pass_drain,
+    output wire        m_pass_held,
+    input  wire        m_pass_preparing,
     // Cascade receiver
     output wire [15:0] casc_query_symbol,
     output wire        casc_window,
@@ -43,7 +45,10 @@ module ool_casc_gate (
 
   assign handshake = gated && offer_reg && s_pass_valid && m_pass_ready;
 
-  // Hold the request until its cascade symbol is complete or the deadline passes
+  // Hold the request until its cascade symbol is complete or the deadline passes.
+  // The estimator can run the held pass's estimate-first run meanwhile, and the
+  // deadline counts from the end of that run, because the slave's symbol is
+  // delayed by its own estimate-first run of the same pass.
   always @(posedge clk) begin
     if (rst) begin
       offer_reg   <= 1'b0;
@@ -54,12 +59,14 @@ module ool_casc_gate (
       late_reg    <= 1'b0;
       elapsed_reg <= {TIMER_W{1'b0}};
     end else if (!offer_reg) begin
-      if (elapsed_reg != TIMER_MAX) begin
+      if (m_pass_preparing) begin
+        elapsed_reg <= {TIMER_W{1'b0}};
+      end else if (elapsed_reg != TIMER_MAX) begin
         elapsed_reg <= elapsed_reg + 1'b1;
       end
       if (s_pass_drain || casc_have) begin
         offer_reg <= 1'b1;
-      end else if (due) begin
+      end else if (due && !m_pass_preparing) begin
         offer_reg <= 1'b1;
         late_reg  <= 1'b1;
       end
@@ -71,6 +78,7 @@ module ool_casc_gate (
   assign s_pass_ready = gated ? (offer_reg && m_pass_ready) : m_pass_ready;
   assign m_pass_symbol = s_pass_symbol;
   assign m_pass_drain = s_pass_drain;
+  assign m_pass_held = gated && s_pass_valid && !offer_reg && !s_pass_drain;
 
   // A symbol that completes after the deadline is late even if the estimator was busy
   assign casc_query_symbol = s_pass_symbol;

@@ -65,6 +65,8 @@ module ool_chan_est #(
     s_pass_ready,
     s_pass_symbol,
     s_pass_drain,
+    s_pass_held,
+    pass_preparing,
     pass_pause,
     pass_done,
     m_dlr_valid,
@@ -182,6 +184,8 @@ module ool_chan_est #(
   output wire s_pass_ready;
   input wire [SYM_W-1:0] s_pass_symbol;
   input wire s_pass_drain;
+  input wire s_pass_held;
+  output wire pass_preparing;
   input wire pass_pause;
   output wire pass_done;
   output wire m_dlr_valid;
@@ -301,6 +305,8 @@ module ool_chan_est #(
   reg quiet_reg;
   reg repeat_reg;
   reg repeat_pending_reg;
+  reg early_reg;
+  reg prepared_reg;
   reg [SYM_W-1:0] repeat_symbol_reg;
   reg repeat_drain_reg;
   reg [1:0] pass_set_reg;
@@ -309,34 +315,61 @@ module ool_chan_est #(
   wire request_unknown = |(request_valid_bits & ~noise_known);
   wire repeat_request = repeat_pending_reg && !noise_busy;
 
+  // Start the estimate-first run of a pass that the cascade gate still holds,
+  // so that it overlaps the wait. The released pass then sends its beats at
+  // once, as the repeat run, when it finds its own run done.
+  wire early_request = s_pass_held && request_unknown && !prepared_reg;
+  wire prepared_wait = prepared_reg && noise_busy;
+  wire prepared_hit = prepared_reg && (s_pass_symbol == repeat_symbol_reg);
+  wire start_request = repeat_pending_reg ? repeat_request :
+      ((s_pass_valid && !prepared_wait) || early_request);
+
   // A pass starts once the filter holds its set's taps
-  assign s_pass_ready = seq_ready && taps_ready && !repeat_pending_reg;
+  assign s_pass_ready = seq_ready && taps_ready && !repeat_pending_reg && !prepared_wait;
   wire pass_accept = s_pass_valid && s_pass_ready;
   wire repeat_accept = repeat_request && seq_ready && taps_ready;
+  wire early_accept = early_request && !s_pass_valid && seq_ready && taps_ready &&
+      !repeat_pending_reg;
+  wire noise_restart;
 
   always @(posedge clk) begin
     if (rst) begin
       quiet_reg          <= 1'b0;
       repeat_reg         <= 1'b0;
       repeat_pending_reg <= 1'b0;
+      early_reg          <= 1'b0;
+      prepared_reg       <= 1'b0;
     end else if (pass_accept) begin
-      quiet_reg  <= request_unknown;
+      quiet_reg    <= request_unknown && !prepared_hit;
+      repeat_reg   <= prepared_hit;
+      early_reg    <= 1'b0;
+      prepared_reg <= 1'b0;
+    end else if (early_accept) begin
+      quiet_reg  <= 1'b1;
       repeat_reg <= 1'b0;
+      early_reg  <= 1'b1;
     end else if (repeat_accept) begin
       quiet_reg          <= 1'b0;
       repeat_reg         <= 1'b1;
       repeat_pending_reg <= 1'b0;
+    end else if (noise_restart) begin
+      early_reg    <= 1'b0;
+      prepared_reg <= 1'b0;
     end else if (pass_ended && quiet_reg) begin
-      repeat_pending_reg <= 1'b1;
+      repeat_pending_reg <= !early_reg;
+      prepared_reg       <= early_reg;
     end
   end
+
+  // Hold the gate's deadline while the held pass forms its noise estimates
+  assign pass_preparing = early_reg && (!prepared_reg || noise_busy);
 
   // Hold an acquisition start back from the noise estimator until the pass in
   // flight has ended, because the last drain pass can still be sending beats
   // when acquisition restarts and needs the weights of the lock it belongs to.
   reg restart_pending_reg;
   wire pass_busy;
-  wire noise_restart = (restart || restart_pending_reg) && !pass_busy;
+  assign noise_restart = (restart || restart_pending_reg) && !pass_busy;
 
   always @(posedge clk) begin
     if (rst || noise_restart) begin
@@ -347,7 +380,7 @@ module ool_chan_est #(
   end
 
   always @(posedge clk) begin
-    if (pass_accept) begin
+    if (pass_accept || early_accept) begin
       repeat_symbol_reg <= s_pass_symbol;
       repeat_drain_reg  <= s_pass_drain;
       pass_set_reg      <= request_set;
@@ -361,7 +394,7 @@ module ool_chan_est #(
       pass_guard_reg <= GUARD_1_32;
       pass_mask_reg  <= {MAX_BRANCHES{1'b0}};
       pass_node_reg  <= {MAX_BRANCHES{1'b0}};
-    end else if (pass_accept) begin
+    end else if (pass_accept || early_accept) begin
       pass_mode_reg  <= request_mode;
       pass_cubic_reg <= force_interp_en ? force_interp : doppler_cubic;
       pass_guard_reg <= request_guard;
@@ -392,7 +425,7 @@ module ool_chan_est #(
   ) u_seq (
       .clk          (clk),
       .rst          (rst),
-      .s_pass_valid ((repeat_pending_reg ? repeat_request : s_pass_valid) && taps_ready),
+      .s_pass_valid (start_request && taps_ready),
       .s_pass_ready (seq_ready),
       .s_pass_symbol(repeat_pending_reg ? repeat_symbol_reg : s_pass_symbol),
       .s_pass_drain (repeat_pending_reg ? repeat_drain_reg : s_pass_drain),
@@ -558,7 +591,7 @@ module ool_chan_est #(
   ) u_fir (
       .clk          (clk),
       .rst          (rst),
-      .load_request ((s_pass_valid || repeat_pending_reg) && seq_ready),
+      .load_request ((s_pass_valid || early_request || repeat_pending_reg) && seq_ready),
       .load_set     (repeat_pending_reg ? pass_set_reg : request_set),
       .taps_ready   (taps_ready),
       .taps         (fir_taps),

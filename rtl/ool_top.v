@@ -242,6 +242,8 @@ module ool_top #(
   wire                      pass_req_ready;
   wire [         SYM_W-1:0] pass_req_symbol;
   wire                      pass_req_drain;
+  wire                      pass_req_held;
+  wire                      pass_preparing;
   wire                      pass_done;
   wire                      pass_start;
   wire                      routed_valid;
@@ -780,6 +782,8 @@ module ool_top #(
       .s_pass_ready     (pass_req_ready),
       .s_pass_symbol    (pass_req_symbol),
       .s_pass_drain     (pass_req_drain),
+      .s_pass_held      (pass_req_held),
+      .pass_preparing   (pass_preparing),
       .pass_pause       (pass_pause),
       .pass_done        (pass_done),
       .m_dlr_valid      (dlr_valid),
@@ -881,6 +885,8 @@ module ool_top #(
       .m_pass_ready       (pass_req_ready),
       .m_pass_symbol      (pass_req_symbol),
       .m_pass_drain       (pass_req_drain),
+      .m_pass_held        (pass_req_held),
+      .m_pass_preparing   (pass_preparing),
       .casc_query_symbol  (casc_query_symbol),
       .casc_window        (casc_window),
       .casc_have          (casc_have),

@@ -214,7 +214,9 @@ Request                        m_pass_valid rises
 ============================== ===============================================
 Cascade symbol m complete      One cycle after the receiver reports it
 Not complete                   Exactly CASC_DEADLINE cycles after s_pass_valid
-                               rose (a deadline of 0 acts as 1)
+                               rose, or after m_pass_preparing fell if the
+                               estimator prepared the pass while it was held
+                               (a deadline of 0 acts as 1)
 Drain pass                     One cycle after s_pass_valid, never later
 ============================== ===============================================
 
@@ -224,6 +226,17 @@ takes a symbol only if it is already complete. Every wait is counted in clk
 cycles, so a master whose samples stopped still drains. CASC_DEADLINE must
 cover the link time of a symbol (the table above) plus the skew between the
 chips, and still leave the pass time to end before symbol m+8 leaves the FFT.
+
+The gate shows a held non-drain request to the channel estimator on
+m_pass_held. When that pass needs the estimate-first run (the first pass after
+every acquisition start), the estimator runs it during the wait and raises
+m_pass_preparing until the noise update is done. The deadline restarts when
+m_pass_preparing falls. The slave runs the same pass twice before it sends
+any sums, so its symbol comes about 8,000 cycles later than usual in 2K, which
+is more than the default deadline leaves over the link time. Counting from the
+end of the master's own first run keeps the usual skew between the chips, and
+the pass still ends no later than it did when the first run came after the
+wait.
 
 Resets
 ------
@@ -292,7 +305,10 @@ slave, casc_en      in  1     CTRL.SLAVE and CTRL.CASC_EN
 casc_deadline       in  24    CASC_DEADLINE
 s_pass_*            --  --    Request from the supervisor (valid, ready,
                               symbol, drain)
-m_pass_*            --  --    Request to the channel estimator
+m_pass_*            --  --    Request to the channel estimator (valid, ready,
+                              symbol, drain)
+m_pass_held         out 1     A non-drain request is held
+m_pass_preparing    in  1     The estimator prepares the held pass
 casc_query_symbol   out 16    To the receiver's query_symbol
 casc_window         out 1     To the receiver's window
 casc_have           in  1     From the receiver's have

@@ -13,6 +13,8 @@ module ool_casc_gate_checker (
     input logic        m_pass_valid,
     input logic        m_pass_ready,
     input logic [15:0] m_pass_symbol,
+    input logic        m_pass_held,
+    input logic        m_pass_preparing,
     input logic        casc_window,
     input logic        casc_have,
     input logic        casc_release,
@@ -39,7 +41,7 @@ module ool_casc_gate_checker (
     if (rst) started_reg <= 1'b1;
   end
 
-  // Count the wait of the current request
+  // Count the wait of the current request from the end of its estimate-first run
   logic [24:0] waited_reg = '0;
   logic        offered_reg;
   logic        late_reg;
@@ -57,7 +59,8 @@ module ool_casc_gate_checker (
       offered_reg <= 1'b0;
       late_reg    <= 1'b0;
     end else begin
-      if (!m_pass_valid && waited_reg != '1) waited_reg <= waited_reg + 1'b1;
+      if (!m_pass_valid && m_pass_preparing) waited_reg <= '0;
+      else if (!m_pass_valid && waited_reg != '1) waited_reg <= waited_reg + 1'b1;
       if (m_pass_valid) offered_reg <= 1'b1;
       if (offer_rises) late_reg <= !(have_reg || drain_reg);
     end
@@ -113,6 +116,9 @@ module ool_casc_gate_checker (
   assert property (@(posedge clk) !live || (s_pass_valid && s_pass_ready) == handshake);
   a_symbol_through :
   assert property (@(posedge clk) !live || m_pass_symbol == s_pass_symbol);
+  a_held :
+  assert property (@(posedge clk) !live || m_pass_held == (gated && s_pass_valid && !s_pass_drain
+                   && !m_pass_valid));
   a_deadline_bound :
   assert property (@(posedge clk) !live || !gated || waited_reg <= limit);
   a_drain_never_held :
@@ -158,6 +164,12 @@ module ool_casc_gate_checker (
   a_no_valid_without_request :
   assert property (@(posedge clk) disable iff (!live) m_pass_valid |-> s_pass_valid)
   else $error("pass offered without a request");
+
+  // The estimator sees a held request only while the gate holds it
+  a_held :
+  assert property (@(posedge clk) disable iff (!live)
+      m_pass_held == (gated && s_pass_valid && !s_pass_drain && !m_pass_valid))
+  else $error("held request shown apart from the gate's wait");
 
   // A complete symbol releases the request after one cycle
   a_have_releases :
@@ -215,6 +227,8 @@ bind ool_casc_gate ool_casc_gate_checker u_checker (
     .m_pass_valid       (m_pass_valid),
     .m_pass_ready       (m_pass_ready),
     .m_pass_symbol      (m_pass_symbol),
+    .m_pass_held        (m_pass_held),
+    .m_pass_preparing   (m_pass_preparing),
     .casc_window        (casc_window),
     .casc_have          (casc_have),
     .casc_release       (casc_release),

@@ -8,6 +8,8 @@ module ool_chan_est_checker #(
     input logic        s_pass_valid,
     input logic        s_pass_ready,
     input logic [15:0] s_pass_symbol,
+    input logic        s_pass_held,
+    input logic        pass_preparing,
     input logic        pass_done,
     input logic        m_dlr_valid,
     input logic [ 1:0] m_dlr_branch,
@@ -141,6 +143,16 @@ module ool_chan_est_checker #(
   c_interp_cubic_forced :
   cover property (pass_accept && force_interp_en && force_interp ##1 interp_cubic);
 
+  // Prepare a held pass without beats, and only while its request stands
+  a_prepare_silent :
+  assert property (pass_preparing |-> !m_pass_valid && !m_dlr_valid && !pass_done)
+  else $error("beat or pass_done while a held pass is prepared");
+  a_prepare_request :
+  assert property (pass_preparing |-> s_pass_held || s_pass_valid)
+  else $error("held pass prepared without its request");
+  c_prepared_release :
+  cover property (pass_preparing ##1 !pass_preparing [* 1: $] ##0 pass_accept);
+
 endmodule
 
 bind ool_chan_est ool_chan_est_checker #(
@@ -151,6 +163,8 @@ bind ool_chan_est ool_chan_est_checker #(
     .s_pass_valid      (s_pass_valid),
     .s_pass_ready      (s_pass_ready),
     .s_pass_symbol     (s_pass_symbol),
+    .s_pass_held       (s_pass_held),
+    .pass_preparing    (pass_preparing),
     .pass_done         (pass_done),
     .m_dlr_valid       (m_dlr_valid),
     .m_dlr_branch      (m_dlr_branch),

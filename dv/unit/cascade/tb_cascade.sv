@@ -85,6 +85,8 @@ module tb_cascade;
       .m_pass_ready       (est_ready),
       .m_pass_symbol      (est_symbol),
       .m_pass_drain       (est_drain),
+      .m_pass_held        (),
+      .m_pass_preparing   (1'b0),
       .casc_query_symbol  (query_symbol),
       .casc_window        (window),
       .casc_have          (have),

@@ -213,6 +213,8 @@ module tb_chan_est;
       .s_pass_ready      (pass_ready),
       .s_pass_symbol     (pass_symbol_in),
       .s_pass_drain      (1'b0),
+      .s_pass_held       (1'b0),
+      .pass_preparing    (),
       .pass_pause        (pass_pause),
       .pass_done         (pass_done),
       .m_dlr_valid       (dlr_valid),
