@@ -187,17 +187,20 @@ module tb_delay_line;
   end
 
   // Write for the slot's current symbol. The new owner takes the slot from
-  // the next cycle on, and a read in the same cycle is refused.
+  // the next cycle on, and a read in the same cycle is refused. The request
+  // tasks drive the DUT with blocking writes on the falling edge, because a
+  // step can clear and then set a request (idle, then write_word) and Verilator
+  // does not always let the later of two nonblocking writes win.
   int written_slot = -1;
 
   task automatic write_word(int ram, int carrier, logic [31:0] data);
     int slot;
     slot = ram % SLOTS;
-    wr_valid <= 1'b1;
-    wr_branch <= BRANCH_W'(ram / SLOTS);
-    wr_symbol <= SYM_W'(slot_symbol[slot]);
-    wr_carrier <= carrier[CARRIER_W-1:0];
-    {wr_q, wr_i} <= data;
+    wr_valid = 1'b1;
+    wr_branch = BRANCH_W'(ram / SLOTS);
+    wr_symbol = SYM_W'(slot_symbol[slot]);
+    wr_carrier = carrier[CARRIER_W-1:0];
+    {wr_q, wr_i} = data;
     model[ram][carrier] = data;
     written_slot = slot;
   endtask
@@ -220,10 +223,10 @@ module tb_delay_line;
   task automatic read_for(int ram, int carrier, int symbol, int kind);
     int slot;
     slot = ram % SLOTS;
-    rd_valid   <= 1'b1;
-    rd_branch  <= BRANCH_W'(ram / SLOTS);
-    rd_symbol  <= SYM_W'(symbol);
-    rd_carrier <= carrier[CARRIER_W-1:0];
+    rd_valid   = 1'b1;
+    rd_branch  = BRANCH_W'(ram / SLOTS);
+    rd_symbol  = SYM_W'(symbol);
+    rd_carrier = carrier[CARRIER_W-1:0];
     if (owner_known[slot] && owner_symbol[slot] == symbol && written_slot != slot)
       expected.push_back('{data: model[ram][carrier], kind: kind, cycle: cycle});
     else refusals.push_back('{data: 32'(symbol), kind: carrier, cycle: cycle});
@@ -236,8 +239,8 @@ module tb_delay_line;
 
   task automatic idle();
     take_effect();
-    wr_valid <= 1'b0;
-    rd_valid <= 1'b0;
+    wr_valid = 1'b0;
+    rd_valid = 1'b0;
   endtask
 
   // Pick a written word
