@@ -226,6 +226,12 @@ module tb_router_lists;
       s_bin_tag   <= {KIND_FORWARD, branch[BRANCH_W-1:0], index[15:0]};
       @(posedge clk);
     end
+  endtask
+
+  // Stop the bin stream. Call this only ahead of a wait, because Verilator can
+  // let this nonblocking clear win over a set from the next transform in the
+  // same time step.
+  task automatic stop_bins();
     s_bin_valid <= 1'b0;
     s_bin_first <= 1'b0;
     s_bin_last  <= 1'b0;
@@ -303,9 +309,13 @@ module tb_router_lists;
         previous_of[b][l] = previous_sent[b];
         send_transform(b, l);
         previous_sent[b] = l;
-        repeat (gap) @(posedge clk);
+        if (gap > 0) begin
+          stop_bins();
+          repeat (gap) @(posedge clk);
+        end
       end
     end
+    stop_bins();
     repeat (200) @(posedge clk);
 
     $display("%s: %0d reports checked", test_name, checked);
