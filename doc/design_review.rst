@@ -354,12 +354,12 @@ FP-1     low      casc_rd_data was not zero in the first cycle The read data reg
                   cell changed, because the combiner adds the
                   entry only with casc_rd_ok.
 RX-1     high     2K guard 1/32, 21 dB, one branch: the first  A pass that uses a valid branch without an   csi_first_1b, csi_weak_branch,
-                  symbol sent after LOCK has mean CSI 9,097    estimate of its own runs twice. The first    mrc_unequal
+                  symbol sent after LOCK has mean CSI 9,097    estimate of its own runs twice. The first    mrc_unequal, cascade_carry
                   against a true 1,851, and with one branch at run sends nothing and forms the estimates,
-                  5 dB beside three at 20 to 24 dB it reads    and the second sends the cells with them.
-                  17.6 dB against 26.7 dB, because a branch
-                  without a noise estimate is weighted with
-                  the placeholder sigma^2 of 256.
+                  5 dB beside three at 20 to 24 dB it reads    and the second sends the cells with them. A
+                  17.6 dB against 26.7 dB, because a branch    master's first run overlaps the cascade
+                  without a noise estimate is weighted with    gate's wait, and the deadline counts from
+                  the placeholder sigma^2 of 256.              its end, so the chips keep their usual skew.
 RX-2     high     A branch that fails a symbol forgets its     A branch keeps its estimate across a failed  csi_adc_stop_1b, chan_est
                   estimate, so its next pass uses the          symbol. An acquisition start reaches the
                   placeholder. An acquisition start clears the noise estimator only after the pass in
