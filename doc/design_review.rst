@@ -425,4 +425,12 @@ RX-12    high     2K guard 1/4, four branches, two-path fading A move later wait
                   against 20 dB. A branch's first response
                   finds no path, because its threshold comes
                   from its own previous profile.
+RX-13    high     2K guard 1/4, four branches, two-path fading A move earlier targets the second earliest   dropout (seeds 1 and 3), tracking
+                  at 80 Hz, false lead of 109 (dropout): one   position, so it needs two branches ahead of
+                  branch's weak echo tap was read as early,    the window when more than one is admitted.
+                  and its kept position moved the window G/4
+                  on each of three responses, onto the echo's
+                  early image 571 samples ahead of the first
+                  path, so the symbols from 35 on read 3 to 9
+                  dB.
 ======== ======== ============================================ ============================================ ====================================

@@ -281,6 +281,9 @@ Edge check bias            The bias of a tap comes from the branch's own tap pow
 Later window moves         A move later waits for a response taken at the current offset, so after a
                            run of moves the window follows a later first path by at most G/8 per
                            round trip of about eight symbols.
+Earlier window moves       With more than one branch admitted a move earlier needs two branches
+                           whose positions lie ahead of the window, so a first path that only one
+                           branch sees is not followed until a second one reports it.
 Edge check timing          The edge check adds ten 43-bit compares and 16-bit adds per tap to the
                            window loop. Synthesis was not run on it, so its timing and area at full
                            size are not known.
@@ -431,11 +434,13 @@ Window lead floor          The window loop counts acquisition's lead from G/16, 
                            in a run.
 Window on a false lead     In make test TEST=dropout SEED=3 acquisition reads a lead of 151 for an
                            echo 3 dB below the first path, and responses of single branches in
-                           fades read images as early paths that fit that lead (-392, -456 and -328
-                           samples). The window moves to 575 samples ahead of det_start by symbol 44.
-                           The test passes (11.68 against 11.70 dB) and the design before the window
-                           loop's last change moved the same way. This was seen with a probe of the
-                           window loop, which is not part of the repository.
+                           fades read the echo's image as a first path 555 samples ahead of the true
+                           one. A move earlier needs two branches, but a position is kept until its
+                           branch reports again, so two such readings a few responses apart still
+                           agree. The window moves G/4 ahead twice (to 231 and 295 samples ahead of
+                           det_start) and returns by G/8. The test passes (11.82 against 11.73 dB).
+                           This was seen with a probe of the window loop, which is not part of the
+                           repository.
 Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
                            and half-band filters (it resamples ideally), the background mode monitor
                            (it finds a mode switch through the loss rule), the 8K guard correlation

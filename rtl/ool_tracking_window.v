@@ -166,13 +166,17 @@ module ool_tracking_window #(
   reg                        sum_reg;
   reg     [             7:0] fraction_reg      [      0:SLICES-1];
   reg     [       DELAY_W:0] candidate         [0:MAX_BRANCHES-1];
-  reg     [       DELAY_W:0] earliest_pair     [             0:1];
-  reg     [       DELAY_W:0] earliest;
+  reg     [       DELAY_W:0] pair_first_reg    [             0:1];
+  reg     [       DELAY_W:0] pair_second_reg   [             0:1];
+  reg                        due_single_reg;
   reg     [       DELAY_W:0] first_path_reg;
+  reg     [       DELAY_W:0] second_path_reg;
   reg     [     DELAY_W-1:0] move_reg;
   reg                        move_have_reg;
+  reg     [     DELAY_W-1:0] move_early_reg;
+  reg                        move_early_have_reg;
   reg                        fresh_reg;
-  reg     [             2:0] stage_reg;
+  reg     [             3:0] stage_reg;
   reg     [             1:0] scale_branch_reg;
   reg     [       EXP_W-1:0] scale_exp_reg;
   reg     [            15:0] scale_part_reg    [      0:SLICES-1];
@@ -190,6 +194,8 @@ module ool_tracking_window #(
   reg     [     POWER_W+7:0] scale_product_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg     [     DELAY_W-1:0] target_value_reg;
+  reg     [     DELAY_W-1:0] target_early_reg;
+  reg                        complete_target_reg;
   reg     [     DELAY_W-1:0] offset_reg;
   reg                        lead_taken_reg;
   reg     [     DELAY_W-1:0] lead_move_reg;
@@ -221,9 +227,13 @@ module ool_tracking_window #(
   wire    [MAX_BRANCHES-1:0] done_valid_mask;
   wire    [    OFFSET_W-1:0] done_offset;
   wire    [     DELAY_W-1:0] guard_len;
-  wire    [     DELAY_W-1:0] step_limit;
-  wire    [     DELAY_W-1:0] move_abs;
+  wire    [     DELAY_W-1:0] later_limit;
+  wire    [     DELAY_W-1:0] earlier_limit;
   wire    [     DELAY_W-1:0] move_clamped;
+  wire    [     DELAY_W-1:0] move_early_abs;
+  wire    [     DELAY_W-1:0] move_early_clamped;
+  wire                       move_later;
+  wire                       move_earlier;
   integer                    b;
 
   assign inverse = s_bin_valid && (s_bin_tag[TAG_KIND_LSB] == KIND_INVERSE);
@@ -699,7 +709,7 @@ module ool_tracking_window #(
     end
   end
 
-  // Place the window from the earliest branch, as a tree of compares
+  // Place the window from the two earliest branches, as a tree of compares
   function [DELAY_W:0] earlier;
     input [DELAY_W:0] first;
     input [DELAY_W:0] second;
@@ -714,6 +724,21 @@ module ool_tracking_window #(
     end
   endfunction
 
+  // A missing position counts as later than any held one
+  function [DELAY_W:0] later;
+    input [DELAY_W:0] first;
+    input [DELAY_W:0] second;
+    begin
+      if (!first[DELAY_W]) begin
+        later = first;
+      end else if (!second[DELAY_W]) begin
+        later = second;
+      end else begin
+        later = ($signed(second[DELAY_W-1:0]) < $signed(first[DELAY_W-1:0])) ? first : second;
+      end
+    end
+  endfunction
+
   always @(*) begin
     for (b = 0; b < MAX_BRANCHES; b = b + 1) begin
       candidate[b] = {DELAY_W + 1{1'b0}};
@@ -721,36 +746,51 @@ module ool_tracking_window #(
     for (b = 0; b < NB; b = b + 1) begin
       candidate[b] = {position_have_reg[b], position_reg[b]};
     end
-    earliest_pair[0] = earlier(candidate[0], candidate[1]);
-    earliest_pair[1] = earlier(candidate[2], candidate[3]);
-    earliest = earlier(earliest_pair[0], earliest_pair[1]);
+  end
+
+  // Sort each pair of branches
+  always @(posedge clk) begin
+    pair_first_reg[0]  <= earlier(candidate[0], candidate[1]);
+    pair_second_reg[0] <= later(candidate[0], candidate[1]);
+    pair_first_reg[1]  <= earlier(candidate[2], candidate[3]);
+    pair_second_reg[1] <= later(candidate[2], candidate[3]);
+    due_single_reg     <= (position_due_reg & (position_due_reg - 1'b1)) == {NB{1'b0}};
+    complete_reg       <= &(position_have_reg | ~position_due_reg);
   end
 
   assign guard_len = 16'd1 << ({1'b0, cur_log2n_reg} - 5'd5 + {3'd0, guard});
   // Limit a move later to G/8 and a move earlier to G/4. An earlier window
   // is the safe side, and a first path found at its image lies up to G
   // ahead, which G/8 steps reach only after the first symbols sent.
-  assign step_limit = move_reg[DELAY_W-1] ? (guard_len >> 2) : (guard_len >> 3);
-  assign move_abs = move_reg[DELAY_W-1] ? (~move_reg + 1'b1) : move_reg;
-  assign move_clamped = (move_abs <= step_limit) ? move_reg
-      : (move_reg[DELAY_W-1] ? (~step_limit + 1'b1) : step_limit);
+  assign later_limit = guard_len >> 3;
+  assign earlier_limit = guard_len >> 2;
+  assign move_clamped = (move_reg <= later_limit) ? move_reg : later_limit;
+  assign move_early_abs = ~move_early_reg + 1'b1;
+  assign move_early_clamped = (move_early_abs <= earlier_limit) ? move_early_reg
+      : (~earlier_limit + 1'b1);
 
   // Earliest path, target, difference and move in successive stages
   always @(posedge clk) begin
     if (rst || load) begin
-      stage_reg <= 3'd0;
+      stage_reg <= 4'd0;
     end else begin
-      stage_reg <= {stage_reg[1:0], scale_reg};
+      stage_reg <= {stage_reg[2:0], scale_reg};
     end
   end
 
   always @(posedge clk) begin
-    first_path_reg    <= earliest;
-    complete_reg      <= &(position_have_reg | ~position_due_reg);
-    target_value_reg  <= first_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
-    move_reg          <= target_value_reg - offset_reg;
-    move_have_reg     <= first_path_reg[DELAY_W];
-    complete_move_reg <= complete_reg;
+    first_path_reg <= earlier(pair_first_reg[0], pair_first_reg[1]);
+    second_path_reg <= due_single_reg ? earlier(pair_first_reg[0], pair_first_reg[1])
+        : earlier(later(pair_first_reg[0], pair_first_reg[1]),
+                  earlier(pair_second_reg[0], pair_second_reg[1]));
+    complete_target_reg <= complete_reg;
+    target_value_reg <= first_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
+    target_early_reg <= second_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
+    move_reg <= target_value_reg - offset_reg;
+    move_early_reg <= target_early_reg - offset_reg;
+    move_have_reg <= first_path_reg[DELAY_W];
+    move_early_have_reg <= second_path_reg[DELAY_W];
+    complete_move_reg <= complete_target_reg;
   end
 
   // Move later only on a response taken at the current offset, and only once
@@ -758,9 +798,19 @@ module ool_tracking_window #(
   // seven symbols late, and one taken before the last moves can miss a weak
   // first path that a later one showed, and a single branch can have its
   // first path faded below the echo. Either would pull the window back to
-  // the echo for several symbols. An earlier window is the safe side, and
-  // the earliest of some branches is never earlier than that of all, so
-  // moves earlier take every response.
+  // the echo for several symbols.
+  //
+  // Move earlier on any response, but only to the second earliest position
+  // when more than one branch is valid. In fading, one branch's weak echo tap
+  // can be read as early on a false lead, and its position is kept until that
+  // branch reports again. Moves earlier from it alone walked the window G/4
+  // per response onto the echo's image, and the way back at G/8 per round
+  // trip took longer than the run.
+  assign move_later = move_have_reg && !move_reg[DELAY_W-1] && move_reg > DEADBAND
+      && fresh_reg && complete_move_reg;
+  assign move_earlier = move_early_have_reg && move_early_reg[DELAY_W-1]
+      && move_early_abs > DEADBAND;
+
   always @(posedge clk) begin
     if (rst || load) begin
       fresh_reg <= 1'b0;
@@ -794,11 +844,14 @@ module ool_tracking_window #(
         win_adj_valid  <= 1'b1;
         win_adj        <= lead_move_reg;
         offset_reg     <= offset_reg + lead_move_reg;
-      end else if (stage_reg[2] && move_have_reg && enable && move_abs > DEADBAND
-          && ((fresh_reg && complete_move_reg) || move_reg[DELAY_W-1])) begin
+      end else if (stage_reg[3] && enable && move_later) begin
         win_adj_valid <= 1'b1;
         win_adj       <= move_clamped;
         offset_reg    <= offset_reg + move_clamped;
+      end else if (stage_reg[3] && enable && move_earlier) begin
+        win_adj_valid <= 1'b1;
+        win_adj       <= move_early_clamped;
+        offset_reg    <= offset_reg + move_early_clamped;
       end
     end
   end

@@ -431,17 +431,23 @@ below the late limit as late (positive delay) and taps within the early reach
 E of the top as early (negative delay). Other taps are images of the pilot
 grid. The first path of symbol m is referred to the common timebase with
 symbol m's own OFFSET, and the latest value of every branch admitted for m is
-kept. The window target is the earliest of them minus BACKOFF. A move is made
-when the target differs from the current offset by more than one sample, at
-most once per inverse transform, and is limited to G/8 later and G/4 earlier.
-A first path found at its late image can lie up to G ahead, and an earlier
-window is the safe side.
+kept. A move is made when the target differs from the current offset by more
+than one sample, at most once per inverse transform, and is limited to G/8
+later and G/4 earlier. A first path found at its late image can lie up to G
+ahead, and an earlier window is the safe side.
 
-A move later needs a position from every branch admitted for the response's
-symbol. In fading, one branch can have its first path faded below the echo,
-and its report alone would pull the window onto the echo. A move earlier
-takes any response, because the earliest of some branches is never earlier
-than the earliest of all of them.
+A move later targets the earliest position minus BACKOFF and needs a position
+from every branch admitted for the response's symbol. In fading, one branch
+can have its first path faded below the echo, and its report alone would pull
+the window onto the echo. A move earlier takes any response but targets the
+second earliest position minus BACKOFF, so it needs two branches ahead of the
+window. With one branch admitted the earliest position is used. In fading, a
+weak echo tap of one branch can be read as early on a false lead, and that
+position is kept until the branch reports again. In make test TEST=dropout
+(seed 1, a false lead of 109) such a reading on one branch moved the window by
+G/4 on each of the next three responses, and then the other branches took the
+echo's image in the early range as their first path. The window settled 571
+samples ahead of the first path and read 9.59 dB against the model's 15.77 dB.
 
 The impulse response comes from pilots on every third carrier, so it repeats
 every P = N/3 taps (682.7 in 2K). A first path d samples ahead of the window
@@ -520,9 +526,11 @@ Edge check                       a lead counts from G/16 and a tail from G/4,
                                  the V/p bin
 Late echo with a false lead      delay below P - 9G/32 - det_lead, or a tail of
                                  G/4 or more
-Move later                       only on a response taken at the current
-                                 offset, once every admitted branch holds a
-                                 position
+Move later                       to the earliest position, only on a
+                                 response taken at the current offset, once
+                                 every admitted branch holds a position
+Move earlier                     to the second earliest position, or the
+                                 earliest with one branch admitted
 Move per inverse transform       at most G/8 later and G/4 earlier, plus the
                                  one move at TRACK
 Recovery bound                   the first path is held from the
@@ -677,6 +685,8 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        and a faded branch that reports the echo while the
                        other branches hold no position (no move later, a
                        position from every first response after the first),
+                       one branch reporting a path 48 samples early (no move
+                       until a second branch reports it, then to -64),
                        and a false lead of 245 with a tail of 512 and an echo
                        8 dB down 205 samples late (back to -16),
                        then 300 symbols in 2K,

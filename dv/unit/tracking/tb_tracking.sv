@@ -1045,6 +1045,29 @@ module tb_tracking;
                      moves, expected));
     fade[1] = 0;
 
+    // Branch 2 alone reports a path 48 samples ahead of the others, as a weak
+    // echo tap read as early on a false lead does. A move earlier needs a
+    // second branch, so the window stays until branch 3 reports that path too.
+    $display("tracking: branch 2 alone reports a path 48 samples early, then branch 3");
+    for (int b = 0; b < NB; b++) begin
+      first_path[b] = (b == 2) ? -48 : 0;
+      late_path[b]  = 64;
+    end
+    start_window(0, 0);
+    expected = offset_now;
+    for (int index = 0; index < 16; index++) begin
+      if (index == 8) begin
+        if (offset_now != expected)
+          fail($sformatf("window at %0d on branch 2 alone, expected %0d", offset_now, expected));
+        first_path[3] = -48;
+      end
+      write_meta(index, 4'b1111, offset_now);
+      send_profile(index % NB, index, index % 3);
+    end
+    if (offset_now != -48 - 16)
+      fail($sformatf("window at %0d with branches 2 and 3 early, expected %0d", offset_now,
+                     -48 - 16));
+
     // A false lead of 245 with a tail of G, which acquisition reports when the
     // correlation never fell. An echo 8 dB below the first path 205 samples
     // behind it has its image where that lead would put a first path, but a
