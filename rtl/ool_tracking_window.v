@@ -227,10 +227,10 @@ module ool_tracking_window #(
   wire    [MAX_BRANCHES-1:0] done_valid_mask;
   wire    [    OFFSET_W-1:0] done_offset;
   wire    [     DELAY_W-1:0] guard_len;
-  wire    [     DELAY_W-1:0] later_limit;
-  wire    [     DELAY_W-1:0] earlier_limit;
+  reg     [     DELAY_W-1:0] later_limit_reg;
+  reg     [     DELAY_W-1:0] earlier_limit_reg;
   wire    [     DELAY_W-1:0] move_clamped;
-  wire    [     DELAY_W-1:0] move_early_abs;
+  reg     [     DELAY_W-1:0] move_early_abs_reg;
   wire    [     DELAY_W-1:0] move_early_clamped;
   wire                       move_later;
   wire                       move_earlier;
@@ -762,12 +762,14 @@ module ool_tracking_window #(
   // Limit a move later to G/8 and a move earlier to G/4. An earlier window
   // is the safe side, and a first path found at its image lies up to G
   // ahead, which G/8 steps reach only after the first symbols sent.
-  assign later_limit = guard_len >> 3;
-  assign earlier_limit = guard_len >> 2;
-  assign move_clamped = (move_reg <= later_limit) ? move_reg : later_limit;
-  assign move_early_abs = ~move_early_reg + 1'b1;
-  assign move_early_clamped = (move_early_abs <= earlier_limit) ? move_early_reg
-      : (~earlier_limit + 1'b1);
+  always @(posedge clk) begin
+    later_limit_reg   <= guard_len >> 3;
+    earlier_limit_reg <= guard_len >> 2;
+  end
+
+  assign move_clamped = (move_reg <= later_limit_reg) ? move_reg : later_limit_reg;
+  assign move_early_clamped = (move_early_abs_reg <= earlier_limit_reg) ? move_early_reg
+      : (~earlier_limit_reg + 1'b1);
 
   // Earliest path, target, difference and move in successive stages
   always @(posedge clk) begin
@@ -788,6 +790,7 @@ module ool_tracking_window #(
     target_early_reg <= second_path_reg[DELAY_W-1:0] - {8'd0, window_backoff};
     move_reg <= target_value_reg - offset_reg;
     move_early_reg <= target_early_reg - offset_reg;
+    move_early_abs_reg <= offset_reg - target_early_reg;
     move_have_reg <= first_path_reg[DELAY_W];
     move_early_have_reg <= second_path_reg[DELAY_W];
     complete_move_reg <= complete_target_reg;
@@ -809,7 +812,7 @@ module ool_tracking_window #(
   assign move_later = move_have_reg && !move_reg[DELAY_W-1] && move_reg > DEADBAND
       && fresh_reg && complete_move_reg;
   assign move_earlier = move_early_have_reg && move_early_reg[DELAY_W-1]
-      && move_early_abs > DEADBAND;
+      && move_early_abs_reg > DEADBAND;
 
   always @(posedge clk) begin
     if (rst || load) begin
