@@ -13,7 +13,7 @@ the folded resampler (rows FR-n), the capture's impulse and overload rules
 (rows AG-1 to AG-6). Rows IS-1, IS-2, HT-1, AG-7 and AG-8 were found by the
 tests, and row HT-2 from the known issues. Rows IR-1 to IR-3 were found by a
 reading of the RTL against the interface specification, and row FP-1 by a
-proof. Rows RX-1 to RX-12 were found by top-level runs of given input cases
+proof. Rows RX-1 to RX-13 were found by top-level runs of given input cases
 against the interface specification, except RX-5, which a unit test of the
 RX-4 fix found, and RX-8, which a reading of the constraints found.
 Each row gives the failing case they showed, its severity, the fix, and the

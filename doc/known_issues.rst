@@ -104,7 +104,7 @@ window_move_stall_g4       On the one-branch build at 2K guard 1/4 and 22 dB, wi
                            chain behind a mu fan-out of 12 to 19. The next endpoints are
                            hb_mid_i_reg[26] (-37.8 ps) and the acquisition phase unit's
                            pattern_sum_reg[0][31] (-31.9 ps). The layout estimate meets the clock
-                           by 220 ps, with 439,856 cells. Before the fixes of review rows RX-1 to RX-12
+                           by 220 ps, with 439,856 cells. Before the fixes of review rows RX-1 to RX-13
                            the same run missed by 26.3 ps, and seeds 1 and 2 gave +81.4 and -8.0
                            ps. Two rounds of RTL fixes were made and the work stopped there.
                            They covered the endpoints under 100 ps
@@ -136,6 +136,11 @@ Netlist simulation         make gates runs reset_x and apb_regs on the synthesiz
                            on an earlier netlist it ran at 210 to 260 clk cycles a second and was
                            stopped at symbol 12.9 after 72 minutes. No data-path test has passed
                            on a netlist.
+echo_first_path_1b_p0      With the echo 6 dB above the first path at 0.5 G on one branch (draw 2)
+                           the window reaches the first path, but the 12th symbol sent reads 16.28
+                           dB, 1.66 dB below the settled 17.94 dB, where the bound is 1.5 dB (make
+                           test TEST=echo_first_path_1b_p0). Before the window-loop fixes the
+                           window stayed on the echo at 1.77 dB.
 echo_first_path_4b_p270    With the echo 6 dB above the first path at 0.5 G on four branches the
                            window reaches the first path at the 11th symbol sent (22.50 dB), and the
                            12th reads 25.12 dB against an ideal 27.32 dB, 0.2 dB past the bound (make
