@@ -208,6 +208,11 @@ c_fetch_stalled          ool_pass_seq_checker    No unit case holds a pilot-hist
 c_int_fail               ool_acquisition_checker No unit case makes the integer search fail. The top-
                                                  level tests, where a search can fail near the clock
                                                  limit, do not bind the unit checkers.
+c_prepared_release       ool_chan_est_checker    No unit case holds a pass at the cascade gate while the
+                                                 estimator forms a branch's first noise estimate. The
+                                                 top-level cascade_carry passes only through that
+                                                 path, but the top-level tests do not bind the unit
+                                                 checkers.
 c_queue_deep             ool_acq_guard_checker   The engine takes eight cycles a sample and samples
                                                  arrive at most once every ten cycles on average. In the
                                                  unit tests no two samples arrive close enough together
