@@ -806,9 +806,7 @@ module ool_tracking_window #(
   // Move earlier on any response, but only to the second earliest position
   // when more than one branch is valid. In fading, one branch's weak echo tap
   // can be read as early on a false lead, and its position is kept until that
-  // branch reports again. Moves earlier from it alone walked the window G/4
-  // per response onto the echo's image, and the way back at G/8 per round
-  // trip took longer than the run.
+  // branch reports again, so a single branch must not pull the window early.
   assign move_later = move_have_reg && !move_reg[DELAY_W-1] && move_reg > DEADBAND
       && fresh_reg && complete_move_reg;
   assign move_earlier = move_early_have_reg && move_early_reg[DELAY_W-1]
