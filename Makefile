@@ -47,7 +47,7 @@ COVERAGE_TOP_RESULTS = $(BUILD)/test/results.txt
 
 export SIM SIM_CMD SIM_RANDOM_INIT SIM_BUILD_CHECK VERILATOR VERILATOR_SIM_FLAGS VERILATOR_COVERAGE_FLAGS
 
-.PHONY: all lint elab test sweep-echo coverage coverage-run coverage-report model-test mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
+.PHONY: all lint elab test sweep-echo sweep-csi coverage coverage-run coverage-report model-test mutants mutants-draw synth synth-unit pnr pnr-summary equiv gates versions clean
 
 all: lint test elab
 
@@ -94,6 +94,10 @@ SWEEP_DRAWS ?= 3
 SWEEP_ARGS ?=
 sweep-echo:
 	$(PYTHON) dv/top/sweep_echo.py --build $(BUILD) --jobs $(SWEEP_JOBS) --draws $(SWEEP_DRAWS) --sim $(SIM) $(SWEEP_ARGS)
+
+# Mean CSI after a lock or a blanked impulse (SWEEP_ARGS="--set impulse"), outside CI
+sweep-csi:
+	$(PYTHON) dv/top/sweep_csi.py --build $(BUILD) --jobs $(SWEEP_JOBS) --sim $(SIM) $(SWEEP_ARGS)
 
 # Reference model self-tests
 model-test:

@@ -563,6 +563,7 @@ module tb_top;
         if (test_name.substr(0, 14) == "echo_first_path" || test_name.substr(0, 11) == "echo_settle_"
             || test_name.substr(0, 8) == "echo_row_")
           test_echo_first_path();
+        else if (test_name.substr(0, 9) == "csi_sweep_") test_csi_first();
         else tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -31,9 +31,10 @@
       ideal = tc.figure($sformatf("mrc_ideal_db_%0d", t));
       truth = tc.figure($sformatf("csi_true_%0d", t));
       csi = symbol_mean_csi(d);
-      $display("%s: symbol sent %0d (index %0d, tx %0d): MER %6.2f dB, ideal MRC %6.2f dB, CSI %8.1f, true %8.1f (%.2f dB)%s",
+      $display("%s: symbol sent %0d (index %0d, tx %0d): MER %6.2f dB, ideal MRC %6.2f dB, CSI %8.1f, true %8.1f (%.2f dB)%s%s",
                what, i + 1, sb.done_index[d], t, sb.mer_value[i], ideal, csi, truth,
-               ratio_db(csi, truth), sb.done_erased[d] ? $sformatf(", %0d erased", sb.done_erased[d]) : "");
+               ratio_db(csi, truth), sb.done_erased[d] ? $sformatf(", %0d erased", sb.done_erased[d]) : "",
+               sb.done_impulse[d] ? $sformatf(", %0d with IMPULSE", sb.done_impulse[d]) : "");
       if (mer_bound >= 0.0 && sb.mer_value[i] < ideal - mer_bound)
         tb_error($sformatf("%s: symbol sent %0d (tx %0d) MER %.2f dB, more than %.1f dB below the ideal MRC %.2f dB",
                            what, i + 1, t, sb.mer_value[i], mer_bound, ideal));
@@ -57,6 +58,7 @@
     real csi_bound = 1.0;
     void'($value$plusargs("check_symbols=%d", count));
     void'($value$plusargs("mer_bound=%f", mer_bound));
+    void'($value$plusargs("csi_bound=%f", csi_bound));
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
