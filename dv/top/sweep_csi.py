@@ -37,9 +37,10 @@ def lock_points(args):
         symbols = args.symbols or (72 if mode == "2k" else 56)
         check = symbols - (30 if mode == "2k" else 26)
         for guard in parse_list(args.guards):
-            for cfo_sign, sfo_sign in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+            signs = ((1, 1), (-1, -1), (1, -1), (-1, 1)) if args.cfo or args.sfo else ((1, 1),)
+            for cfo_sign, sfo_sign in signs:
                 for branches in parse_list(args.branches):
-                    for draw in range(1, args.draws + 1):
+                    for draw in range(args.first_draw, args.first_draw + args.draws):
                         name = (f"csi_sweep_lock_{mode}_g{guard}_b{branches}_"
                                 f"{'p' if cfo_sign > 0 else 'm'}{'p' if sfo_sign > 0 else 'm'}_d{draw}")
                         text = LOCK_CASE.format(mode=mode, guard=guard, branches=branches, snr=args.snr,
@@ -61,8 +62,8 @@ def impulse_points(args):
             start = LEAD_IN + (30 + position) * per_symbol - width * 1e-6 * tb.FS_ADC / 2
             period = 3 * (start - LEAD_IN) / tb.FS_ADC * 1e6
             for branches in parse_list(args.branches):
-                for draw in range(1, args.draws + 1):
-                    name = f"csi_sweep_impulse_w{width:g}_at{round(position * 100):03d}_b{branches}_d{draw}"
+                for draw in range(args.first_draw, args.first_draw + args.draws):
+                    name = f"csi_sweep_impulse_w{width:g}_at{round(position * 1000):04d}_b{branches}_d{draw}"
                     text = IMPULSE_CASE.format(guard=guard, branches=branches, snr=args.snr, period=period,
                                                width=width, symbols=symbols, draw=draw)
                     points.append((name, branches, "2k", guard, symbols, check, text))
@@ -99,6 +100,7 @@ def main():
     parser.add_argument("--guards", default=None, help="guard denominators (lock: 4,8,16,32, impulse: 32)")
     parser.add_argument("--branches", default="1,4")
     parser.add_argument("--draws", type=int, default=1, help="noise draws per point")
+    parser.add_argument("--first-draw", type=int, default=1, help="generator seed of the first draw")
     parser.add_argument("--snr", type=float, default=20)
     parser.add_argument("--cfo", type=float, default=280e3, help="carrier offset magnitude in Hz")
     parser.add_argument("--sfo", type=float, default=200, help="clock offset magnitude in ppm")
