@@ -760,10 +760,11 @@ POLY and SEED take effect at the next carrier map build. The other configuration
 outside IDLE takes effect when its unit next uses it.
 
 MAP_READY is set while the carrier map for STATUS.MODE is built. It reads 0
-after reset, and from the cycle after an accepted GO until the rebuild ends. A
-COMMIT outside TRACK and LOCKED or a change of mode clears it when its rebuild
-starts, and it sets when that rebuild ends. A COMMIT in TRACK or LOCKED
-rebuilds into a spare map and leaves MAP_READY set.
+after reset. A GO or a COMMIT outside TRACK and LOCKED clears it when its
+rebuild starts at the end of the copy into the active bank (see Tables and
+their banks), so until then it can still read 1 for the previous map. A change
+of mode clears it when its rebuild starts. It sets when the rebuild ends. A
+COMMIT in TRACK or LOCKED rebuilds into a spare map and leaves MAP_READY set.
 
 ABORT returns the receiver to IDLE at once from any state, and cancels a GO
 whose steps are still being derived. The receiver then stays in IDLE, and
@@ -893,7 +894,8 @@ and an event that finds it full is discarded.
 Accuracy
 --------
 
-Each bound below holds in the conditions given with it.
+Each bound below holds in the conditions given with it. G is the guard length
+in samples.
 
 ================================ ==============================================
 Quantity                         Bound and conditions
@@ -911,20 +913,24 @@ BRANCHn_MER                      Within 1 dB of the branch's channel power over
 Mean CSI of a symbol             Within 1 dB of the contributing branches'
                                  channel power over noise variance plus the
                                  cascade's den, wherever BRANCHn_MER holds its
-                                 bound, and on static channels on every symbol
-                                 sent, the first after each LOCK and every
-                                 drained symbol included
+                                 bound and on static channels with every path
+                                 within G - BACKOFF samples of the first path,
+                                 drained symbols included, from the symbol
+                                 sent after each LOCK given under CSI of the
+                                 first symbols below. Earlier symbols sent
+                                 read low by up to the figure given there
 Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
                                  dB (1/8) and 4.5 dB (1/4) below that of an
                                  MRC receiver with perfect channel knowledge,
-                                 on static channels
+                                 on static channels with every path within
+                                 G - BACKOFF samples of the first path
 First symbols after a lock       The Settled cells bound holds on every symbol
-                                 sent after each LOCK, the first included, on
-                                 static channels with carrier offsets up to 280
-                                 kHz and clock offsets up to 200 ppm of either
-                                 sign. The window is placed BACKOFF samples
-                                 ahead of the first path from the first symbol
-                                 sent
+                                 sent after each LOCK, the first included, in
+                                 its conditions and with carrier offsets up to
+                                 280 kHz and clock offsets up to 200 ppm of
+                                 either sign. The window is placed BACKOFF
+                                 samples ahead of the first path from the first
+                                 symbol sent
 BRANCHn_CFO                      Within 0.02 carrier spacings of the true
                                  carrier offset after 60 locked symbols, in 2K
                                  at 20 dB on AWGN channels, with one branch at
@@ -947,10 +953,15 @@ Blanked symbols                  A symbol whose FFT window holds blanked
                                  samples that a blanked ADC sample reaches
                                  through the resampler's filters (26 ADC
                                  samples on either side of it). Symbols within
-                                 four of such a symbol meet the same bound, and
-                                 CSI may read up to 3 dB low and 2 dB high for
-                                 eight symbols after it. This holds at 20 dB
-                                 for impulses that are blanked whole
+                                 four of such a symbol meet the same bound.
+                                 After the last such symbol CSI reads up to
+                                 8.3 dB low, and it is within the Mean CSI row
+                                 from the 25th symbol sent after it. This
+                                 holds at 20 dB in 2K guard 1/32 for impulses
+                                 that are blanked whole. The worst is the
+                                 longest (1,022 ADC samples) with just over
+                                 BLANK_LIMIT of its samples in one window and
+                                 the rest in the next (make sweep-csi)
 Window moves                     After acquisition places the window on a
                                  stronger later echo of delay d, every symbol
                                  from the ceil(8 d / G) + 8-th symbol sent on
@@ -959,3 +970,31 @@ Window moves                     After acquisition places the window on a
                                  above the first path at 0.9 G, or 6 dB at
                                  0.5 G
 ================================ ==============================================
+
+CSI of the first symbols
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A branch's first noise estimates after a lock can read high, so the CSI of the
+first symbols sent can read low. The table gives the lowest mean CSI of a
+symbol sent against its truth and the symbol sent from which every symbol
+stays within 1 dB, measured by make sweep-csi on AWGN with carrier offsets of
+280 kHz and clock offsets of 200 ppm in each pair of signs, with one branch and
+with four. No symbol sent read more than 0.7 dB high. With both offsets at 0,
+2K guards 1/32 and 1/4 at 22 dB were within 1 dB from the first symbol sent.
+Runs either start near the truth or start several dB low, so the figures are
+the worst of the runs made (see the verification plan) and not a proven limit.
+
+==== =========== ===== ============== ================
+Mode Guards      SNR   Lowest reading Within 1 dB from
+==== =========== ===== ============== ================
+2K   1/8 to 1/32 20 dB -0.40 dB       1st
+2K   1/8 to 1/32 30 dB -0.60 dB       1st
+2K   1/4         15 dB -1.81 dB       11th
+2K   1/4         20 dB -4.32 dB       21st
+2K   1/4         25 dB -7.83 dB       26th
+2K   1/4         30 dB -13.13 dB      38th
+8K   1/8 to 1/32 20 dB -0.95 dB       1st
+8K   1/8 to 1/32 30 dB -5.36 dB       20th
+8K   1/4         20 dB -5.80 dB       33rd
+8K   1/4         30 dB -14.62 dB      51st
+==== =========== ===== ============== ================

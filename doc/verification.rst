@@ -412,15 +412,16 @@ The tests from csi_first_1b on judge each symbol sent against the channel and
 noise that the generator drew (``case_truth.py --figures channel``). The true
 CSI of a symbol is 16 times the mean over its data cells of the sum of
 ``|H|^2 / sigma^2`` over the branches. The ideal MRC receiver's MER is
-``1 / mean(1 / SNR)`` over the same cells, SNR being that sum. The interface
-specification gives no bound for one symbol, so the bounds come from its
-Accuracy table and the requirements, as follows.
+``1 / mean(1 / SNR)`` over the same cells, SNR being that sum. The bounds come
+from the interface specification's Accuracy table and the requirements, as
+follows.
 
 ================================ ======= ==============================================
 Check                            Bound   Reason
 ================================ ======= ==============================================
-Mean CSI of a symbol             1 dB    The BRANCHn_MER bound at 8 dB and more, since
-                                         CSI sums the same ratios
+Mean CSI of a symbol             1 dB    The Mean CSI row. Its cases are at guard 1/32,
+                                         where the row holds from the first symbol
+                                         sent
 MER on AWGN (csi_weak_branch)    1 dB    Target 2's 0.5 dB for a mean of ten symbols,
                                          and the spread of one symbol's figure
 MER after a window placement     2 dB    The Window moves bound of 1.5 dB, and 0.5 dB
@@ -463,6 +464,50 @@ echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB
 above the first path. They check the same as echo_guard_edge_6db, with the
 settled MER due by the 12th symbol sent. The 8 dB case finds the limit of the
 window loop at 0.5 G and is a known failure.
+
+The CSI figures of the interface specification's Mean CSI and Blanked symbols
+rows come from a sweep outside CI, which runs the test of csi_first_1b on
+generated cases, prints the CSI of every symbol sent against its truth and
+judges nothing::
+
+  make sweep-csi [SWEEP_JOBS=2] [BUILD=build] [SWEEP_ARGS=...]
+
+It calls ``dv/top/sweep_csi.py``. The lock set, the default, runs AWGN at 20
+dB (``--snr``) in 2K and 8K at every guard, with carrier offsets of 280 kHz
+and clock offsets of 200 ppm in all four pairs of signs, on the one-branch
+build and on four branches. For each run it prints the CSI error of the first
+symbol sent, its extremes and the symbol sent from which it stays within 1 dB.
+SWEEP_ARGS="--set impulse" places one full-scale burst on every branch of a 2K
+guard 1/32 case at 20 dB, one for each of ``--widths`` (us) and
+``--positions`` (burst centres in symbols past the start of symbol 30's
+guard), and counts the symbols after the last one with IMPULSE or erased cells
+until the CSI stays within 1 dB. ``--modes``, ``--guards``, ``--branches``,
+``--cfo``, ``--sfo``, ``--symbols``, ``--draws`` and ``--first-draw`` choose
+the cases.
+
+The table of CSI of the first symbols in the interface specification comes
+from these 360 runs, all with the default offsets except the last line::
+
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --draws 2"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 8 --first-draw 11"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 2 --snr 15"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 2 --snr 25"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 2 --snr 30"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 4 --first-draw 11 --snr 30"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 8,16,32 --draws 2 --snr 30"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 4 --symbols 80"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 4 --first-draw 21 --symbols 96"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 8,16,32 --snr 30"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 4 --snr 30 --symbols 80"
+  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 32,4 --snr 22 --cfo 0 --sfo 0 --draws 6 --first-draw 31"
+
+Ten runs gave no figures: six in 8K guard 1/4 that lost lock, and four with
+one branch in 2K guard 1/4 that never locked (see the known issues). The Blanked
+symbols row comes from 128 runs of the impulse set with widths of 10 to 50.2 us
+and burst centres from 0.4 to 1.1, of which this one gives the worst case::
+
+  make sweep-csi SWEEP_ARGS="--set impulse --widths 50.2 --positions 0.988 --draws 4 --symbols 92"
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.

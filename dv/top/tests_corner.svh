@@ -338,7 +338,7 @@
     if (clips[31:16] == 0) tb_error("the impulse count is 0");
     if (count_events(EventLoss) != 0) tb_error("LOSS during the impulse train");
 
-    // Flags, CSI and MER per symbol
+    // Flags, erasures and MER per symbol
     mer = sb.measure(1, 0, 1, measured);
     foreach (sb.mer_done[i]) begin
       cls = check_impulse_flags(sb.mer_done[i], sb.mer_tx[i]);

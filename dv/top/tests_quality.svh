@@ -48,8 +48,8 @@
       tb_error($sformatf("%s: %0d of %0d symbols to check", what, checked, count));
   endfunction
 
-  // Every symbol sent from the first is combined with each branch's own noise estimate, so its
-  // CSI follows the channel. With a weak branch its MER also follows the ideal MRC receiver.
+  // Every symbol sent from the first is combined with each branch's own noise estimate. With a
+  // weak branch its MER also follows the ideal MRC receiver.
   task automatic test_csi_first();
     bit ok;
     int measured;
@@ -71,7 +71,7 @@
   endtask
 
   // Stop adc_clk in LOCKED, so that the sample break drains the receiver and it locks again.
-  // Every symbol sent, drained ones included, must carry the CSI of the channel.
+  // Every symbol sent, drained ones included, is checked against the CSI of the channel.
   task automatic test_csi_adc_stop();
     bit ok;
     int measured;
@@ -106,7 +106,8 @@
   endtask
 
   // The window sits BACKOFF samples ahead of the first path from the first symbol sent, so
-  // no symbol sent takes interference from its neighbour
+  // with every path within G - BACKOFF samples of the first no symbol sent takes interference
+  // from its neighbour
   task automatic test_window_backoff();
     bit ok;
     int measured;
