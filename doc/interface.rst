@@ -762,8 +762,8 @@ outside IDLE takes effect when its unit next uses it.
 MAP_READY is set while the carrier map for STATUS.MODE is built. It reads 0
 after reset. A GO or a COMMIT outside TRACK and LOCKED clears it when its
 rebuild starts at the end of the copy into the active bank (see Tables and
-their banks), so until then it can still read 1 for the previous map. A change
-of mode clears it when its rebuild starts. It sets when the rebuild ends. A
+their banks). Until then it can still read 1 for the previous map. A change of
+mode clears it when its rebuild starts. It sets when the rebuild ends. A
 COMMIT in TRACK or LOCKED rebuilds into a spare map and leaves MAP_READY set.
 
 ABORT returns the receiver to IDLE at once from any state, and cancels a GO
@@ -918,7 +918,9 @@ Mean CSI of a symbol             Within 1 dB of the contributing branches'
                                  drained symbols included, from the symbol
                                  sent after each LOCK given under CSI of the
                                  first symbols below. Earlier symbols sent
-                                 read low by up to the figure given there
+                                 read low, as given there. Symbols with
+                                 blanked samples and those after them follow
+                                 the Blanked symbols row
 Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
                                  dB (1/8) and 4.5 dB (1/4) below that of an
                                  MRC receiver with perfect channel knowledge,
@@ -954,14 +956,17 @@ Blanked symbols                  A symbol whose FFT window holds blanked
                                  through the resampler's filters (26 ADC
                                  samples on either side of it). Symbols within
                                  four of such a symbol meet the same bound.
-                                 After the last such symbol CSI reads up to
-                                 8.3 dB low, and it is within the Mean CSI row
-                                 from the 25th symbol sent after it. This
-                                 holds at 20 dB in 2K guard 1/32 for impulses
-                                 that are blanked whole. The worst is the
-                                 longest (1,022 ADC samples) with just over
-                                 BLANK_LIMIT of its samples in one window and
-                                 the rest in the next (make sweep-csi)
+                                 The CSI of such a symbol, where it is
+                                 combined, reads up to 3.8 dB low. After the
+                                 last such symbol CSI reads up to 8.3 dB low,
+                                 and it is within the Mean CSI row from the
+                                 25th symbol sent after it. This holds at 20
+                                 dB in 2K guard 1/32 for bursts on every
+                                 branch of up to 1,022 ADC samples that are
+                                 blanked whole. The worst is the longest with
+                                 just over BLANK_LIMIT of its samples in one
+                                 window and the rest in the next (make
+                                 sweep-csi)
 Window moves                     After acquisition places the window on a
                                  stronger later echo of delay d, every symbol
                                  from the ceil(8 d / G) + 8-th symbol sent on
@@ -974,15 +979,15 @@ Window moves                     After acquisition places the window on a
 CSI of the first symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A branch's first noise estimates after a lock can read high, so the CSI of the
-first symbols sent can read low. The table gives the lowest mean CSI of a
-symbol sent against its truth and the symbol sent from which every symbol
-stays within 1 dB, measured by make sweep-csi on AWGN with carrier offsets of
-280 kHz and clock offsets of 200 ppm in each pair of signs, with one branch and
-with four. No symbol sent read more than 0.7 dB high. With both offsets at 0,
+A branch's first noise estimates after a lock can read high, and the CSI of the
+first symbols sent then reads low. The table gives the lowest mean CSI of a
+symbol sent against its truth, and the symbol sent from which every symbol
+stays within 1 dB. It was measured by make sweep-csi on AWGN at the SNRs
+given, with carrier offsets of 280 kHz and transmitter clock offsets of 200 ppm
+in each pair of signs, clk and adc_clk at their nominal rates, and one branch
+or four. No symbol sent read more than 0.73 dB high. With both offsets at 0,
 2K guards 1/32 and 1/4 at 22 dB were within 1 dB from the first symbol sent.
-Runs either start near the truth or start several dB low, so the figures are
-the worst of the runs made (see the verification plan) and not a proven limit.
+Other SNRs, channels and clock rates are not covered (see the known issues).
 
 ==== =========== ===== ============== ================
 Mode Guards      SNR   Lowest reading Within 1 dB from

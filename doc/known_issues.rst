@@ -125,15 +125,18 @@ Mode change in 8K 1/4      On AWGN in 8K guard 1/4 with carrier offsets of 280 k
                            of 200 ppm, 6 of 32 runs of make sweep-csi at 20 and 30 dB locked at
                            signal symbol 14 to 20 and then logged LOSS with MODE_CHANGE at symbol
                            index 28, on one branch and on four (SWEEP_ARGS="--modes 8k --guards 4"
-                           gives three of them). The mode did not change. The cause was not probed,
-                           and no test in make test covers the case.
+                           gives three of them). The mode did not change. Each run then stopped on
+                           the testbench's output-stall check after 1,612,801 clk cycles without a
+                           beat, so whether the receiver locks again was not seen. The cause was
+                           not probed, and no test in make test covers the case.
 Lock at the offset limits  In 2K guard 1/4 with one branch, carrier offsets of 280 kHz and clock
                            offsets of 200 ppm, 4 of 80 runs of make sweep-csi (one at 15 dB, two at
                            20 dB, one at 30 dB) logged EXCLUDED at symbol 7 and ACQUISITION_FAIL at
                            symbol 26, and did not lock within 40 symbols. The cause was not probed.
 First symbols at 30 dB     At 30 dB the First symbols after a lock row is missed in 8K on the first
-                           symbol sent, by up to 8.48 dB below the ideal MRC receiver at guard 1/4
-                           and 7.58 dB at 1/16, and on the second with one branch at 1/4 (4.98 dB).
+                           symbol sent at every guard, with MER up to 8.48 dB below the ideal MRC
+                           receiver at guard 1/4, 6.51 dB at 1/8, 7.58 dB at 1/16 and 6.93 dB at
+                           1/32, and on the second with one branch at 1/4 (4.98 dB).
                            Later symbols meet the Settled cells row. In 2K guard 1/4 with four
                            branches at 30 dB the Settled cells row is missed on later symbols too,
                            by up to 6.42 dB against 4.5 dB (make sweep-csi SWEEP_ARGS="--snr 30").
@@ -257,14 +260,23 @@ Clock resolution           The drift is resolved to 1/256 sample per symbol, whi
 MER estimate in fading     Both noise residuals include the channel's change, so above about 20 Hz in
                            2K guard 1/4 (5 Hz in 8K) the MER estimate reads low.
 MER estimate, first passes Until nodes at m - 4 and m + 4 are both usable only the frequency residual
-                           is used. The noise estimate then reads high on some runs, so CSI reads
+                           is used. The noise estimate then reads high on some runs, and CSI reads
                            low on the first symbols sent after a lock, by more as the SNR rises
                            (interface specification, CSI of the first symbols). BRANCHn_MER comes
-                           from the same estimate and was not measured in those cases. make
-                           sweep-csi runs clk and adc_clk at their nominal rates. With clk 300 ppm
-                           fast and adc_clk 200 ppm slow, a four-branch 2K guard 1/4 case at 20 dB
-                           read 5.4 dB low on the first symbol sent and 4.2 dB low on the eighth,
-                           more than the table gives, and no make target runs that case.
+                           from the same weight, and the soak tests hold the mean CSI within 0.5
+                           dB of the BRANCHn_MER sum, so the BRANCHn_MER row is probably missed in
+                           the same cases. BRANCHn_MER was not read in those runs.
+CSI of the first symbols   The interface specification's table is the worst of 8 to 80 runs per
+                           row. Runs either start near the truth or several dB low, so more draws
+                           can find lower readings. Nothing was measured between or above its
+                           SNRs, on other channels, or with clk or adc_clk off their nominal
+                           rates. With clk 300 ppm fast and adc_clk 200 ppm slow, a four-branch 2K
+                           guard 1/4 case at 20 dB read 5.4 dB low on the first symbol sent and
+                           4.2 dB low on the eighth, lower than the table's row, and no make target
+                           runs that case. One draw of a one-branch 2K guard 1/32 case at 22 dB
+                           with no offsets (csi_adc_stop_1b's case) read 1.13 dB high on the first
+                           symbol sent. Seeds 1 to 9 of make test TEST=csi_adc_stop_1b read at most
+                           0.57 dB high there.
 Drain timeout              A drain pass withdrawn after DRAIN_TIMEOUT (1,048,576 clk cycles) leaves
                            its symbol and the rest of the drain unsent.
 Window loop range          The loop sees N/32 early and N/4 + N/32 late, and with an acquisition lead
@@ -301,13 +313,15 @@ Long impulses              A clipping burst longer than 1,024 samples (50 us) is
                            it is restored 4,176 samples after the burst. The first attack on a real
                            overload comes a little over 1,024 samples after clipping starts.
 CSI after a left-out burst A burst that leaves a branch out of one symbol and is blanked in the next
-                           lowers CSI far more than the same burst blanked in both symbols: up to
-                           8.3 dB low, within 1 dB from the 25th symbol after, against 4.8 dB and
-                           the 18th (make sweep-csi SWEEP_ARGS="--set impulse --widths 50.2 --
-                           positions 0.988,0.989 --draws 4 --symbols 92"). A left-out symbol
-                           followed by a clean one reads within 1 dB. The estimate of the symbol
-                           after a left-out one seems to take some of its blanked pilots, which was
-                           inferred from the outputs and not probed.
+                           gives the worst case of the interface specification's Blanked symbols row.
+                           The same burst blanked in both symbols reads up to 4.67 dB low and is
+                           within 1 dB from the 17th symbol after (make sweep-csi SWEEP_ARGS="--set
+                           impulse --widths 50.2 --positions 0.988,0.989 --draws 4 --symbols 92"). A
+                           left-out symbol followed by a clean one reads within 1 dB. The estimate of
+                           the symbol after a left-out one seems to take some of its blanked pilots,
+                           which was inferred from the outputs and not probed. Bursts of 1,023 and
+                           1,024 samples, which are also blanked whole, and bursts on fewer than all
+                           branches were not run.
 Overload restore           An overload of a real input followed within one window by a deep fade
                            restores the code from before the overload, so the next return overloads
                            again and takes attacks.
@@ -348,11 +362,12 @@ Gain steps                 A tracking step, an attack or a restore can fall anyw
 Cascade header word 3      The master ignores word 3 bits [15:8], so neither the slave's mode bit
                            nor the reserved bits are checked. A slave in the other mode is caught
                            only by f + n above K or by the index rules.
-List copy                  Lists, counts and FIR sets take effect 256 to about 800 clk cycles after
-                           GO or COMMIT. An integer search whose correlation meets the copy runs
-                           it again, which costs up to one pass (2,931 clk cycles in 2K, 44,787 in
-                           8K), and a GO or COMMIT repeated during the copy delays the search by
-                           another copy each time, without a bound (review row HT-2).
+List copy                  Lists, counts and FIR sets take effect at the end of the list copy
+                           (interface specification, Tables and their banks) after GO or COMMIT. An
+                           integer search whose correlation meets the copy runs it again, which costs
+                           up to one pass (2,931 clk cycles in 2K, 44,787 in 8K), and a GO or COMMIT
+                           repeated during the copy delays the search by another copy each time,
+                           without a bound (review row HT-2).
 AGC band                   highway takes the band of the gain code from the front-end note's model
                            figure for flat Rayleigh fading, while the generator fades two paths. The
                            note's stated band of 3 codes is for two-ray fading, which no top-level
@@ -508,13 +523,11 @@ Mean CSI on a strong echo  Where acquisition places the window on the stronger e
                            12th symbol sent and up to 3.55 dB low at the 24th (make test
                            TEST=echo_settle_*), and with the echo 5 dB up every point of make
                            sweep-echo SWEEP_DRAWS=2 SWEEP_ARGS="--delay 256 --gain 5 --phases
-                           0:360:30" read 2.8 to 4.9 dB low at the 18th. The interface
-                           specification's Mean CSI row allows 1 dB on a static channel in 2K guard
-                           1/4 from the 21st symbol sent after a lock at 20 dB and from the 26th at
-                           25 dB, and no run of its table read low for as long as these. With the
-                           window on the first path from the first symbol sent (draw 3) it reads up
-                           to 1.55 dB low up to the 15th symbol sent, within the row (make test
-                           TEST=echo_settle_*_d3). The figure at 5 dB was taken before the
+                           0:360:30" read 2.8 to 4.9 dB low at the 18th. These miss the interface
+                           specification's Mean CSI row, whose table of CSI of the first symbols was
+                           measured on AWGN. With the window on the first path from the first symbol
+                           sent (draw 3) it reads up to 1.55 dB low up to the 15th symbol sent (make
+                           test TEST=echo_settle_*_d3). The figure at 5 dB was taken before the
                            window loop's faster first move. The echo tests print each symbol's CSI
                            against its truth and do not judge it.
 Window lead floor          The window loop counts acquisition's lead from G/16, which noise can

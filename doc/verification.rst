@@ -419,9 +419,10 @@ follows.
 ================================ ======= ==============================================
 Check                            Bound   Reason
 ================================ ======= ==============================================
-Mean CSI of a symbol             1 dB    The Mean CSI row. Its cases are at guard 1/32,
-                                         where the row holds from the first symbol
-                                         sent
+Mean CSI of a symbol             1 dB    The Mean CSI row. The cases are 2K guard 1/32
+                                         at 21 and 22 dB, between the rows of its
+                                         table, where the sweep read within 1 dB
+                                         from the first symbol sent
 MER on AWGN (csi_weak_branch)    1 dB    Target 2's 0.5 dB for a mean of ten symbols,
                                          and the spread of one symbol's figure
 MER after a window placement     2 dB    The Window moves bound of 1.5 dB, and 0.5 dB
@@ -486,7 +487,9 @@ until the CSI stays within 1 dB. ``--modes``, ``--guards``, ``--branches``,
 the cases.
 
 The table of CSI of the first symbols in the interface specification comes
-from these 360 runs, all with the default offsets except the last line::
+from these 360 runs, all with the default offsets except the last line. Each
+line ran with a BUILD of its own, because run names do not include the SNR or
+the length, and a later line would overwrite an earlier one's logs::
 
   make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --draws 2"
   make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 8 --first-draw 11"
@@ -505,9 +508,12 @@ from these 360 runs, all with the default offsets except the last line::
 Ten runs gave no figures: six in 8K guard 1/4 that lost lock, and four with
 one branch in 2K guard 1/4 that never locked (see the known issues). The Blanked
 symbols row comes from 128 runs of the impulse set with widths of 10 to 50.2 us
-and burst centres from 0.4 to 1.1, of which this one gives the worst case::
+and burst centres from 0.4 to 1.1, of which the first line gives the worst case
+after the burst and the second the lowest CSI of a combined symbol with
+blanked samples::
 
   make sweep-csi SWEEP_ARGS="--set impulse --widths 50.2 --positions 0.988 --draws 4 --symbols 92"
+  make sweep-csi SWEEP_ARGS="--set impulse --widths 50.2 --positions 0.989 --draws 4 --symbols 92"
 
 In each reset test an APB read and a cascade sync word start in the first
 cycle after the reset ends, and ADC samples never pause.
