@@ -437,17 +437,16 @@ One-branch build           make lint and make elab cover NUM_BRANCHES = 1 with F
                            acquire_cold_1b runs acquire_cold on that build. The other one-branch
                            tests (mer_2k, mer_8k) still use the four-branch build with one branch
                            enabled, and the one-branch build is not synthesized.
-CI run time                The last .ci/run took 2,882 s (48 minutes) on eight cores against the aim
-                           of half an hour, while a layout and other simulations ran beside it on the
-                           same machine. It starts the longest tests first and runs lint,
-                           elaboration, the model's self-tests and the coverage simulations beside
-                           the tests. The suite holds 68 strong-echo tests of 30 to 50 s each,
-                           two-chip tests with their own clocks, highway, echo limits, commit_search,
-                           cells_forced and acquire_cold_1b, and the longest top-level tests take 7
-                           to 14 minutes each when eight run at once. The proofs run alone after the
-                           tests, because five of them ran out of time while waiting for a core when
-                           they ran beside them. On two cores a run will take several times longer,
-                           within the two-hour limit.
+CI run time                The last .ci/run took 2,316 s (39 minutes) on eight cores with no other
+                           simulation beside it, against the aim of half an hour. It starts the
+                           longest tests first and runs lint, elaboration, the model's self-tests and
+                           the coverage simulations beside the tests. The suite holds 68 strong-echo
+                           tests of 30 to 50 s each, two-chip tests with their own clocks, highway,
+                           echo limits, commit_search, cells_forced and acquire_cold_1b, and the
+                           longest top-level tests take 7 to 14 minutes each when eight run at once.
+                           The proofs run alone after the tests, because five of them ran out of time
+                           while waiting for a core when they ran beside them. On two cores a run
+                           will take several times longer, within the two-hour limit.
 Window settling at 0.5 G   On the Window moves case at 0.5 G (the echo 6 dB above the first path at
                            256 samples, 2K guard 1/4, 22 dB) every echo_settle and echo_first_path
                            test passes, with a margin of about one symbol. From the 12th symbol sent
