@@ -3,11 +3,11 @@
 
 import argparse
 import re
-import subprocess
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
+from sweep_run import ROOT, parse_list, run_points
+
 sys.path.insert(0, str(ROOT / "model"))
 import ool_tables as tb  # noqa: E402
 
@@ -19,10 +19,6 @@ LINE = re.compile(r"^csi_sweep\S*: symbol sent (\d+) \(index \d+, tx (\d+)\): ME
                   r"ideal MRC\s+(-?[\d.]+) dB, CSI\s+[\d.]+, true\s+[\d.]+ \((-?[\d.]+) dB\)(.*)$")
 LEAD_IN = 512
 CLK_HZ = 360e6
-
-
-def parse_list(text, kind=int):
-    return [kind(v) for v in text.split(",") if v]
 
 
 def symbol_samples(mode, guard):
@@ -70,7 +66,7 @@ def impulse_points(args):
     return points
 
 
-def read_run(log):
+def read_run(log, name):
     """Symbols sent as (sent, tx, MER, ideal MRC, CSI error in dB, cells with IMPULSE or erased)."""
     rows = []
     text = log.read_text(errors="replace") if log.exists() else ""
@@ -79,7 +75,7 @@ def read_run(log):
             hit = sum(int(count) for count in re.findall(r"(\d+) (?:with IMPULSE|erased)", match.group(6)))
             rows.append((int(match.group(1)), int(match.group(2)), float(match.group(3)),
                          float(match.group(4)), float(match.group(5)), hit))
-    return rows, "PASS " in text
+    return rows, f"PASS {name}" in text
 
 
 def first_within(rows, bound):
@@ -116,39 +112,28 @@ def main():
     if args.guards is None:
         args.guards = "4,8,16,32" if args.set == "lock" else "32"
 
-    # Write one case and one test line per point
+    # Run one case per point
     points = lock_points(args) if args.set == "lock" else impulse_points(args)
     folder = Path(args.build) / f"sweep_csi_{args.set}"
-    cases = ROOT / folder / "cases"
-    cases.mkdir(parents=True, exist_ok=True)
-    lines = []
+    cases = []
     for name, branches, mode, guard, symbols, check, text in points:
-        (cases / f"{name}.args").write_text(text + "\n")
-        files = ROOT / "dv" / "top" / ("files_1b.f" if branches == 1 else "files.f")
         watchdog = int(symbols * symbol_samples(mode, guard) / tb.FS_EL * CLK_HZ * 1.3) + 1000000
-        lines.append(f"{name} tb_top {files} +prepare=dv/top/case_truth.py,--args-dir,{folder}/cases,"
-                     f"--figures,channel +check_symbols={check} +csi_bound=-1 +watchdog={watchdog} "
-                     f"+timeout=3000")
-    (ROOT / folder / "tests.txt").write_text("\n".join(lines) + "\n")
-    print(f"sweep: {len(points)} runs, {args.jobs} at a time", flush=True)
-
-    # Run them; the figures are the result, so the runner's exit status is not checked
-    subprocess.run([sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--lists",
-                    str(folder / "tests.txt"), "--jobs", str(args.jobs), "--work",
-                    str(ROOT / folder / "test")] + (["--sim", args.sim] if args.sim else []), cwd=ROOT)
+        cases.append((name, branches, text,
+                      f"+check_symbols={check} +csi_bound=-1 +watchdog={watchdog} +timeout=3000"))
+    run_points(folder, cases, args.jobs, args.sim)
 
     # Report each run's CSI error and where it comes within the bound
     missing = 0
     print("run                                   first   low    high  1 dB from  worst MER gap  result")
     for name, branches, mode, guard, symbols, check, text in points:
-        rows, passed = read_run(ROOT / folder / "test" / name / "sim.log")
+        rows, passed = read_run(ROOT / folder / "test" / name / "sim.log", name)
         if not rows:
             missing += 1
             print(f"{name:36s}  no result")
             continue
-        errors = [row[4] for row in rows]
-        gap = max(row[3] - row[2] for row in rows)
         if args.set == "lock":
+            errors = [row[4] for row in rows]
+            gap = max(row[3] - row[2] for row in rows)
             within = first_within(rows, args.bound)
             print(f"{name:36s} {errors[0]:6.2f} {min(errors):6.2f} {max(errors):6.2f}  "
                   f"{within if within else 'never':>9}  {gap:13.2f}  {'pass' if passed else 'fail'}")

@@ -3,21 +3,17 @@
 
 import argparse
 import re
-import subprocess
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
+from sweep_run import ROOT, parse_list, run_points
+
 CASE = ("--mode 2k --guard 1/4 --branches {branches} --channel static-two-path --path-delay {delay:g} "
         "--path-gain {gain:g} --path-phase {phase} --branch-phases --snr {snr:g} --symbols 50 "
         "--seed {draw}")
 LINE = re.compile(r"^echo_first_path: symbol sent (\d+) \(index \d+, tx (\d+)\): MER\s+(-?[\d.]+) dB, "
                   r"ideal MRC\s+(-?[\d.]+) dB")
 SETTLED = re.compile(r"^echo_first_path: settled (-?[\d.]+) dB, ideal MRC (-?[\d.]+) dB")
-
-
-def parse_list(text):
-    return [int(v) for v in text.split(",") if v]
 
 
 def main():
@@ -35,31 +31,19 @@ def main():
 
     start, stop, step = (int(v) for v in args.phases.split(":"))
     folder = Path(args.build) / "sweep_echo"
-    cases = ROOT / folder / "cases"
-    cases.mkdir(parents=True, exist_ok=True)
 
-    # Write one case and one test line per point
+    # Run one case per point
     points = []
-    lines = []
+    cases = []
     for branches in parse_list(args.branches):
-        files = ROOT / "dv" / "top" / ("files_1b.f" if branches == 1 else "files.f")
         for phase in range(start, stop, step):
             for draw in range(1, args.draws + 1):
                 name = f"echo_first_path_sweep_b{branches}_p{phase:03d}_d{draw}"
                 text = CASE.format(branches=branches, delay=args.delay, gain=args.gain, phase=phase,
                                    snr=args.snr, draw=draw)
-                (cases / f"{name}.args").write_text(text + "\n")
-                lines.append(f"{name} tb_top {files} +prepare=dv/top/case_truth.py,--args-dir,"
-                             f"{folder}/cases,--figures,channel +check_symbols=13 +watchdog=6500000 "
-                             f"+timeout=1200")
+                cases.append((name, branches, text, "+check_symbols=13 +watchdog=6500000 +timeout=1200"))
                 points.append((name, branches, phase, draw))
-    (ROOT / folder / "tests.txt").write_text("\n".join(lines) + "\n")
-    print(f"sweep: {len(points)} runs, {args.jobs} at a time", flush=True)
-
-    # Run them; failures are the sweep's result, so the runner's exit status is not checked
-    subprocess.run([sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--lists",
-                    str(folder / "tests.txt"), "--jobs", str(args.jobs), "--work",
-                    str(ROOT / folder / "test")] + (["--sim", args.sim] if args.sim else []), cwd=ROOT)
+    run_points(folder, cases, args.jobs, args.sim)
 
     # Read each run's worst MER from the settling point on and its settled MER
     rows = []
