@@ -63,15 +63,48 @@ module tb_top;
     return 2.0 * half * (((seed * 7919 + salt * 104729) % 997) / 997.0);
   endfunction
 
+  // Offsets of clk and adc_clk from their nominal rates, in ppm
+  real clk_ppm = 0.0;
+  real adc_ppm = 0.0;
+
+  // Without +clk_ppm or +adc_ppm a clock keeps its half period rounded to 1 ps, which is 80
+  // ppm (clk) or 12 ppm (adc_clk) slow. A given offset counts from the exact nominal rate, and
+  // each edge is timed from the first one, so the rounding never builds up.
   initial begin
+    real half;
+    real start;
+    longint edges;
     void'($value$plusargs("seed=%d", seed));
+    half = ClkHalf;
+    edges = 0;
+    if ($value$plusargs("clk_ppm=%f", clk_ppm)) begin
+      half = 500.0 / 360.0 / (1.0 + clk_ppm * 1.0e-6);
+      $display("clocks: clk offset %.1f ppm, %.6f MHz", clk_ppm, 500.0 / half);
+    end
     #(phase_of(1, ClkHalf));
-    forever #(ClkHalf) clk = ~clk;
+    start = $realtime;
+    forever begin
+      edges++;
+      #(start + edges * half - $realtime) clk = ~clk;
+    end
   end
 
   initial begin
+    real half;
+    real start;
+    longint edges;
+    half = AdcHalf;
+    edges = 0;
+    if ($value$plusargs("adc_ppm=%f", adc_ppm)) begin
+      half = 500.0 / 20.3685 / (1.0 + adc_ppm * 1.0e-6);
+      $display("clocks: adc_clk offset %.1f ppm, %.6f MHz", adc_ppm, 500.0 / half);
+    end
     #(phase_of(2, AdcHalf) + 0.001);
-    forever #(AdcHalf) if (!adc_clk_hold || adc_clk) adc_clk = ~adc_clk;
+    start = $realtime;
+    forever begin
+      edges++;
+      #(start + edges * half - $realtime) if (!adc_clk_hold || adc_clk) adc_clk = ~adc_clk;
+    end
   end
 
   initial begin
