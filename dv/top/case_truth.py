@@ -88,7 +88,7 @@ def doppler(data, meta, figures):
 def channel_figures(data, meta, figures):
     """Per transmitted symbol: 16 times the mean data-cell sum of |H|^2 / sigma^2 over the
     branches (the CSI an exact receiver reports), the MER of an ideal MRC receiver, and each
-    branch's channel power in dB."""
+    branch's channel power and mean |H|^2 / sigma^2 in dB."""
     plan = tb.CarrierPlan(meta["mode"])
     branches = int(meta["branches"])
     symbols = int(meta["n_symbols"])
@@ -104,6 +104,7 @@ def channel_figures(data, meta, figures):
         figures[f"mrc_ideal_db_{t}"] = -10 * np.log10(np.mean(1 / np.maximum(cell_snr, 1e-12)))
         for b in range(branches):
             figures[f"channel_db_{b}_{t}"] = 10 * np.log10(np.mean(gain[b]))
+            figures[f"branch_true_db_{b}_{t}"] = 10 * np.log10(np.mean(gain[b]) * snr[b])
 
 
 def model_figures(folder, figures, fixed, genie, interp, key):

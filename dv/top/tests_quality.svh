@@ -14,6 +14,46 @@
     return 10.0 * $log10(value / reference);
   endfunction
 
+  // BRANCHn_MER of each branch after each output symbol, by 4 d + b, taken with +read_mer
+  bit read_mer;
+  int mer_reading[int];
+
+  // Wait for more output symbols and, with +read_mer, read every branch's BRANCHn_MER as each
+  // one leaves, which is after its combine pass has ended and long before the next one's
+  task automatic wait_symbols_reading(int count, output bit ok);
+    logic [31:0] value;
+    int d;
+    read_mer = $test$plusargs("read_mer");
+    if (!read_mer) begin
+      wait_symbols(count, ok);
+      return;
+    end
+    for (int n = 0; n < count; n++) begin
+      wait_symbols(1, ok);
+      if (!ok) return;
+      d = sb.done_index.size() - 1;
+      for (int b = 0; b < tc.branches && b < NumBranches; b++) begin
+        host.read(RegBranchBase + 16 * b, value);
+        mer_reading[4 * d + b] = value[15:0];
+      end
+    end
+  endtask
+
+  // Print the BRANCHn_MER readings after output symbol d against each branch's truth for
+  // transmitted symbol t
+  function automatic void print_mer_readings(string what, int sent, int d, int t);
+    string text = "";
+    real truth;
+    if (!mer_reading.exists(4 * d)) return;
+    for (int b = 0; b < 4 && mer_reading.exists(4 * d + b); b++) begin
+      truth = tc.figure($sformatf("branch_true_db_%0d_%0d", b, t));
+      text = {text, $sformatf("%s %0d %.2f dB true %.2f dB", b ? "," : "", b,
+                              ratio_db(mer_reading[4*d+b] / 16.0, 1.0), truth)};
+    end
+    $display("%s: symbol sent %0d first cell at cycle %0d, BRANCHn_MER%s", what, sent,
+             sb.done_start_cycle[d], text);
+  endfunction
+
   // Check measured symbols first to first + count - 1 (counted from 0 over every symbol sent)
   // against the channel the generator drew: MER within mer_bound below the ideal MRC receiver
   // (a negative bound skips it), mean CSI within csi_bound of 16 sum |H|^2 / sigma^2
@@ -35,6 +75,7 @@
                what, i + 1, sb.done_index[d], t, sb.mer_value[i], ideal, csi, truth,
                ratio_db(csi, truth), sb.done_erased[d] ? $sformatf(", %0d erased", sb.done_erased[d]) : "",
                sb.done_impulse[d] ? $sformatf(", %0d with IMPULSE", sb.done_impulse[d]) : "");
+      print_mer_readings(what, i + 1, d, t);
       if (mer_bound >= 0.0 && sb.mer_value[i] < ideal - mer_bound)
         tb_error($sformatf("%s: symbol sent %0d (tx %0d) MER %.2f dB, more than %.1f dB below the ideal MRC %.2f dB",
                            what, i + 1, t, sb.mer_value[i], mer_bound, ideal));
@@ -62,7 +103,7 @@
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
-    wait_symbols(count, ok);
+    wait_symbols_reading(count, ok);
     if (!ok) return;
     void'(sb.measure(0, count, 0, measured, 1));
     check_sent_symbols(test_name, 0, count, mer_bound, csi_bound);
@@ -151,7 +192,7 @@
     bring_up((1 << tc.branches) - 1);
     wait_lock(40, ok);
     if (!ok) return;
-    wait_symbols(settle + count - 1, ok);
+    wait_symbols_reading(settle + count - 1, ok);
     if (!ok) return;
     void'(sb.measure(0, settle + count - 1, 0, measured, 1));
     check_sent_symbols("echo_first_path (settling)", 0, settle - 1, -1.0, -1.0);
