@@ -6,14 +6,69 @@ import re
 import sys
 from pathlib import Path
 
-from sweep_run import ROOT, parse_list, run_points
+from sweep_run import (ROOT, add_clock_options, clock_corners, clock_plusargs, corner_tag, first_within,
+                       parse_list, read_symbols, run_points)
 
 CASE = ("--mode 2k --guard 1/4 --branches {branches} --channel static-two-path --path-delay {delay:g} "
-        "--path-gain {gain:g} --path-phase {phase} --branch-phases --snr {snr:g} --symbols 50 "
+        "--path-gain {gain:g} --path-phase {phase} --branch-phases --snr {snr:g} --symbols {symbols} "
         "--seed {draw}")
 LINE = re.compile(r"^echo_first_path: symbol sent (\d+) \(index \d+, tx (\d+)\): MER\s+(-?[\d.]+) dB, "
                   r"ideal MRC\s+(-?[\d.]+) dB")
 SETTLED = re.compile(r"^echo_first_path: settled (-?[\d.]+) dB, ideal MRC (-?[\d.]+) dB")
+SYMBOL_SAMPLES = 2560
+SYMBOL_CYCLES = SYMBOL_SAMPLES * 360e6 / (64e6 / 7)
+
+
+def window_moves(rows):
+    """Symbols sent whose period differs from the median by G/32 samples or more, with the change."""
+    timed = [row for row in rows if row.cycle is not None]
+    periods = [(later.sent, later.cycle - earlier.cycle) for earlier, later in zip(timed, timed[1:])
+               if later.sent == earlier.sent + 1]
+    if not periods:
+        return []
+    nominal = sorted(period for _, period in periods)[len(periods) // 2]
+    per_sample = nominal / SYMBOL_SAMPLES
+    return [(sent, round((period - nominal) / per_sample)) for sent, period in periods
+            if abs(period - nominal) >= 16 * per_sample]
+
+
+def report_csi(points, folder, bound):
+    """CSI and BRANCHn_MER against their truth while the window is on the echo and after it moves."""
+    width = max(len(point[0]) for point in points)
+    print(f"{'run':{width}s}  moves (symbol sent: samples)   CSI: on echo  from  BRANCHn_MER: on echo  from")
+    after = {}
+    for name, branches, _, _ in points:
+        rows, _ = read_symbols(ROOT / folder / "test" / name / "sim.log", name)
+        if not rows:
+            print(f"{name:{width}s}  no result")
+            continue
+        moves = window_moves(rows)
+        first_move = moves[0][0] if moves else rows[0].sent
+        last_move = moves[-1][0] if moves else rows[0].sent
+        on_echo = [row for row in rows if row.sent < first_move]
+        csi_echo = min((row.csi for row in on_echo), default=None)
+        mer_echo = min((error for row in on_echo for error in row.mer_errors()), default=None)
+        csi_from = first_within([(row.sent, [row.csi]) for row in rows], bound)
+        mer_from = first_within([(row.sent, row.mer_errors()) for row in rows if row.readings], bound)
+        text = " ".join(f"{sent}:{change:+d}" for sent, change in moves) or "none"
+        print(f"{name:{width}s}  {text:28s}  "
+              f"{'-' if csi_echo is None else f'{csi_echo:.2f}':>12s}  {csi_from or 'never':>4}  "
+              f"{'-' if mer_echo is None else f'{mer_echo:.2f}':>20s}  {mer_from or 'never':>4}", flush=True)
+        tail = [row for row in rows if row.sent >= last_move]
+        print("  CSI from the last move: " + " ".join(f"{row.sent}:{row.csi:.2f}" for row in tail))
+        if any(row.readings for row in tail):
+            print("  BRANCHn_MER from the last move: " +
+                  " ".join(f"{row.sent}:{min(row.mer_errors()):.2f}" for row in tail if row.readings))
+        for count, row in enumerate(tail):
+            after.setdefault((branches, count), []).append(row.csi)
+
+    # Lowest CSI error at each symbol sent after the last move
+    for branches in sorted({key[0] for key in after}):
+        counts = sorted(key[1] for key in after if key[0] == branches)
+        print(f"sweep: {branches} branches, lowest CSI error at 0, 1, ... symbols sent after the last move: " +
+              " ".join(f"{min(after[(branches, count)]):.2f}" for count in counts))
+    print("sweep: moves are symbol periods G/32 or more off the median, on echo is before the first one, "
+          "from is the symbol sent from which every error stays within the bound, errors in dB")
 
 
 def main():
@@ -24,6 +79,10 @@ def main():
     parser.add_argument("--delay", type=float, default=256, help="second path delay in samples")
     parser.add_argument("--gain", type=float, default=6, help="second path power over the first, dB")
     parser.add_argument("--snr", type=float, default=22)
+    parser.add_argument("--symbols", type=int, default=50, help="symbols per case")
+    parser.add_argument("--check", type=int, default=13, help="symbols sent checked from the settling point")
+    parser.add_argument("--bound", type=float, default=1.0, help="CSI and BRANCHn_MER bound in dB")
+    add_clock_options(parser)
     parser.add_argument("--jobs", type=int, default=2, help="simulations at once")
     parser.add_argument("--build", default="build", help="build folder, relative to the root")
     parser.add_argument("--sim", default=None, help="simulator, as make test's SIM")
@@ -35,14 +94,18 @@ def main():
     # Run one case per point
     points = []
     cases = []
+    watchdog = int(args.symbols * SYMBOL_CYCLES * 1.3)
     for branches in parse_list(args.branches):
-        for phase in range(start, stop, step):
-            for draw in range(1, args.draws + 1):
-                name = f"echo_first_path_sweep_b{branches}_p{phase:03d}_d{draw}"
-                text = CASE.format(branches=branches, delay=args.delay, gain=args.gain, phase=phase,
-                                   snr=args.snr, draw=draw)
-                cases.append((name, branches, text, "+check_symbols=13 +watchdog=6500000 +timeout=1200"))
-                points.append((name, branches, phase, draw))
+        for corner in clock_corners(args):
+            for phase in range(start, stop, step):
+                for draw in range(1, args.draws + 1):
+                    name = (f"echo_first_path_sweep_s{args.snr:g}_n{args.symbols}_b{branches}_"
+                            f"{corner_tag(corner)}_p{phase:03d}_d{draw}")
+                    text = CASE.format(branches=branches, delay=args.delay, gain=args.gain, phase=phase,
+                                       snr=args.snr, symbols=args.symbols, draw=draw)
+                    cases.append((name, branches, text, f"+check_symbols={args.check} +read_mer "
+                                  f"{clock_plusargs(corner)} +watchdog={watchdog} +timeout=1200"))
+                    points.append((name, branches, phase, draw))
     run_points(folder, cases, args.jobs, args.sim)
 
     # Read each run's worst MER from the settling point on and its settled MER
@@ -74,6 +137,7 @@ def main():
         mine = [row for row in rows if row[0] == branches]
         failed = [row for row in mine if row[6] != "pass"]
         print(f"sweep: {branches} branches: {len(mine) - len(failed)} of {len(mine)} pass")
+    report_csi(points, folder, args.bound)
     if missing:
         print(f"sweep: {missing} runs gave no result", file=sys.stderr)
     return 1 if missing or any(row[6] != "pass" for row in rows) else 0
