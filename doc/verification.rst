@@ -452,6 +452,14 @@ branch 0 every 30
 degrees with three draws of noise and of the other branches' phases, on the
 one-branch build and on four branches, and prints each point's worst MER from
 the ceil(8 d / G) + 8-th symbol sent and its settled MER against the ideal.
+``--symbols`` sets the case length (50) and ``--check`` the symbols judged from
+that point (13). The clock options and the BRANCHn_MER reads are those of make
+sweep-csi. The sweep then finds the window moves as symbol periods at least
+G/32 off the run's median and prints, for each run, the symbols sent at which
+the window moved, the lowest CSI and BRANCHn_MER errors before the first move
+(while the window sits on the echo), the CSI and lowest BRANCHn_MER error of
+every symbol sent from the last move on, and the symbol sent from which each
+stays within 1 dB.
 
 The echo_row tests are points of the same sweep at the other limits of the
 Window moves bound, chosen among the draws that miss it. These sweeps ran with
@@ -483,13 +491,33 @@ guard 1/32 case at 20 dB, one for each of ``--widths`` (us) and
 ``--positions`` (burst centres in symbols past the start of symbol 30's
 guard), and counts the symbols after the last one with IMPULSE or erased cells
 until the CSI stays within 1 dB. ``--modes``, ``--guards``, ``--branches``,
-``--cfo``, ``--sfo``, ``--symbols``, ``--draws`` and ``--first-draw`` choose
-the cases.
+``--cfo``, ``--sfo``, ``--signs`` (offset sign pairs out of pp, mm, pm and mp),
+``--symbols``, ``--draws`` and ``--first-draw`` choose the cases. ``--snr``
+takes a list of SNRs.
+
+``--clk-ppm`` and ``--adc-ppm`` take lists of offsets in ppm of clk from 360
+MHz and of adc_clk from 20.3685 MHz, and every pair of them is run. The
+testbench takes them as +clk_ppm and +adc_ppm. Without them its clocks keep
+half periods rounded to 1 ps, which leaves clk 80 ppm and adc_clk 12 ppm slow,
+so the sweeps always pass both. Note that the ADC model replays one sample per
+adc_clk edge, so +adc_ppm moves adc_clk against clk and casc_rx_clk while the
+samples stay the same. An ADC clock offset against the transmitter is the
+generator's ``--sfo``. Run names include the SNR, the case length and the clock
+pair, so several sweeps can share a BUILD.
+
+Every run also reads each branch's BRANCHn_MER as each symbol sent leaves
+(+read_mer), which is after that symbol's combine pass, and compares it with
+the branch's mean ``|H|^2 / sigma^2`` for the same transmitted symbol. The lock
+set prints for each run the CSI and BRANCHn_MER errors of the first symbol
+sent (the largest over the branches), their extremes, and the symbol sent from
+which every error stays within ``--bound`` (1 dB). It then prints the worst of
+each group of runs that share mode, guard, SNR, branch count and clock pair.
 
 The table of CSI of the first symbols in the interface specification comes
 from these 360 runs, all with the default offsets except the last line. Each
-line ran with a BUILD of its own, because run names do not include the SNR or
-the length, and a later line would overwrite an earlier one's logs::
+line ran with a BUILD of its own, because run names did not then include the
+SNR or the length, and a later line would have overwritten an earlier one's
+logs::
 
   make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --draws 2"
   make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 8 --first-draw 11"
