@@ -454,12 +454,13 @@ one-branch build and on four branches, and prints each point's worst MER from
 the ceil(8 d / G) + 8-th symbol sent and its settled MER against the ideal.
 ``--symbols`` sets the case length (50) and ``--check`` the symbols judged from
 that point (13). The clock options and the BRANCHn_MER reads are those of make
-sweep-csi. The sweep then finds the window moves as symbol periods at least
-G/32 off the run's median and prints, for each run, the symbols sent at which
-the window moved, the lowest CSI and BRANCHn_MER errors before the first move
-(while the window sits on the echo), the CSI and lowest BRANCHn_MER error of
-every symbol sent from the last move on, and the symbol sent from which each
-stays within 1 dB.
+sweep-csi. The window is taken to have left the echo from the first symbol
+sent whose MER is within 3 dB of the settled MER. For each run the sweep
+prints that symbol, the lowest CSI and BRANCHn_MER errors before it (while the
+window sits on the echo), the CSI error and lowest BRANCHn_MER error of every
+symbol sent from it on, and the symbol sent from which each stays within 1 dB.
+The symbol periods do not show the move in the symbol sent, because a symbol
+is combined several symbol periods after its FFT window is taken.
 
 The echo_row tests are points of the same sweep at the other limits of the
 Window moves bound, chosen among the draws that miss it. These sweeps ran with

@@ -15,60 +15,50 @@ CASE = ("--mode 2k --guard 1/4 --branches {branches} --channel static-two-path -
 LINE = re.compile(r"^echo_first_path: symbol sent (\d+) \(index \d+, tx (\d+)\): MER\s+(-?[\d.]+) dB, "
                   r"ideal MRC\s+(-?[\d.]+) dB")
 SETTLED = re.compile(r"^echo_first_path: settled (-?[\d.]+) dB, ideal MRC (-?[\d.]+) dB")
-SYMBOL_SAMPLES = 2560
-SYMBOL_CYCLES = SYMBOL_SAMPLES * 360e6 / (64e6 / 7)
+SYMBOL_CYCLES = 2560 * 360e6 / (64e6 / 7)
+MOVED_DB = 3.0
 
 
-def window_moves(rows):
-    """Symbols sent whose period differs from the median by G/32 samples or more, with the change."""
-    timed = [row for row in rows if row.cycle is not None]
-    periods = [(later.sent, later.cycle - earlier.cycle) for earlier, later in zip(timed, timed[1:])
-               if later.sent == earlier.sent + 1]
-    if not periods:
-        return []
-    nominal = sorted(period for _, period in periods)[len(periods) // 2]
-    per_sample = nominal / SYMBOL_SAMPLES
-    return [(sent, round((period - nominal) / per_sample)) for sent, period in periods
-            if abs(period - nominal) >= 16 * per_sample]
-
-
-def report_csi(points, folder, bound):
-    """CSI and BRANCHn_MER against their truth while the window is on the echo and after it moves."""
+def report_csi(points, folder, bound, settled):
+    """CSI and BRANCHn_MER against their truth while the window is on the echo and after it leaves."""
     width = max(len(point[0]) for point in points)
-    print(f"{'run':{width}s}  moves (symbol sent: samples)   CSI: on echo  from  BRANCHn_MER: on echo  from")
+    print(f"{'run':{width}s}  moved at  CSI: on echo  from  BRANCHn_MER: on echo  from")
     after = {}
     for name, branches, _, _ in points:
         rows, _ = read_symbols(ROOT / folder / "test" / name / "sim.log", name)
         if not rows:
             print(f"{name:{width}s}  no result")
             continue
-        moves = window_moves(rows)
-        first_move = moves[0][0] if moves else rows[0].sent
-        last_move = moves[-1][0] if moves else rows[0].sent
-        on_echo = [row for row in rows if row.sent < first_move]
+
+        # Take the window as moved from the first symbol sent within MOVED_DB of the settled MER
+        level = settled.get(name)
+        if level is None:
+            level = sorted(row.mer for row in rows[-4:])[len(rows[-4:]) // 2]
+        moved = next((row.sent for row in rows if row.mer >= level - MOVED_DB), rows[-1].sent + 1)
+        on_echo = [row for row in rows if row.sent < moved]
         csi_echo = min((row.csi for row in on_echo), default=None)
         mer_echo = min((error for row in on_echo for error in row.mer_errors()), default=None)
         csi_from = first_within([(row.sent, [row.csi]) for row in rows], bound)
         mer_from = first_within([(row.sent, row.mer_errors()) for row in rows if row.readings], bound)
-        text = " ".join(f"{sent}:{change:+d}" for sent, change in moves) or "none"
-        print(f"{name:{width}s}  {text:28s}  "
+        print(f"{name:{width}s}  {moved:8d}  "
               f"{'-' if csi_echo is None else f'{csi_echo:.2f}':>12s}  {csi_from or 'never':>4}  "
               f"{'-' if mer_echo is None else f'{mer_echo:.2f}':>20s}  {mer_from or 'never':>4}", flush=True)
-        tail = [row for row in rows if row.sent >= last_move]
-        print("  CSI from the last move: " + " ".join(f"{row.sent}:{row.csi:.2f}" for row in tail))
+        tail = [row for row in rows if row.sent >= moved]
+        print("  CSI from the move: " + " ".join(f"{row.sent}:{row.csi:.2f}" for row in tail))
         if any(row.readings for row in tail):
-            print("  BRANCHn_MER from the last move: " +
+            print("  BRANCHn_MER from the move: " +
                   " ".join(f"{row.sent}:{min(row.mer_errors()):.2f}" for row in tail if row.readings))
         for count, row in enumerate(tail):
             after.setdefault((branches, count), []).append(row.csi)
 
-    # Lowest CSI error at each symbol sent after the last move
+    # Lowest CSI error at each symbol sent from the move
     for branches in sorted({key[0] for key in after}):
         counts = sorted(key[1] for key in after if key[0] == branches)
-        print(f"sweep: {branches} branches, lowest CSI error at 0, 1, ... symbols sent after the last move: " +
+        print(f"sweep: {branches} branches, lowest CSI error at 0, 1, ... symbols sent after the move: " +
               " ".join(f"{min(after[(branches, count)]):.2f}" for count in counts))
-    print("sweep: moves are symbol periods G/32 or more off the median, on echo is before the first one, "
-          "from is the symbol sent from which every error stays within the bound, errors in dB")
+    print(f"sweep: the window has moved from the first symbol sent within {MOVED_DB:g} dB of the settled MER, "
+          "on echo is before it, from is the symbol sent from which every error stays within the bound, "
+          "errors in dB")
 
 
 def main():
@@ -110,6 +100,7 @@ def main():
 
     # Read each run's worst MER from the settling point on and its settled MER
     rows = []
+    settled_mer = {}
     missing = 0
     for name, branches, phase, draw in points:
         log = ROOT / folder / "test" / name / "sim.log"
@@ -124,6 +115,7 @@ def main():
             continue
         rows.append((branches, phase, draw, min(checked), settled[0][0], settled[0][1],
                      "pass" if passed else "fail"))
+        settled_mer[name] = settled[0][0]
 
     # Report every point and a summary per branch count
     print("branches phase draw  worst MER  settled  ideal MRC  result")
@@ -137,7 +129,7 @@ def main():
         mine = [row for row in rows if row[0] == branches]
         failed = [row for row in mine if row[6] != "pass"]
         print(f"sweep: {branches} branches: {len(mine) - len(failed)} of {len(mine)} pass")
-    report_csi(points, folder, args.bound)
+    report_csi(points, folder, args.bound, settled_mer)
     if missing:
         print(f"sweep: {missing} runs gave no result", file=sys.stderr)
     return 1 if missing or any(row[6] != "pass" for row in rows) else 0

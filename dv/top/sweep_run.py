@@ -9,7 +9,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 
 SYMBOL_LINE = re.compile(r"^(.*?): symbol sent (\d+) \(index \d+, tx (\d+)\): MER\s+(-?[\d.]+) dB, "
                          r"ideal MRC\s+(-?[\d.]+) dB, CSI\s+[\d.]+, true\s+[\d.]+ \((-?[\d.]+) dB\)(.*)$")
-READING_LINE = re.compile(r"^(.*?): symbol sent (\d+) first cell at cycle (\d+), BRANCHn_MER(.*)$")
+READING_LINE = re.compile(r"^(.*?): symbol sent (\d+) first cell at cycle \d+, BRANCHn_MER(.*)$")
 READING = re.compile(r"(\d+) (-?[\d.]+) dB true (-?[\d.]+) dB")
 
 
@@ -50,7 +50,6 @@ class Symbol:
         self.ideal = float(match.group(5))
         self.csi = float(match.group(6))
         self.hit = sum(int(count) for count in re.findall(r"(\d+) (?:with IMPULSE|erased)", match.group(7)))
-        self.cycle = None
         self.readings = []
 
     def mer_errors(self):
@@ -68,9 +67,8 @@ def read_symbols(log, name):
             continue
         match = READING_LINE.match(line)
         if match and int(match.group(2)) in symbols:
-            symbol = symbols[int(match.group(2))]
-            symbol.cycle = int(match.group(3))
-            symbol.readings = [(int(b), float(value), float(truth)) for b, value, truth in READING.findall(match.group(4))]
+            symbols[int(match.group(2))].readings = [(int(b), float(value), float(truth))
+                                                     for b, value, truth in READING.findall(match.group(3))]
     return [symbols[sent] for sent in sorted(symbols)], f"PASS {name}" in text
 
 
