@@ -61,7 +61,8 @@ module ool_tracking #(
     output wire [               15:0] timing_drift,
     output wire [32*NUM_BRANCHES-1:0] cfo,
     output wire [               31:0] clock_offset,
-    output wire                       settled
+    output wire                       settled,
+    output wire                       carrier_settled
 );
 
   `include "ool_defs.vh"
@@ -83,6 +84,13 @@ module ool_tracking #(
   localparam integer CALM_SYMBOLS = 4;
   localparam [15:0] CALM_DRIFT = 16'd8;
   localparam [15:0] WILD_DRIFT = 16'd128;
+
+  // A carrier loop counts as settled after two updates in a row whose angle
+  // lies within 3/256 of a turn per symbol. The bound sits above the angle's
+  // noise at 10 dB, and the settled state is held until the next load, so
+  // noise cannot hold the lock back.
+  localparam [15:0] CARRIER_CALM = 16'd768;
+  localparam [1:0] CARRIER_CALM_UPDATES = 2'd2;
 
   // Largest residual drift at which the carrier angles are corrected and used
   localparam [15:0] CARRIER_DRIFT = 16'd128;
@@ -138,6 +146,18 @@ module ool_tracking #(
   reg     [             15:0] op_a;
   reg     [             31:0] op_b;
   reg     [OP_W+BRANCH_W-1:0] op_tag;
+
+  // Carrier settling
+  reg     [           NB-1:0] carrier_include_reg;
+  reg                         calm_valid_reg;
+  reg     [     BRANCH_W-1:0] calm_branch_reg;
+  reg     [             15:0] calm_angle_reg;
+  reg                         calm_abs_valid_reg;
+  reg     [     BRANCH_W-1:0] calm_abs_branch_reg;
+  reg     [             15:0] calm_abs_reg;
+  reg     [              1:0] calm_run_reg        [0:NB-1];
+  reg     [           NB-1:0] carrier_calm_reg;
+  reg                         carrier_settled_reg;
 
   wire                        mult_valid;
   wire    [             47:0] mult_product;
@@ -508,8 +528,62 @@ module ool_tracking #(
       .clock_offset   (clock_offset)
   );
 
-  assign settled      = settled_reg;
-  assign timing_drift = drift_reg;
+  // Take the angle of each carrier update as it is issued
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      calm_valid_reg     <= 1'b0;
+      calm_abs_valid_reg <= 1'b0;
+    end else begin
+      calm_valid_reg     <= op_valid && op_tag[OP_W+BRANCH_W-1:BRANCH_W] == OP_CARRIER;
+      calm_abs_valid_reg <= calm_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    calm_branch_reg     <= op_tag[BRANCH_W-1:0];
+    calm_angle_reg      <= op_a;
+    calm_abs_branch_reg <= calm_branch_reg;
+    calm_abs_reg        <= calm_angle_reg[15] ? (~calm_angle_reg + 1'b1) : calm_angle_reg;
+  end
+
+  // Count calm updates per branch and hold the settled state until a load
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      carrier_calm_reg <= {NB{1'b0}};
+      for (b = 0; b < NB; b = b + 1) begin
+        calm_run_reg[b] <= 2'd0;
+      end
+    end else if (calm_abs_valid_reg) begin
+      if (calm_abs_reg < CARRIER_CALM) begin
+        if (calm_run_reg[calm_abs_branch_reg] != CARRIER_CALM_UPDATES) begin
+          calm_run_reg[calm_abs_branch_reg] <= calm_run_reg[calm_abs_branch_reg] + 1'b1;
+        end
+        if (calm_run_reg[calm_abs_branch_reg] >= CARRIER_CALM_UPDATES - 2'd1) begin
+          carrier_calm_reg[calm_abs_branch_reg] <= 1'b1;
+        end
+      end else begin
+        calm_run_reg[calm_abs_branch_reg] <= 2'd0;
+      end
+    end
+  end
+
+  // Report settled once every branch selected for the last measured symbol is
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      carrier_include_reg <= {NB{1'b0}};
+      carrier_settled_reg <= 1'b0;
+    end else begin
+      if (cp_close_valid && enable && cp_close_measured) begin
+        carrier_include_reg <= cp_close_include;
+      end
+      carrier_settled_reg <= carrier_include_reg != {NB{1'b0}}
+          && (carrier_include_reg & ~carrier_calm_reg) == {NB{1'b0}};
+    end
+  end
+
+  assign settled         = settled_reg;
+  assign carrier_settled = carrier_settled_reg;
+  assign timing_drift    = drift_reg;
 
   // Window placement
   ool_tracking_window #(

@@ -49,6 +49,7 @@ module tb_tracking;
   logic [31:0] rate_step, clock_offset;
   logic win_adj_valid;
   logic [15:0] win_adj, timing_drift;
+  logic settled, carrier_settled;
 
   ool_tracking #(
       .NUM_BRANCHES(NB),
@@ -104,7 +105,9 @@ module tb_tracking;
       .win_adj       (win_adj),
       .timing_drift  (timing_drift),
       .cfo           (cfo),
-      .clock_offset  (clock_offset)
+      .clock_offset  (clock_offset),
+      .settled       (settled),
+      .carrier_settled(carrier_settled)
   );
 
   int errors = 0;
@@ -1108,6 +1111,100 @@ module tb_tracking;
     det_tail <= 12'd0;
   endtask
 
+  // Carrier loops that are still pulling in when the clock loop settles, as
+  // after an 8K acquisition whose fractional offset is off by 0.05 carrier.
+  // carrier_settled must rise exactly when every branch has had two carrier
+  // updates in a row below 3/256 turn per symbol.
+  localparam real CARRIER_CALM_TURN = 768.0 / 65536.0;
+  localparam int SETTLE_SYMBOLS = 30;
+
+  task automatic run_carrier_settle();
+    int n, g;
+    real carrier_word, resid, turn;
+    real freq[NB];
+    real phase[NB];
+    real angle[NB];
+    real prev_angle[NB];
+    int run[NB];
+    bit calm[NB];
+    bit expected, ambiguous, clock_first;
+    int run_first;
+    logic [15:0] drift_bits;
+
+    n = 8192;
+    g = 1024;
+    freq = '{0.06, -0.045, 0.03, 0.0};
+    carrier_word = real'(NCO_CARRIER) / 4.0;
+    doppler_hz = 0.0;
+    noise_sigma = 0.0;
+    top_turn = 0.0;
+    $display("tracking: carrier loops settling after the clock loop in 8K");
+    pulse_load(1'b1, 2'd2, 0.0);
+    if (carrier_settled) fail("carrier loops settled right after a load");
+    for (int b = 0; b < NB; b++) begin
+      phase[b] = 0.0;
+      run[b]   = 0;
+      calm[b]  = 0;
+      for (int c = 0; c < 256; c++) begin
+        old_re[b][c] = 0.0;
+        old_im[b][c] = 0.0;
+      end
+    end
+    ambiguous = 0;
+    clock_first = 0;
+    run_first = -1;
+    enable <= 1'b1;
+    for (int index = 0; index < SETTLE_SYMBOLS; index++) begin
+      write_meta(index, 4'b1111, 0);
+      @(posedge clk);
+      drift_bits = timing_drift;
+      for (int b = 0; b < NB; b++) begin
+        resid = freq[b] - real'($signed(cfo[32*b+:32])) / carrier_word;
+        angle[b] = resid * (n + g) / n;
+        phase[b] = phase[b] + 2.0 * PI * angle[b];
+        router_sums(b, index, 1'b1, 0.0, phase[b], 0, real'($signed(drift_bits)) / 256.0);
+        sum_re = 1.0e7 * $cos(2.0 * PI * angle[b]);
+        sum_im = 1.0e7 * $sin(2.0 * PI * angle[b]);
+        send_cp(b, index, drift_bits);
+        @(posedge clk);
+        s_cp_valid <= 1'b0;
+        repeat (CP_TO_SP + 5) @(posedge clk);
+      end
+      repeat (60) @(posedge clk);
+
+      // Symbol index - 1 was closed by this symbol's sums. The first closed
+      // symbol gives no carrier update.
+      if (index >= 2) begin
+        for (int b = 0; b < NB; b++) begin
+          turn = magnitude(prev_angle[b]);
+          if (magnitude(turn - CARRIER_CALM_TURN) < 8.0 / 65536.0) ambiguous = 1;
+          run[b] = (turn < CARRIER_CALM_TURN) ? run[b] + 1 : 0;
+          if (run[b] >= 2) calm[b] = 1;
+        end
+      end
+      for (int b = 0; b < NB; b++) prev_angle[b] = angle[b];
+      expected = calm[0] && calm[1] && calm[2] && calm[3];
+      if (settled && !carrier_settled) clock_first = 1;
+      if (expected && run_first < 0) begin
+        run_first = index;
+        $display("tracking: carrier loops settled at symbol %0d", index);
+      end
+      if (!ambiguous && carrier_settled != expected)
+        fail($sformatf("symbol %0d: carrier_settled %0d, expected %0d (angles %.4f %.4f %.4f %.4f turn)",
+                       index, carrier_settled, expected, prev_angle[0], prev_angle[1], prev_angle[2],
+                       prev_angle[3]));
+    end
+    $display("tracking: carrier loops %0s after %0d symbols, clock loop settled first: %0d",
+             carrier_settled ? "settled" : "not settled", SETTLE_SYMBOLS, clock_first);
+    if (!carrier_settled) fail("carrier loops not settled");
+    if (!clock_first) fail("the clock loop did not settle ahead of the carrier loops");
+    if (ambiguous) fail("an angle came within 8 LSB of the bound, so the check is not exact");
+    pulse_load(1'b1, 2'd2, 0.0);
+    if (carrier_settled) fail("carrier loops still settled after a load");
+    enable <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Every word back at the bare IF mixer and the nominal rate
   task automatic check_cleared(input string when);
     for (int b = 0; b < NB; b++) begin
@@ -1212,6 +1309,7 @@ module tb_tracking;
     run_quarter_first(200.0, 0.0);
     run_quarter_first(-200.0, 0.0);
     run_quarter_first(210.0, -0.04);
+    run_carrier_settle();
     if (realistic_cp) run_loops(-200.0);
     if ($test$plusargs("fading_8k")) begin
       run_fading_clock(1'b1, 150.0);
