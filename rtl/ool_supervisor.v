@@ -50,6 +50,7 @@ module ool_supervisor #(
     output wire                      acq_monitor_en,
     input  wire                      acq_mode_mismatch,
     input  wire                      trk_settled,
+    input  wire                      trk_carrier_settled,
     // Tracking
     output wire                      trk_load,
     output wire                      trk_enable,
@@ -120,8 +121,8 @@ module ool_supervisor #(
   localparam integer SETTLE_SYMBOLS = 4;
   localparam integer TRACK_SYMBOLS = 20;
 
-  // Lock once the sample clock has settled, or after enough tracked symbols
-  // for the clock loop's pull-in at the largest offset
+  // Lock once the sample clock and the carrier loops have settled, or after
+  // enough tracked symbols for the clock loop's pull-in at the largest offset
   localparam integer CLOCK_SYMBOLS = 12;
   localparam integer HOLD_CYCLES = 64;
   localparam integer INT_RETRIES = 4;
@@ -261,7 +262,7 @@ module ool_supervisor #(
 
   // Branches that fail their first tracked symbols need a few symbols to
   // come back, so TRACK is bounded in symbols instead of by L.
-  wire clock_ready = trk_settled || (track_symbols_reg >= CLOCK_SYMBOLS[4:0]);
+  wire loops_ready = (trk_settled && trk_carrier_settled) || (track_symbols_reg >= CLOCK_SYMBOLS[4:0]);
 
   assign track_expired = (gstate_reg == GST_TRACK) && complete_valid
       && (track_symbols_reg == TRACK_SYMBOLS[4:0] - 5'd1);
@@ -524,7 +525,7 @@ module ool_supervisor #(
         end
 
         GST_TRACK: begin
-          if (settle_reg == SETTLE_SYMBOLS[2:0] && clock_ready && !issue_valid && !loss) begin
+          if (settle_reg == SETTLE_SYMBOLS[2:0] && loops_ready && !issue_valid && !loss) begin
             gstate_reg             <= GST_LOCKED;
             pass_ptr_reg           <= next_symbol;
             irq_events[IRQ_LOCK]   <= 1'b1;

@@ -47,6 +47,7 @@ module tb_supervisor;
   logic [31:0] acq_det_start = 0;
   logic [1:0] acq_phase = 0;
   logic trk_load, trk_enable;
+  logic trk_carrier_settled = 1'b1;
   logic win_adj_valid = 0;
   logic [15:0] win_adj = 0;
   logic m_win_valid, m_win_ready;
@@ -128,6 +129,7 @@ module tb_supervisor;
       .acq_monitor_en   (acq_monitor_en),
       .acq_mode_mismatch(acq_mode_mismatch),
       .trk_settled      (1'b1),
+      .trk_carrier_settled(trk_carrier_settled),
       .trk_load         (trk_load),
       .trk_enable       (trk_enable),
       .win_adj_valid    (win_adj_valid),
@@ -191,6 +193,7 @@ module tb_supervisor;
   bit acq_answer = 1;
   bit drain_stall = 0;
   int lock_count = 0;
+  int track_completed = 0;
   int loss_count = 0;
   int excluded_count = 0;
   int readmitted_count = 0;
@@ -445,6 +448,12 @@ module tb_supervisor;
       valid_of_index[int'(dut.complete_symbol)] = dut.complete_mask;
       node_of_index[int'(dut.complete_symbol)] = node_table[(dut.complete_symbol%16)*4+:4];
     end
+
+  // Symbols completed since TRACK began
+  always @(posedge clk) begin
+    if (gstate != 3'd2 && gstate != 3'd3) track_completed <= 0;
+    else if (gstate == 3'd2 && dut.complete_valid) track_completed <= track_completed + 1;
+  end
 
   // Events
   always @(posedge clk) begin
@@ -728,6 +737,36 @@ module tb_supervisor;
     if (find_event(EV_ACQ_FAIL, pos) < 0) fail("no ACQUISITION_FAIL from an expired TRACK");
     if (find_event(EV_LOSS, pos) >= 0) fail("LOSS from TRACK");
     wait_state(3'd3, 400000, "LOCKED after mode mismatch");
+
+    // With the clock loop settled, LOCK also waits for the carrier loops,
+    // or for the twelfth symbol completed in TRACK
+    $display("supervisor: relock with the carrier loops never settled");
+    trk_carrier_settled = 1'b0;
+    @(negedge clk);
+    acq_mode_mismatch <= 1'b1;
+    @(negedge clk);
+    acq_mode_mismatch <= 1'b0;
+    wait_state(3'd2, 400000, "TRACK with the carrier loops unsettled");
+    wait_state(3'd3, 20 * 2 * SYMBOL_LEN * SAMPLE_DIV, "LOCKED after twelve tracked symbols");
+    $display("supervisor: LOCKED after %0d symbols completed in TRACK", track_completed);
+    if (track_completed != 12)
+      fail($sformatf("LOCKED after %0d tracked symbols with the carrier loops unsettled, expected 12",
+                     track_completed));
+
+    $display("supervisor: relock with the carrier loops settling at the sixth tracked symbol");
+    @(negedge clk);
+    acq_mode_mismatch <= 1'b1;
+    @(negedge clk);
+    acq_mode_mismatch <= 1'b0;
+    wait_state(3'd2, 400000, "TRACK with the carrier loops unsettled");
+    while (gstate == 3'd2 && track_completed < 6) @(posedge clk);
+    if (gstate != 3'd2) fail("left TRACK before the carrier loops settled");
+    trk_carrier_settled = 1'b1;
+    wait_state(3'd3, 2 * SYMBOL_LEN * SAMPLE_DIV, "LOCKED once the carrier loops settled");
+    $display("supervisor: LOCKED after %0d symbols completed in TRACK", track_completed);
+    if (track_completed != 6)
+      fail($sformatf("LOCKED after %0d tracked symbols, expected 6 with the carrier loops settled there",
+                     track_completed));
 
     // Abort
     $display("supervisor: abort");
