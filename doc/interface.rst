@@ -818,7 +818,10 @@ symbol start, fractional carrier offset), then the continual-pilot integer
 search, then the scattered-pilot phase, and waits for the carrier map. TRACK
 settles the loops. The receiver enters LOCKED when each of the last four
 symbols completed in TRACK had a valid branch or an accepted cascade symbol,
-and the clock loop has settled or twelve symbols have completed in TRACK.
+and either the clock loop and the carrier loop of every branch it follows have
+settled or twelve symbols have completed in TRACK. A carrier loop has settled
+after two updates in a row whose continual-pilot angle, corrected for the
+residual timing drift, is within 3/256 turn per symbol.
 
 Acquisition restarts, with ACQUISITION_FAIL logged, when guard-interval
 detection takes more than 8,388,608 clk cycles, another acquisition step more

@@ -133,14 +133,19 @@ Lock at the offset limits  In 2K guard 1/4 with one branch, carrier offsets of 2
                            offsets of 200 ppm, 4 of 80 runs of make sweep-csi (one at 15 dB, two at
                            20 dB, one at 30 dB) logged EXCLUDED at symbol 7 and ACQUISITION_FAIL at
                            symbol 26, and did not lock within 40 symbols. The cause was not probed.
-First symbols at 30 dB     At 30 dB the First symbols after a lock row is missed in 8K on the first
-                           symbol sent at every guard, with MER up to 8.48 dB below the ideal MRC
-                           receiver at guard 1/4, 6.51 dB at 1/8, 7.58 dB at 1/16 and 6.93 dB at
-                           1/32, and on the second with one branch at 1/4 (4.98 dB).
-                           Later symbols meet the Settled cells row. In 2K guard 1/4 with four
-                           branches at 30 dB the Settled cells row is missed on later symbols too,
-                           by up to 6.42 dB against 4.5 dB (make sweep-csi SWEEP_ARGS="--snr 30").
-                           Neither was probed.
+First symbols at 30 dB     In 8K with four branches the First symbols after a lock row is met on the
+                           first four symbols sent at every guard in every pair of signs of 280 kHz
+                           and 200 ppm that locked, at guard 1/4 with only 0.3 dB to spare (make
+                           sweep-csi SWEEP_ARGS="--modes 8k --guards 4,8,16,32 --branches 4 --snr
+                           30"). With one branch at guard 1/4 it is met in the one pair checked
+                           (+280 kHz, +200 ppm). In 2K guard 1/4 with four branches at 30 dB the
+                           Settled cells row is missed on later symbols, by up to 6.42 dB against
+                           4.5 dB (make sweep-csi SWEEP_ARGS="--snr 30"). That was not probed.
+Mode change in 8K          In make sweep-csi at 8K guard 1/4 and 30 dB, the run at +280 kHz and
+                           -200 ppm with four branches and three of the four one-branch runs (all
+                           but +280 kHz, +200 ppm) report another mode from the background guard
+                           correlator at symbol 28. The receiver logs LOSS and MODE_CHANGE, drains, does not lock
+                           again within the run, and the output stalls. The cause was not probed.
 ========================== ==========================================================================
 
 Not built yet

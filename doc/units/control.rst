@@ -66,10 +66,11 @@ Hold with an ACQUISITION_FAIL history event. A sample break or overflow in
 ACQUIRE does the same and adds SAMPLE_BREAK.
 
 TRACK enables the loops (trk_enable) and the background mode monitor
-(acq_monitor_en). After four completed symbols in a row with at least one valid
-branch the receiver enters LOCKED, raises LOCK and logs it with the index of the
-first symbol that will be sent. A TRACK that has not locked by its 20th
-completed symbol restarts acquisition. It is bounded in symbols rather than by L because
+(acq_monitor_en). The receiver enters LOCKED, raises LOCK and logs it with the
+index of the first symbol that will be sent once four completed symbols in a
+row had at least one valid branch and either trk_settled and
+trk_carrier_settled are both high or twelve symbols have completed in TRACK. A
+TRACK that has not locked by its 20th completed symbol restarts acquisition. It is bounded in symbols rather than by L because
 branches that fail their first tracked symbol need four symbols to come back.
 
 You can shorten the timeouts for simulation with these parameters.
@@ -252,8 +253,7 @@ shifts (KI 2, KP 6), which pull in a 150 ppm offset within about ten symbols,
 and then the register's gains. Each carrier loop pulls in the same way, with
 integral shifts of 2, 4 and 6 for 16 updates each and then the register's KI
 (or the register's KI from the start where it is smaller). Every gain shift
-rounds to the nearest LSB. The supervisor enters LOCKED once the clock has
-settled or after twelve tracked symbols. The clock loop sums the pilot products
+rounds to the nearest LSB. The clock loop sums the pilot products
 of every branch until it has settled (four symbols in a row below 1/32 sample
 of drift), and from then only of the branches admitted for that symbol. It
 leaves the settled state only on a drift of half a sample or more, so a noisy
@@ -262,6 +262,29 @@ gives no clock update, and timing_drift holds its value. The carrier loops use
 the same selection, so a lost branch holds its frequency and comes back with
 it. timing_drift is the mean of the last two drift values in 1/256 sample, and
 is positive when the signal arrives later.
+
+A carrier loop has settled after two updates in a row whose angle e, after
+the drift correction below, lies within 3/256 turn (768 in 2^-16 turn). It
+stays settled until the next load or restart. carrier_settled is high while
+every branch selected for the latest measured symbol has settled and at least
+one is selected. The supervisor enters LOCKED once the clock loop and the
+carrier loops have settled, or after twelve tracked symbols.
+
+The carrier condition matters in 8K. There the clock loop starts from the lag
+seed and settles within five tracked symbols, while each carrier loop still
+pulls in from the acquisition's fractional offset. That offset is measured
+before the clock is corrected, so it is off by about the integer offset times
+the clock offset (0.05 carrier at 251 carriers and 200 ppm). The loop needs
+about seven updates at the first gear, so a LOCK on the clock alone would leave
+the interpolation nodes of the first symbol sent on a bending phase. The bound of
+3/256 turn lies above the angle's noise at 10 dB, which is estimated from the
+continual-pilot count at about 190 (8K) and 370 (2K, one branch) in 2^-16
+turn, and the held state keeps a noisy update from undoing it. In make
+sweep-csi SWEEP_ARGS="--modes 8k --guards 16 --branches 4 --snr 30" the
+receiver locks at the seventh tracked symbol in every pair of signs, and the
+first four symbols sent read 34.52 to 34.74 dB against 35.67 dB for the ideal
+MRC receiver. In 2K the carrier loops settle before the clock loop, so the
+carrier condition does not hold LOCK back there.
 
 The drift left after the router's rotation turns every continual pilot by
 exp(-j 2 pi f d_res / N), so the whole sum cp_sum is turned by its value at the
@@ -650,6 +673,8 @@ Signal             Note
 s_bin_exp          Added to ool_tracking, needed to compare profiles with
                    different block exponents
 restart            Added to ool_tracking, driven by acq_start
+carrier_settled    Added to ool_tracking, one of the supervisor's LOCK
+                   conditions (trk_carrier_settled)
 s_cp_top,          Added to ool_tracking, the outer continual-pilot quarters
 s_cp_bottom        from the cell router
 s_sp_*             Removed from ool_tracking with the scattered-pilot detector
@@ -680,7 +705,10 @@ supervisor             Detection timeout and restart, one failed integer search,
                        never accepted (withdrawn after DRAIN_TIMEOUT),
                        relock with a higher index, ADC reset waiting for
                        capture_cfg_ack, a mode mismatch, a TRACK that never
-                       locks, and ABORT
+                       locks, a relock with the carrier loops never settled
+                       (LOCKED after exactly twelve tracked symbols), a relock
+                       with them settling after the sixth (LOCKED there), and
+                       ABORT
 supervisor_random_init As supervisor, from a random register state before reset
 tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        with every branch failing its quality check for the first
@@ -721,7 +749,12 @@ tracking               Load and integer offset, 1,400 symbols in 8K at +150 ppm
                        sums formed from noisy cells as the router forms them,
                        then the seed of every lag and
                        seeded pull-ins in 8K, guard 1/4, 10 dB from lag 0 at
-                       -200 ppm, lag 1 at -180 ppm and lag 3 at +180 ppm
+                       -200 ppm, lag 1 at -180 ppm and lag 3 at +180 ppm,
+                       then four carrier loops in 8K pulling in from 0.06,
+                       -0.045, 0.03 and 0 carrier while the clock loop
+                       settles first, with carrier_settled checked after
+                       every symbol against the rule of two updates in a row
+                       below 3/256 turn, and cleared by a load
 tracking_random_init   As tracking, from a random register state before reset
 tracking_realistic_cp  As tracking, but the 8K case presents the whole
                        continual-pilot sum as the router forms it (the sum of
@@ -795,7 +828,7 @@ residual drift). Before this change the same run lost lock at symbol 47, with
 the clock offset near the clamp. In make test TEST=mer_8k_4b, now on the
 quarter detector from the first tracked symbol, every symbol after LOCK reads
 27.18 to 27.48 dB and the mean is 27.34 dB, equal to the model's. make test
-TEST=acquire_8k and TEST=acquire_8k_neg give their first cells 25.1 and 25.2
+TEST=acquire_8k and TEST=acquire_8k_neg give their first cells 25.2 and 25.3
 symbols after the signal starts, where the scattered-pilot pull-in and its
 hand-over gave 29.1 and 29.2.
 
