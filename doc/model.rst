@@ -96,6 +96,14 @@ Option                           Meaning
                                  --path-phase between them, so a sweep of
                                  --path-phase moves branch 0 and the seed draws
                                  the rest
+--branch-path-phases P,Q[;P,Q]   With static-two-path, branch n's first path
+                                 has phase P and its second path phase Q in
+                                 degrees, from the n-th pair
+                                 (``"22.5,-159.9;-179.5,38.1"``), one pair per
+                                 branch. The phases hold at the centre active
+                                 carrier, and --path-gain still sets the
+                                 amplitudes. It replaces --path-phase and
+                                 cannot be given with --branch-phases
 --attenuate B:FIRST:COUNT:DB     Branch B's input, signal and noise alike, is
                                  DB lower for symbols FIRST to FIRST + COUNT -
                                  1, after the scaling to RMS 4096, repeatable

@@ -73,6 +73,10 @@ def parse_args(argv=None):
     parser.add_argument("--branch-phases", action="store_true",
                         help="static paths: every branch draws its own phase of both paths, branch 0 "
                              "keeps --path-phase between them")
+    parser.add_argument("--branch-path-phases", default=None, metavar="FIRST,SECOND;...",
+                        help="static paths: phases in degrees of the first and second path, one "
+                             "pair per branch separated by semicolons (22.5,-159.9;-179.5,38.1), "
+                             "in place of --path-phase and --branch-phases")
     parser.add_argument("--attenuate", action="append", default=[], metavar="BRANCH:FIRST:COUNT:DB",
                         help="branch input, signal and noise, lowered by DB for COUNT symbols")
     args = parser.parse_args(argv)
@@ -89,6 +93,11 @@ def parse_args(argv=None):
     if len(snr) != args.branches:
         parser.error(f"--snr gives {len(snr)} values for {args.branches} branches")
     args.snr = np.array(snr)
+    if args.branch_path_phases is not None:
+        if args.channel != "static-two-path":
+            parser.error("--branch-path-phases needs --channel static-two-path")
+        if args.branch_phases:
+            parser.error("--branch-path-phases and --branch-phases exclude each other")
     try:
         args.impulse = parse_impulse(args.impulse, args.branches)
         args.die = [parse_die(item) for item in args.die]
@@ -96,9 +105,21 @@ def parse_args(argv=None):
         args.clip_bursts = parse_clip_bursts(args.clip_bursts)
         args.early_path = parse_early_path(args.early_path, args.symbols)
         args.attenuate = [parse_attenuate(item) for item in args.attenuate]
+        args.branch_path_phases = parse_path_phases(args.branch_path_phases, args.branches)
     except ValueError as error:
         parser.error(str(error))
     return args
+
+
+def parse_path_phases(text, branches):
+    """FIRST,SECOND;... in degrees into a branches x 2 array, or None."""
+    if text is None:
+        return None
+    pairs = [item.split(",") for item in text.split(";")]
+    if len(pairs) != branches or any(len(pair) != 2 for pair in pairs):
+        raise ValueError(f"--branch-path-phases {text}: expected {branches} pairs FIRST,SECOND "
+                         "separated by semicolons")
+    return np.array([[float(v) for v in pair] for pair in pairs])
 
 
 def parse_impulse(text, branches):
@@ -357,6 +378,16 @@ def main(argv=None):
         for index, g in enumerate(gains):
             turn = common if index == 0 else common + relative
             gains[index] = g * np.exp(1j * turn)[:, None]
+
+    # Set each branch's path phases as given
+    if args.branch_path_phases is not None:
+        for index, g in enumerate(gains):
+            turn = np.deg2rad(args.branch_path_phases[:, index])
+            gains[index] = np.abs(g) * np.exp(1j * turn)[:, None]
+        for b in range(branches):
+            phases = ", ".join(f"{np.rad2deg(np.angle(g[b, 0])):.1f}" for g in gains)
+            amplitudes = ", ".join(f"{np.abs(g[b, 0]):.4f}" for g in gains)
+            print(f"gen: branch {b} path phases {phases} deg, amplitudes {amplitudes}")
 
     # Resample every path through the interpolator and sum per branch
     received = np.zeros((branches, n_adc), dtype=np.complex128)
