@@ -561,9 +561,10 @@ module tb_top;
       "energy_fade_1b", "energy_fade_4b", "energy_drop_4b": test_energy_fade();
       default:
         if (test_name.substr(0, 14) == "echo_first_path" || test_name.substr(0, 11) == "echo_settle_"
-            || test_name.substr(0, 8) == "echo_row_")
+            || test_name.substr(0, 8) == "echo_row_" || test_name.substr(0, 14) == "echo_move_half_")
           test_echo_first_path();
-        else if (test_name.substr(0, 9) == "csi_sweep_") test_csi_first();
+        else if (test_name.substr(0, 9) == "csi_sweep_" || test_name.substr(0, 10) == "first_sent_")
+          test_csi_first();
         else tb_error($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -130,6 +130,7 @@
   // last four of settle + count - 1 symbols sent, must be that of the first path, and every
   // symbol from the ceil(8 d / G) + 8-th sent must stay within settle_db of it. A larger
   // +check_symbols also catches a window that returns to the echo after reaching the first path.
+  // +mer_bound sets how far the settled MER may lie below the ideal MRC receiver.
   task automatic test_echo_first_path();
     bit ok;
     int measured;
@@ -141,6 +142,7 @@
     real settled;
     real tail[$];
     void'($value$plusargs("check_symbols=%d", count));
+    void'($value$plusargs("mer_bound=%f", ideal_db));
     if (count < 4) begin
       tb_error($sformatf("echo_first_path: +check_symbols=%0d, at least 4 are needed for the settled MER", count));
       return;
