@@ -390,6 +390,24 @@ echo_settle_*        As echo_first_path, with branch    Window moves from a   As
                      _p000 to _p330 (on the one-branch  over the echo's       sent and every symbol from the 12th
                      build for _1b_) and the draw       phase and noise       to the 24th within 1.5 dB of it
                      named by _dN                       draws
+echo_move_half_*     2K guard 1/4, static echo 6 dB     Window moves at 0.5 G Every symbol from the 12th to the
+                     above the first path at 0.5 G, 22  with set path phases  28th sent within 1.5 dB of the
+                     dB, with set path phases (first                          settled MER (the middle two of the
+                     path and echo, in degrees): branch                       25th to 28th), which is no more than
+                     0 22.5 and -159.9, branch 1 -179.5                       4.5 dB below the ideal MRC receiver,
+                     and 38.1, branch 2 85.8 and                              no LOSS
+                     -145.1, branch 3 13.1 and 173.7.
+                     _4b_ on four branches, _1b_ on the
+                     one-branch build (branch 0), noise
+                     draws 1 and 2 (_d1, _d2)
+first_sent_30db_*    AWGN 30 dB, carrier 280 kHz and    First symbols after a Each of the first twelve symbols sent
+                     clock 200 ppm in each pair of      lock at the offset    no more than the Settled cells bound
+                     signs (_pp, _mm, _pm, _mp, carrier limits                of its guard below the ideal MRC
+                     first). _2k_g16_4b_ and _8k_g16_4b                       receiver, no LOSS. CSI is not judged
+                     on four branches at guard 1/16,
+                     _2k_g4_1b_ and _8k_g8_1b_ on the
+                     one-branch build at guards 1/4 and
+                     1/8
 window_fading_4b     Four branches, 2K guard 1/4,       Window placement      No symbol of the first 16 sent loses
                      two-path Rayleigh at 80 Hz, second from several fading   more than 3 dB beyond the run's median
                      path 3 dB down at 0.4 G, 20 dB,    branches              loss against the ideal MRC receiver
@@ -435,6 +453,11 @@ MER loss in fading               median  The loss against the ideal follows the 
                                          branch's faded echo costs 7 dB or more
 Fade that a branch must pass     10 dB   Fades the requirements' highway case brings,
                                          with the branch's pilots still coherent
+Settled MER (echo_move_half)     4.5 dB  The Settled cells bound at guard 1/4, in
+                                         place of the 2 dB of the other echo tests
+MER of the first symbols sent    3, 3.5, The First symbols after a lock row, which
+(first_sent_30db)                4.5 dB  takes the Settled cells bound of guards 1/16,
+                                         1/8 and 1/4
 ================================ ======= ==============================================
 
 The echo_settle tests with _d1 and _d3 are the points of draws 1 and 3 of a
@@ -459,6 +482,17 @@ phases every 30 degrees and two draws on both builds::
 
   make sweep-echo SWEEP_DRAWS=2 SWEEP_ARGS="--delay 461 --gain 7 --phases 0:360:30"
   make sweep-echo SWEEP_DRAWS=2 SWEEP_ARGS="--delay 256 --gain 5 --phases 0:360:30"
+
+The echo_move_half tests judge the Window moves row at 0.5 G on path phases
+that the case sets for every branch (generator option --branch-path-phases)
+instead of drawing them. They check up to the 28th symbol sent, so a window
+that leaves the first path again after the 12th also fails.
+
+The first_sent_30db tests judge the First symbols after a lock row at the
+offset limits, from the first symbol sent. They run the test of csi_first_1b
+with its CSI check off, because the CSI of the first symbols sent has its own
+table and can read low at 30 dB. 8K guard 1/4 is left out, because it has a
+known issue of its own after lock at these offsets.
 
 echo_guard_edge_half_5db to echo_guard_edge_half_8db run the case of
 echo_guard_edge_6db with the echo at 0.5 G (256 samples) and 5, 6, 7 and 8 dB
