@@ -840,7 +840,7 @@ work on the machine, echo_guard_edge_6db took 134 s and the half cases 128 to
 The echo_move_half tests (56 symbols, 7,000,000 cycles) took 32 to 45 s, the
 2K first_sent_30db tests (42 symbols, 4,500,000 and 5,000,000 cycles) 26 to 33
 s and the one-branch 8K ones (40 symbols, 16,000,000 cycles) 89 to 107 s, two
-at a time with ``make test TEST=... JOBS=2``, case and model included. The
+at a time with ``make test TEST=... JOBS=2``, case included. The
 four-branch 8K ones (40 symbols, 15,000,000 cycles) were not timed.
 
 Coverage
