@@ -101,6 +101,26 @@ def test_generator_options(tmp_path):
         assert peak[0] > 16000 and peak[2] > 16000 and peak[1] < 16000
 
 
+def test_branch_path_phases(tmp_path):
+    phases = np.array([[22.5, -159.9], [-179.5, 38.1]])
+    ool_gen.main(["--mode", "2k", "--guard", "1/4", "--branches", "2", "--channel", "static-two-path",
+                  "--path-delay", "256", "--path-gain", "6", "--snr", "22", "--symbols", "4",
+                  "--branch-path-phases", "22.5,-159.9;-179.5,38.1", "--no-hex", "-o", str(tmp_path)])
+
+    # Fit both paths to each branch's channel, with the phase taken at the centre carrier
+    plan = tb.CarrierPlan("2k")
+    channel = np.load(tmp_path / "gen.npz")["channel"].reshape(2, -1, plan.k_active)
+    offset = np.asarray(plan.carriers, dtype=float) - (plan.k_active - 1) / 2
+    basis = np.stack([np.ones_like(offset), np.exp(-2j * np.pi * offset * 256 / 2048)], axis=1)
+    for branch in range(2):
+        gains = np.linalg.lstsq(basis, channel[branch, 1], rcond=None)[0]
+        found = np.rad2deg(np.angle(gains))
+        print(f"phases: branch {branch} paths at {found[0]:.2f} and {found[1]:.2f} degrees, "
+              f"amplitude ratio {abs(gains[1] / gains[0]):.4f}")
+        assert np.allclose(found, phases[branch], atol=0.01)
+        assert abs(abs(gains[1] / gains[0]) - 10 ** (6 / 20)) < 1e-3
+
+
 def test_mode_switch_and_echo(tmp_path):
     ool_gen.main(["--mode", "8k", "--guard", "1/8", "--branches", "2", "--channel", "two-path",
                   "--doppler", "80", "--snr", "25", "--symbols", "10", "--switch-mode-at", "6",
