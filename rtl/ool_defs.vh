@@ -117,7 +117,9 @@ localparam integer META_CASCADE = META_PHASE_LSB + 2;
 localparam integer META_SEND = META_CASCADE + 1;
 localparam integer META_LIVE = META_SEND + 1;
 localparam integer META_IMPULSE_LSB = META_LIVE + 1;
-localparam integer META_W = META_IMPULSE_LSB + MAX_BRANCHES;
+localparam integer EPOCH_W = 4;
+localparam integer META_EPOCH_LSB = META_IMPULSE_LSB + MAX_BRANCHES;
+localparam integer META_W = META_EPOCH_LSB + EPOCH_W;
 
 // Capture configuration, core to ADC domain
 localparam integer CAPCFG_TARGET_LSB = 0;

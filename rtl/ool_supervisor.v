@@ -3,7 +3,7 @@
 module ool_supervisor #(
     parameter integer NUM_BRANCHES   = 4,
     parameter integer FFT_LOG2_MAX   = 13,
-    parameter integer META_TABLE_W   = 2048,
+    parameter integer META_TABLE_W   = 2112,
     parameter integer NODE_TABLE_W   = 64,
     parameter integer DETECT_TIMEOUT = 8388608,
     parameter integer STEP_TIMEOUT   = 4194304,
@@ -28,6 +28,7 @@ module ool_supervisor #(
     input  wire [              13:0] blank_limit,
     input  wire [               7:0] quality_thr,
     input  wire [              15:0] energy_floor,
+    input  wire [               7:0] window_backoff,
     input  wire                      capture_cfg_ack,
     // Sample stream status
     input  wire                      s_count_valid,
@@ -194,6 +195,7 @@ module ool_supervisor #(
   wire [        31:0] issue_start;
   wire [OFFSET_W-1:0] issue_offset;
   wire [      NB-1:0] issue_mask;
+  wire [ EPOCH_W-1:0] issue_epoch;
   wire                seq_busy;
   wire [   SYM_W-1:0] next_symbol;
   wire [        23:0] period;
@@ -646,34 +648,36 @@ module ool_supervisor #(
       .NUM_BRANCHES(NB),
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_seq (
-      .clk          (clk),
-      .rst          (rst),
-      .run          (run_reg),
-      .grid_load    (grid_load_reg),
-      .grid_start   (grid_start_reg),
-      .mode         (mode_reg),
-      .guard        (guard_reg),
-      .reindex      (reindex_reg),
-      .reindex_delta(reindex_delta_reg),
-      .branch_en    (branch_en),
-      .s_count_valid(s_count_valid),
-      .s_count      (s_count),
-      .win_adj_valid(win_adj_valid),
-      .win_adj      (win_adj),
-      .m_win_valid  (m_win_valid),
-      .m_win_ready  (m_win_ready),
-      .m_win_branch (m_win_branch),
-      .m_win_start  (m_win_start),
-      .m_win_log2n  (m_win_log2n),
-      .m_win_symbol (m_win_symbol),
-      .issue_valid  (issue_valid),
-      .issue_symbol (issue_symbol),
-      .issue_start  (issue_start),
-      .issue_offset (issue_offset),
-      .issue_mask   (issue_mask),
-      .busy         (seq_busy),
-      .next_symbol  (next_symbol),
-      .period       (period)
+      .clk           (clk),
+      .rst           (rst),
+      .run           (run_reg),
+      .grid_load     (grid_load_reg),
+      .grid_start    (grid_start_reg),
+      .mode          (mode_reg),
+      .guard         (guard_reg),
+      .reindex       (reindex_reg),
+      .reindex_delta (reindex_delta_reg),
+      .branch_en     (branch_en),
+      .window_backoff(window_backoff),
+      .s_count_valid (s_count_valid),
+      .s_count       (s_count),
+      .win_adj_valid (win_adj_valid),
+      .win_adj       (win_adj),
+      .m_win_valid   (m_win_valid),
+      .m_win_ready   (m_win_ready),
+      .m_win_branch  (m_win_branch),
+      .m_win_start   (m_win_start),
+      .m_win_log2n   (m_win_log2n),
+      .m_win_symbol  (m_win_symbol),
+      .issue_valid   (issue_valid),
+      .issue_symbol  (issue_symbol),
+      .issue_start   (issue_start),
+      .issue_offset  (issue_offset),
+      .issue_mask    (issue_mask),
+      .issue_epoch   (issue_epoch),
+      .busy          (seq_busy),
+      .next_symbol   (next_symbol),
+      .period        (period)
   );
 
   // Symbol metadata
@@ -689,6 +693,7 @@ module ool_supervisor #(
       .issue_symbol   (issue_symbol),
       .issue_offset   (issue_offset),
       .issue_mask     (issue_mask),
+      .issue_epoch    (issue_epoch),
       .issue_mode     (mode_reg),
       .issue_guard    (guard_reg),
       .issue_send     (gstate_reg == GST_LOCKED),

@@ -2,7 +2,7 @@
 
 module ool_supervisor_meta #(
     parameter integer NUM_BRANCHES = 4,
-    parameter integer META_TABLE_W = 2048,
+    parameter integer META_TABLE_W = 2112,
     parameter integer NODE_TABLE_W = 64
 ) (
     input  wire                    clk,
@@ -13,6 +13,7 @@ module ool_supervisor_meta #(
     input  wire [            15:0] issue_symbol,
     input  wire [            15:0] issue_offset,
     input  wire [NUM_BRANCHES-1:0] issue_mask,
+    input  wire [             3:0] issue_epoch,
     input  wire                    issue_mode,
     input  wire [             1:0] issue_guard,
     input  wire                    issue_send,
@@ -80,6 +81,7 @@ module ool_supervisor_meta #(
   reg [MAX_BRANCHES*EXP_W-1:0] exp_reg[0:META_DEPTH-1];
   reg [MAX_BRANCHES*BLANK_CNT_W-1:0] blank_reg[0:META_DEPTH-1];
   reg [MAX_BRANCHES-1:0] impulse_reg[0:META_DEPTH-1];
+  reg [EPOCH_W-1:0] epoch_reg[0:META_DEPTH-1];
 
   // Side state per entry
   reg tracked_reg[0:META_DEPTH-1];
@@ -218,6 +220,7 @@ module ool_supervisor_meta #(
       mode_reg[issue_entry]    <= issue_mode;
       guard_reg[issue_entry]   <= issue_guard;
       offset_reg[issue_entry]  <= issue_offset;
+      epoch_reg[issue_entry]   <= issue_epoch;
       exp_reg[issue_entry]     <= {(MAX_BRANCHES * EXP_W) {1'b0}};
       blank_reg[issue_entry]   <= {(MAX_BRANCHES * BLANK_CNT_W) {1'b0}};
       impulse_reg[issue_entry] <= {MAX_BRANCHES{1'b0}};
@@ -274,6 +277,7 @@ module ool_supervisor_meta #(
       assign meta_table[g*META_W+META_SEND] = send_reg[g];
       assign meta_table[g*META_W+META_LIVE] = live_reg[g];
       assign meta_table[g*META_W+META_IMPULSE_LSB+:MAX_BRANCHES] = impulse_reg[g];
+      assign meta_table[g*META_W+META_EPOCH_LSB+:EPOCH_W] = epoch_reg[g];
       assign node_table[g*MAX_BRANCHES+:MAX_BRANCHES] = node_reg[g];
     end
   endgenerate

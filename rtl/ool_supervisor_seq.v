@@ -15,6 +15,7 @@ module ool_supervisor_seq #(
     input  wire                    reindex,
     input  wire [             1:0] reindex_delta,
     input  wire [NUM_BRANCHES-1:0] branch_en,
+    input  wire [             7:0] window_backoff,
     // Sample count
     input  wire                    s_count_valid,
     input  wire [            31:0] s_count,
@@ -34,6 +35,7 @@ module ool_supervisor_seq #(
     output reg  [            31:0] issue_start,
     output reg  [            15:0] issue_offset,
     output reg  [NUM_BRANCHES-1:0] issue_mask,
+    output reg  [             3:0] issue_epoch,
     output wire                    busy,
     output wire [            15:0] next_symbol,
     output wire [            23:0] period
@@ -72,6 +74,9 @@ module ool_supervisor_seq #(
   reg     [  15:0] req_symbol_reg;
   reg     [  23:0] period_count_reg;
   reg     [  23:0] period_reg;
+  reg     [   3:0] epoch_reg;
+  reg              epoch_step_reg;
+  reg     [  15:0] epoch_limit_reg;
 
   wire    [   3:0] log2n_next;
   wire    [  13:0] window_len_next;
@@ -80,6 +85,12 @@ module ool_supervisor_seq #(
   wire             skip_window;
   wire             request_accepted;
   wire    [NB-1:0] todo_left;
+  wire    [  15:0] move_applied;
+  // Only the sign of the margin is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [  16:0] move_margin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             move_far_earlier;
   reg     [   1:0] first_branch;
   integer          b;
 
@@ -104,6 +115,14 @@ module ool_supervisor_seq #(
   assign busy = (state_reg == SEQ_ISSUE);
   assign next_symbol = index_reg + {14'd0, delta_pending_reg};
   assign period = period_reg;
+
+  // A move earlier by more than BACKOFF + N/32 leaves a window that started
+  // over N/32 samples after the first path, whose pilots carry more of the
+  // next symbol's interference than a pass gains from them. The epoch keeps
+  // them apart from the pilots of the new window.
+  assign move_applied = adj_pending_reg + (win_adj_valid ? win_adj : 16'd0);
+  assign move_margin = {move_applied[15], move_applied} + {1'b0, epoch_limit_reg};
+  assign move_far_earlier = move_margin[16];
 
   // Lowest set bit of the remaining mask
   always @(*) begin
@@ -133,10 +152,12 @@ module ool_supervisor_seq #(
       window_start_reg <= 32'd0;
       target_reg       <= 32'd0;
       skip_target_reg  <= 32'd0;
+      epoch_limit_reg  <= 16'd0;
     end else begin
       window_start_reg <= nominal_reg + {{16{offset_reg[15]}}, offset_reg};
       target_reg       <= window_start_reg + {18'd0, window_len_reg} + MARGIN_LAST;
       skip_target_reg  <= target_reg + {17'd0, symbol_len_reg};
+      epoch_limit_reg  <= {8'd0, window_backoff} + {7'd0, window_len_reg[13:5]};
     end
   end
 
@@ -162,6 +183,9 @@ module ool_supervisor_seq #(
       issue_start       <= 32'd0;
       issue_offset      <= 16'd0;
       issue_mask        <= {NB{1'b0}};
+      issue_epoch       <= 4'd0;
+      epoch_reg         <= 4'd0;
+      epoch_step_reg    <= 1'b0;
     end else begin
       issue_valid <= 1'b0;
 
@@ -187,6 +211,7 @@ module ool_supervisor_seq #(
             nominal_reg     <= grid_start;
             offset_reg      <= 16'd0;
             adj_pending_reg <= 16'd0;
+            epoch_step_reg  <= 1'b1;
             log2n_reg       <= log2n_next;
             window_len_reg  <= window_len_next;
             symbol_len_reg  <= {1'b0, window_len_next} + guard_len_next;
@@ -214,8 +239,9 @@ module ool_supervisor_seq #(
             // Apply a move to the symbol still waiting for its samples. Its
             // targets are formed again before it is requested, so a move
             // later also waits for the later samples.
-            offset_reg      <= offset_reg + adj_pending_reg + (win_adj_valid ? win_adj : 16'd0);
+            offset_reg      <= offset_reg + move_applied;
             adj_pending_reg <= 16'd0;
+            epoch_step_reg  <= epoch_step_reg || move_far_earlier;
             settle_reg      <= SETTLE_CYCLES[1:0] + 1'b1;
           end else if (window_done && branch_en != {NB{1'b0}}) begin
             issue_valid       <= 1'b1;
@@ -223,6 +249,9 @@ module ool_supervisor_seq #(
             issue_start       <= window_start_reg;
             issue_offset      <= offset_reg;
             issue_mask        <= branch_en;
+            issue_epoch       <= epoch_reg + {3'd0, epoch_step_reg};
+            epoch_reg         <= epoch_reg + {3'd0, epoch_step_reg};
+            epoch_step_reg    <= 1'b0;
             req_start_reg     <= window_start_reg;
             req_symbol_reg    <= index_reg + {14'd0, delta_pending_reg};
             index_reg         <= index_reg + {14'd0, delta_pending_reg} + 16'd1;
@@ -238,8 +267,9 @@ module ool_supervisor_seq #(
             if (todo_left == {NB{1'b0}}) begin
               // Advance the grid and apply the moves collected meanwhile
               nominal_reg     <= nominal_reg + {17'd0, symbol_len_reg};
-              offset_reg      <= offset_reg + adj_pending_reg + (win_adj_valid ? win_adj : 16'd0);
+              offset_reg      <= offset_reg + move_applied;
               adj_pending_reg <= 16'd0;
+              epoch_step_reg  <= move_far_earlier;
               settle_reg      <= SETTLE_CYCLES[1:0] + 1'b1;
               state_reg       <= run ? SEQ_WAIT : SEQ_IDLE;
             end
@@ -252,6 +282,7 @@ module ool_supervisor_seq #(
         nominal_reg     <= grid_start;
         offset_reg      <= 16'd0;
         adj_pending_reg <= 16'd0;
+        epoch_step_reg  <= 1'b1;
         log2n_reg       <= log2n_next;
         window_len_reg  <= window_len_next;
         symbol_len_reg  <= {1'b0, window_len_next} + guard_len_next;

@@ -648,6 +648,7 @@ module ool_top #(
       .blank_limit      (cfg_blank_limit),
       .quality_thr      (cfg_quality_thr),
       .energy_floor     (cfg_energy_floor),
+      .window_backoff   (cfg_window_backoff),
       .capture_cfg_ack  (capture_cfg_ack),
       .s_count_valid    (el_valid),
       .s_count          (el_count),

@@ -1,20 +1,21 @@
 // TPS demodulator
 
 module ool_tps #(
-    parameter integer NUM_BRANCHES = 4
+    parameter integer NUM_BRANCHES = 4,
+    parameter integer META_TABLE_W = 2112
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire [           16*128-1:0] meta_table,
-    input  wire                        s_tps_valid,
-    input  wire [                 1:0] s_tps_branch,
-    input  wire [                15:0] s_tps_symbol,
-    input  wire [                31:0] s_tps_sum_i,
-    input  wire [                31:0] s_tps_sum_q,
-    input  wire                        pop,
-    output wire [                31:0] data,
-    output wire [                 6:0] level,
-    output wire                        overflow
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [META_TABLE_W-1:0] meta_table,
+    input  wire                    s_tps_valid,
+    input  wire [             1:0] s_tps_branch,
+    input  wire [            15:0] s_tps_symbol,
+    input  wire [            31:0] s_tps_sum_i,
+    input  wire [            31:0] s_tps_sum_q,
+    input  wire                    pop,
+    output wire [            31:0] data,
+    output wire [             6:0] level,
+    output wire                    overflow
 );
 
   `include "ool_defs.vh"

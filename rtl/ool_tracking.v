@@ -3,7 +3,7 @@
 module ool_tracking #(
     parameter integer NUM_BRANCHES = 4,
     parameter integer FFT_LOG2_MAX = 13,
-    parameter integer META_TABLE_W = 2048
+    parameter integer META_TABLE_W = 2112
 ) (
     input  wire                       clk,
     input  wire                       rst,

@@ -2,7 +2,7 @@
 
 module ool_tracking_halfband #(
     parameter integer NUM_BRANCHES = 4,
-    parameter integer META_TABLE_W = 2048
+    parameter integer META_TABLE_W = 2112
 ) (
     input  wire                    clk,
     input  wire                    rst,

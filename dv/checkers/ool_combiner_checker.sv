@@ -1,7 +1,7 @@
 // Combiner checker
 
 module ool_combiner_checker #(
-    parameter int MetaBits    = 2048,
+    parameter int MetaBits    = 2112,
     parameter int MetaWidth   = 128,
     parameter int ValidLsb    = 19,
     parameter int ImpulseLsb  = 124,

@@ -9,6 +9,7 @@ module ool_supervisor_checker (
     input logic        issue_valid,
     input logic [15:0] issue_symbol,
     input logic        issue_tracked,
+    input logic [ 3:0] issue_epoch,
     // Window requests
     input logic        m_win_valid,
     input logic        m_win_ready,
@@ -28,6 +29,7 @@ module ool_supervisor_checker (
   logic        have_issue;
   logic [15:0] last_issue;
   logic        last_tracked;
+  logic [ 3:0] last_epoch;
   logic        have_pass;
   logic [15:0] last_pass;
   logic        have_complete;
@@ -43,6 +45,7 @@ module ool_supervisor_checker (
         have_issue   <= 1'b1;
         last_issue   <= issue_symbol;
         last_tracked <= issue_tracked;
+        last_epoch   <= issue_epoch;
       end
       if (m_pass_valid && m_pass_ready) begin
         have_pass <= 1'b1;
@@ -65,6 +68,13 @@ module ool_supervisor_checker (
   assert property (@(posedge clk) disable iff (rst)
       issue_valid && have_issue |-> (16'(issue_symbol - last_issue) >= 16'd1) && (16'(issue_symbol - last_issue) <= 16'd4))
   else $error("metadata index %0d does not move forward from %0d", issue_symbol, last_issue);
+
+  // Window epoch advances by at most one per symbol, so a pass never meets an
+  // aliased epoch among its nodes
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid && have_issue |-> 4'(issue_epoch - last_epoch) <= 4'd1)
+  else $error("window epoch %0d after %0d", issue_epoch, last_epoch);
 
   // Window request handshake
   a_win_hold :
@@ -120,6 +130,7 @@ bind ool_supervisor ool_supervisor_checker u_supervisor_checker (
     .issue_valid    (issue_valid),
     .issue_symbol   (issue_symbol),
     .issue_tracked  (tracking_state),
+    .issue_epoch    (issue_epoch),
     .m_win_valid    (m_win_valid),
     .m_win_ready    (m_win_ready),
     .m_win_branch   (m_win_branch),

@@ -5,7 +5,7 @@
 module tb_supervisor;
 
   localparam int NB = 4;
-  localparam int META_W = 128;
+  localparam int META_W = 132;
   localparam int N = 2048;
   localparam int G = 512;
   localparam int SYMBOL_LEN = N + G;
@@ -19,7 +19,9 @@ module tb_supervisor;
   localparam int WATCHDOG = 3000000;
   localparam int EV_LOCK = 1, EV_LOSS = 2, EV_EXCLUDED = 3, EV_RECOVERING = 4, EV_READMITTED = 5;
   localparam int META_MODE = 16, META_GUARD_LSB = 17, META_VALID_LSB = 19, META_OFFSET_LSB = 103;
-  localparam int META_CASCADE = 121, META_SEND = 122, META_LIVE = 123;
+  localparam int META_CASCADE = 121, META_SEND = 122, META_LIVE = 123, META_EPOCH_LSB = 128;
+  localparam int BACKOFF = 16;
+  localparam int EPOCH_LIMIT = BACKOFF + N / 32;
   localparam int EV_SAMPLE_BREAK = 7, EV_DRAIN_DONE = 8, EV_ACQ_FAIL = 9;
 
   logic clk = 1'b0;
@@ -108,6 +110,7 @@ module tb_supervisor;
       .blank_limit      (14'd256),
       .quality_thr      (8'd96),
       .energy_floor     (16'd64),
+      .window_backoff   (8'(BACKOFF)),
       .capture_cfg_ack  (capture_cfg_ack),
       .s_count_valid    (s_count_valid),
       .s_count          (s_count),
@@ -463,15 +466,25 @@ module tb_supervisor;
     end
   end
 
+  // Window epoch: a symbol takes the next epoch after a grid load or a move
+  // earlier by more than BACKOFF, once however many such events came before it
+  int epoch_model = 0;
+  bit epoch_step = 0;
+  int epoch_of_index[int];
+
   // Metadata written for each symbol
   always @(posedge clk) begin
     if (dut.issue_valid && !rst) begin
+      epoch_model = (epoch_model + int'(epoch_step)) % 16;
+      epoch_step = 0;
+      epoch_of_index[int'(dut.issue_symbol)] = epoch_model;
       fork
         begin
-          int index, expect_offset;
+          int index, expect_offset, expect_epoch;
           logic [META_W-1:0] e;
           index = dut.issue_symbol;
           expect_offset = offset_now;
+          expect_epoch = epoch_model;
           @(posedge clk);
           #0.1;
           e = meta_entry(index);
@@ -482,9 +495,18 @@ module tb_supervisor;
           if (e[META_LIVE] != 1'b1) fail("meta LIVE");
           if (e[META_SEND] != (gstate == 3'd3)) fail("meta SEND");
           if ($signed(e[META_OFFSET_LSB+:16]) != expect_offset) fail("meta OFFSET");
+          if (e[META_EPOCH_LSB+:4] != 4'(expect_epoch))
+            fail($sformatf("meta EPOCH %0d for %0d, expected %0d", e[META_EPOCH_LSB+:4], index,
+                           expect_epoch));
         end
       join_none
     end
+    if (rst) begin
+      epoch_model = 0;
+      epoch_step = 0;
+    end
+    if (win_adj_valid && $signed(win_adj) < -EPOCH_LIMIT) epoch_step = 1;
+    if (acq_det_valid) epoch_step = 1;
   end
 
   // Pilot phase alignment of tracked symbols
@@ -504,6 +526,18 @@ module tb_supervisor;
     end
     if (gstate != state) fail($sformatf("timed out waiting for %s", what));
     else $display("[%0t] state %0d reached: %s", $time, state, what);
+  endtask
+
+  // A move that arrives during a symbol's requests and is applied after them
+  task automatic move_during_requests(input int samples);
+    @(posedge clk);
+    wait (dut.u_seq.state_reg == 2'd3);
+    win_adj <= 16'(samples);
+    win_adj_valid <= 1'b1;
+    @(posedge clk);
+    win_adj_valid <= 1'b0;
+    wait (dut.u_seq.state_reg != 2'd3);
+    offset_now = offset_now + samples;
   endtask
 
   task automatic wait_symbols(input int count);
@@ -529,7 +563,7 @@ module tb_supervisor;
 
   // Scenarios
   initial begin
-    int tx_drop, index_drop, index_back, pos, last_before, first_after, lock_pos;
+    int tx_drop, index_drop, index_back, pos, last_before, first_after, lock_pos, epoch_before;
     $display("supervisor: reset");
     repeat (10) @(posedge clk);
     rst <= 1'b0;
@@ -595,6 +629,40 @@ module tb_supervisor;
     win_adj_valid <= 1'b0;
     offset_now = 0;
     wait_symbols(3);
+
+    // Moves earlier by more than BACKOFF + N/32 start a new window epoch, at
+    // most one per symbol, and neither a move of exactly that size nor a move
+    // later does
+    $display("supervisor: window epochs");
+    epoch_before = epoch_model;
+    move_during_requests(-(EPOCH_LIMIT + 8));
+    wait_symbols(2);
+    if (epoch_model != (epoch_before + 1) % 16)
+      fail($sformatf("epoch %0d after a move of %0d", epoch_model, -(EPOCH_LIMIT + 8)));
+    move_during_requests(-EPOCH_LIMIT);
+    wait_symbols(2);
+    if (epoch_model != (epoch_before + 1) % 16) fail("a move of -(BACKOFF + N/32) started an epoch");
+    move_during_requests(-(EPOCH_LIMIT + 4));
+    wait (dut.u_seq.state_reg == 2'd2);
+    win_adj <= -16'(EPOCH_LIMIT + 4);
+    win_adj_valid <= 1'b1;
+    @(posedge clk);
+    win_adj_valid <= 1'b0;
+    offset_now = offset_now - (EPOCH_LIMIT + 4);
+    wait_symbols(2);
+    if (epoch_model != (epoch_before + 2) % 16)
+      fail($sformatf("epoch %0d after two moves before one symbol", epoch_model));
+    move_during_requests(-offset_now);
+    wait_symbols(2);
+    if (epoch_model != (epoch_before + 2) % 16) fail("a move later started an epoch");
+    foreach (epoch_of_index[index]) begin
+      int step;
+      if (epoch_of_index.exists(index + 1)) begin
+        step = (epoch_of_index[index+1] - epoch_of_index[index] + 16) % 16;
+        if (step > 1) fail($sformatf("epoch stepped by %0d at symbol %0d", step, index + 1));
+      end
+    end
+    $display("supervisor: epoch %0d after the moves", epoch_model);
 
     // Branch 1 blanked beyond the limit for one symbol
     $display("supervisor: branch 1 blanked for one symbol");

@@ -5,7 +5,7 @@
 module tb_tracking;
 
   localparam int NB = 4;
-  localparam int META_W = 128;
+  localparam int META_W = 132;
   localparam int META_VALID_LSB = 19, META_OFFSET_LSB = 103, META_LIVE = 123;
   localparam real PI = 3.14159265358979;
   localparam int WATCHDOG = 2000000;
