@@ -137,6 +137,7 @@ module ool_interp #(
   wire [NODES-1:0] plan_live;
   wire [MAX_BRANCHES-1:0] plan_nodes[0:NODES-1];
   wire [OFFSET_W-1:0] offset_now = meta_table[pass_symbol[3:0]*META_W+META_OFFSET_LSB+:OFFSET_W];
+  wire [EPOCH_W-1:0] epoch_now = meta_table[pass_symbol[3:0]*META_W+META_EPOCH_LSB+:EPOCH_W];
 
   genvar node;
   generate
@@ -144,7 +145,8 @@ module ool_interp #(
       assign plan_symbol[node] = plan_early + 16'd4 * node - 16'd4;
       assign plan_entry[node] = meta_table[plan_symbol[node][3:0]*META_W+:META_W];
       assign plan_live[node]   = plan_entry[node][META_LIVE]
-          && (plan_entry[node][META_INDEX_LSB+:SYM_W] == plan_symbol[node]);
+          && (plan_entry[node][META_INDEX_LSB+:SYM_W] == plan_symbol[node])
+          && (plan_entry[node][META_EPOCH_LSB+:EPOCH_W] == epoch_now);
       assign plan_nodes[node] = node_table[plan_symbol[node][3:0]*MAX_BRANCHES+:MAX_BRANCHES];
     end
   endgenerate
@@ -215,8 +217,9 @@ module ool_interp #(
     end
   end
 
-  // A node is usable when its symbol was captured and the branch passed its
-  // checks in it, whether or not the branch was admitted for that symbol
+  // A node is usable when its symbol was captured in the pass symbol's window
+  // epoch and the branch passed its checks in it, whether or not the branch
+  // was admitted for that symbol
   function node_usable;
     input [1:0] position;
     input integer branch_index;

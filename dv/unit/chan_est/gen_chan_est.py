@@ -8,8 +8,9 @@ fixed-point model everything the estimator must produce: delay-line cells, conti
 scattered-pilot sums, the combine-pass stream with its weights, the MER
 estimates and the CIR transforms. Events in the scenario: a window move of
 one sample (DR-1), a timing step reported through timing_drift, a branch
-left out of one symbol (node fallback), and the Doppler estimate's choice of
-interpolation for every pass.
+left out of one symbol (node fallback), optionally a new window epoch whose
+symbols and the earlier ones never share nodes, and the Doppler estimate's
+choice of interpolation for every pass.
 """
 
 import argparse
@@ -156,6 +157,8 @@ def main():
     parser.add_argument("--doppler", type=float, default=0.0, help="Doppler frequency in Hz")
     parser.add_argument("--doppler-up", type=int, default=64)
     parser.add_argument("--doppler-down", type=int, default=48)
+    parser.add_argument("--epoch-symbol", type=int, default=-1,
+                        help="first symbol of a new window epoch (none when negative)")
     parser.add_argument("--out", default="chan_est_vectors")
     args = parser.parse_args()
 
@@ -198,6 +201,10 @@ def main():
         valid[4:8, 1] = False
         passing[4, 1] = False
     exps = np.array([[3 - (b % 3) for b in range(branches)] for _ in range(symbols)])
+    # Window epochs, 15 and then 0 so that the step also wraps the field
+    epochs = np.full(symbols, 15, dtype=np.int64)
+    if args.epoch_symbol >= 0:
+        epochs[args.epoch_symbol:] = 0
 
     # Two-path channel per branch, first path at the window back-off, static unless --doppler
     amplitude = 300.0
@@ -271,7 +278,7 @@ def main():
             nodes_ok = sum(int(passing[l, b]) << b for b in range(branches))
             handle.write(f"{l} {mask} {offsets[l] & 0xffff} {drift[l] & 0xffff} "
                          + " ".join(str(exps[l, b] & 63) for b in range(branches))
-                         + f" {nodes_ok}\n")
+                         + f" {nodes_ok} {epochs[l]}\n")
 
     # Continual-pilot and TPS products
     with open(out / "products.txt", "w") as handle:
@@ -341,7 +348,7 @@ def main():
             f = column_freq[c]
             nodes = (l0 - 4, l0, l1, l1 + 4)
             for b in range(branches):
-                ok = [live(l) and passing[l, b] for l in nodes]
+                ok = [live(l) and passing[l, b] and epochs[l] == epochs[m] for l in nodes]
                 if back == 0 and ok[1]:
                     weights = (0, 128, 0, 0)
                 elif pass_cubic and all(ok):

@@ -259,6 +259,7 @@ module tb_chan_est;
   integer cfg_guard;
   integer meta_mask[0:63];
   integer meta_node[0:63];
+  integer meta_epoch[0:63];
   integer meta_offset[0:63];
   integer meta_drift[0:63];
   integer meta_exp[0:63][0:3];
@@ -327,6 +328,7 @@ module tb_chan_est;
       entry[META_PHASE_LSB+:2] = l[1:0];
       entry[META_SEND] = 1'b1;
       entry[META_LIVE] = 1'b1;
+      entry[META_EPOCH_LSB+:EPOCH_W] = meta_epoch[l][EPOCH_W-1:0];
       meta_table[(l%META_DEPTH)*META_W+:META_W] = entry;
       node_table[(l%META_DEPTH)*MAX_BRANCHES+:MAX_BRANCHES] = meta_node[l][MAX_BRANCHES-1:0];
     end
@@ -831,6 +833,7 @@ module tb_chan_est;
   real truth_db = 0.0;
   real max_truth_db = 0.0;
   integer guard_den;
+  integer epoch_symbol;
   integer doppler_hz;
   real snr_db;
 
@@ -845,15 +848,17 @@ module tb_chan_est;
     if (!$value$plusargs("doppler_hz=%d", doppler_hz)) doppler_hz = doppler ? 200 : 0;
     if (!$value$plusargs("snr=%f", snr_db)) snr_db = 25.0;
     if (!$value$plusargs("truth_db=%f", truth_db)) truth_db = 0.0;
+    if (!$value$plusargs("epoch_symbol=%d", epoch_symbol)) epoch_symbol = -1;
     folder = "chan_est_vectors";
     command = $sformatf(
-        "python3 %s/dv/unit/chan_est/gen_chan_est.py --mode %s --guard %0d --doppler %0d --snr %.1f%s --seed %0d --branches %0d --out %s",
+        "python3 %s/dv/unit/chan_est/gen_chan_est.py --mode %s --guard %0d --doppler %0d --snr %.1f%s --epoch-symbol %0d --seed %0d --branches %0d --out %s",
         root,
         MODE,
         guard_den,
         doppler_hz,
         snr_db,
         cubic ? " --cubic" : "",
+        epoch_symbol,
         seed,
         NB,
         folder
@@ -875,7 +880,7 @@ module tb_chan_est;
     for (l = 0; l < symbols; l = l + 1) begin
       void'($fscanf(status, "%d %d %d %d", b, meta_mask[l], meta_offset[l], meta_drift[l]));
       for (b = 0; b < branches; b = b + 1) void'($fscanf(status, "%d", meta_exp[l][b]));
-      void'($fscanf(status, "%d", meta_node[l]));
+      void'($fscanf(status, "%d %d", meta_node[l], meta_epoch[l]));
     end
     $fclose(status);
     guard_code = cfg_guard[1:0];
