@@ -454,8 +454,9 @@ Window settling at 0.5 G   On the Window moves case at 0.5 G (the echo 6 dB abov
                            against the bound's 1.5 dB. The first response after a load finds no path,
                            and with four branches a move earlier waits for a second branch's
                            position, so the first move can come on the third response after LOCK. The
-                           symbols just after the move read low while the channel estimates still
-                           take in pilots of the symbols before it. A move reaches symbol m + 8 only
+                           symbols just after the move interpolate from fewer nodes, because the
+                           pilots taken before a move earlier of more than BACKOFF + N/32 are kept
+                           out of their estimates. A move reaches symbol m + 8 only
                            when the pass of symbol m is not held, so a cascade gate or a sink that
                            holds the first passes after LOCK for about a symbol would push the
                            arrival to the 12th. That case was not run. make sweep-echo SWEEP_DRAWS=2

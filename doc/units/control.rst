@@ -105,12 +105,34 @@ alignment moves it further (by 0 to 3, forward only). After a loss the index
 continues from where it was, so it stays above every index sent.
 
 When a symbol's first window is requested its metadata entry (index mod 16) is
-written: INDEX, MODE, GUARD, OFFSET, PHASE (index mod 4), LIVE, and SEND when
-the receiver is LOCKED. VALID, EXP, BLANK and IMPULSE start at zero. EXP is
+written: INDEX, MODE, GUARD, OFFSET, EPOCH, PHASE (index mod 4), LIVE, and SEND
+when the receiver is LOCKED. VALID, EXP, BLANK and IMPULSE start at zero. EXP is
 taken from s_bin_exp at the first point of each forward transform, BLANK and
 IMPULSE from the window statistics. CASCADE is set when the cascade gate
 accepts the second chip's symbol with the symbol's pass handshake
 (casc_accepted), and the combiner marks exactly the cells that used it.
+
+EPOCH is a 4-bit window epoch. The channel estimator joins only pilots of the
+same epoch, because a window that starts after the first path takes in the
+first path's next symbol, and the rotation by the OFFSET difference does not
+remove that interference. The sequencer starts a new epoch in these cases:
+
+* a grid load, at detection and at every restart of acquisition;
+* a move earlier by more than BACKOFF + N/32, which leaves a window that
+  started more than N/32 samples after the first path. The move at TRACK,
+  -(det_lead + BACKOFF), is one of them whenever det_lead is used, because
+  the loop uses only a lead above N/32.
+
+A smaller move earlier and every move later keep the epoch. A move later targets
+BACKOFF ahead of the first path, so the new window still starts within the guard
+and carries no interference from the next symbol. Below N/32 samples past the
+first path, the interference in the old pilots costs less than the time
+interpolation that a new epoch gives up for several symbols. The epoch advances
+by one however many of these events come before a symbol's requests, so it
+advances at most once per symbol index. The nodes of a pass span 16 indices
+around symbol m, at most 8 from it, so a 4-bit field never aliases among them. A
+core reset sets the epoch to 0, and ABORT and a loss leave it as it is, since
+the next acquisition's grid load starts a new one.
 
 Beside the metadata the supervisor exports node_table, one bit per entry and
 branch (entry e at bits 4e to 4e + 3). The bit is set when the branch passed its
@@ -658,7 +680,8 @@ pass_done          Not used, passes are paced by their handshake
 casc_accepted      Pulse with the pass handshake when the cascade gate accepts
                    the second chip's symbol
 node_table         Usable-node bits, 16 entries of MAX_BRANCHES bits
-META_TABLE_W       Parameter of both units, 16 x META_W = 2048
+window_backoff     Added to ool_supervisor, for the sequencer's epoch rule
+META_TABLE_W       Parameter of both units, 16 x META_W = 2112
 ================== =============================================================
 
 Verification
@@ -671,7 +694,9 @@ supervisor             Detection timeout and restart, one failed integer search,
                        bring-up to LOCKED with the first tracked symbol failing
                        on every branch, every window's start and timing,
                        metadata contents, pilot alignment, an 8-sample window
-                       move, one symbol blanked beyond the limit on one branch, a
+                       move, window epochs (moves of -24, -16 and two of -20
+                       before one symbol with BACKOFF at 16, and a move later
+                       give steps of 1, 0, 1 and 0), one symbol blanked beyond the limit on one branch, a
                        branch dropped for ten symbols (excluded at r, admitted at
                        r + 4, node bits set from r + 1), branch exclusions in
                        TRACK in the history, global loss with drain passes that
@@ -749,7 +774,7 @@ tracking_atan          3,000 vectors at each of the three input widths in use
 The supervisor testbench replaces the other units by small models that answer
 its requests. The checker dv/checkers/ool_supervisor_checker.sv is bound to
 ool_supervisor and asserts that tracked metadata indices step by exactly one,
-that indices never go back, that window and pass requests hold until accepted,
+that indices never go back, that the window epoch steps by at most one, that window and pass requests hold until accepted,
 that passes come in increasing order, and that a normal pass is requested only
 after its symbol's validity is decided. A second checker, bound to
 ool_supervisor_history, asserts that no event is overwritten before it reaches
