@@ -34,6 +34,9 @@ flatten
 setattr -unset keep
 setattr -unset keep w:*
 opt_clean
+# The table look-ups at a stride that is not a power of two leave undefined
+# bits out of range after prep
+setundef -anyseq
 
 [files]
 rtl/ool_defs.vh
