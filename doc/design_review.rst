@@ -13,7 +13,7 @@ the folded resampler (rows FR-n), the capture's impulse and overload rules
 (rows AG-1 to AG-6). Rows IS-1, IS-2, HT-1, AG-7 and AG-8 were found by the
 tests, and row HT-2 from the known issues. Rows IR-1 to IR-3 were found by a
 reading of the RTL against the interface specification, and row FP-1 by a
-proof. Rows RX-1 to RX-16 were found by top-level runs of given input cases
+proof. Rows RX-1 to RX-18 were found by top-level runs of given input cases
 against the interface specification, except RX-5, which a unit test of the
 RX-4 fix found, and RX-8, which a reading of the constraints found.
 Each row gives the failing case they showed, its severity, the fix, and the
@@ -469,4 +469,25 @@ RX-16    high     2K guard 1/4, an echo 6 dB above the first   A move that arriv
                   26.00 dB. With one branch
                   (echo_first_path_1b_p0) it arrived at the
                   12th, which read 16.28 dB against 17.94 dB.
+RX-17    high     2K guard 1/4, four branches, an echo 6 dB    Every metadata entry holds a window epoch,   echo_move_half_4b_d4,
+                  above the first path at 0.5 G with set       which advances on a move earlier by more     echo_move_half_1b_d4,
+                  phases on every branch, 22 dB                than BACKOFF + N/32. A node is usable only   echo_move_half_4b_d1, _d2,
+                  (echo_move_half_4b_d4): the window reached   in passes of symbols of its own epoch.       echo_move_half_1b_d1, _d2,
+                  the first path at the 11th symbol sent, but                                               chan_est_epoch, supervisor
+                  the passes after the move still joined
+                  pilots captured while the window started
+                  inside the first path's next symbol, which
+                  the node rotation cannot undo, so the 12th
+                  read 23.36 dB against a settled 25.02 dB.
+RX-18    high     8K guard 1/16, four branches, 30 dB, carrier LOCK also waits until the carrier loop of    first_sent_30db_8k_g16_4b_pp, _mm,
+                  offset 280 kHz and clock offset 200 ppm in   every branch that the loops follow has made  _pm, _mp, the other first_sent_30db
+                  each pair of signs: the clock loop, seeded   two updates in a row within 3/256 turn, and  tests, acquire_cold, acquire_8k,
+                  from the acquisition's lag, settled at the   the fallback after twelve tracked symbols    tracking, supervisor
+                  fifth tracked symbol and LOCK came then,     stays.
+                  while the carrier loops, which start about
+                  0.06 carrier off, were still pulling in. The
+                  time interpolator joined pilots taken while
+                  the phase still bent, and the first symbol
+                  sent read 28.1 to 29.2 dB against a bound of
+                  32.66 dB.
 ======== ======== ============================================ ============================================ ====================================

@@ -121,31 +121,28 @@ Netlist simulation         make gates passes reset_x, apb_regs and cells_forced 
                            netlist list, was not run. At the netlist's measured speed of about 640
                            clk cycles a second its 40 symbols of 2K guard 1/4 would take some 6,000
                            s, past its 3,600 s time-out, so a plain make gates fails on it.
-Mode change in 8K 1/4      On AWGN in 8K guard 1/4 with carrier offsets of 280 kHz and clock offsets
-                           of 200 ppm, 6 of 32 runs of make sweep-csi at 20 and 30 dB locked at
-                           signal symbol 14 to 20 and then logged LOSS with MODE_CHANGE at symbol
-                           index 28, on one branch and on four (SWEEP_ARGS="--modes 8k --guards 4"
-                           gives three of them). The mode did not change. Each run then stopped on
-                           the testbench's output-stall check after 1,612,801 clk cycles without a
-                           beat, so whether the receiver locks again was not seen. The cause was
-                           not probed, and no test in make test covers the case.
 Lock at the offset limits  In 2K guard 1/4 with one branch, carrier offsets of 280 kHz and clock
                            offsets of 200 ppm, 4 of 80 runs of make sweep-csi (one at 15 dB, two at
                            20 dB, one at 30 dB) logged EXCLUDED at symbol 7 and ACQUISITION_FAIL at
                            symbol 26, and did not lock within 40 symbols. The cause was not probed.
-First symbols at 30 dB     In 8K with four branches the First symbols after a lock row is met on the
-                           first four symbols sent at every guard in every pair of signs of 280 kHz
-                           and 200 ppm that locked, at guard 1/4 with only 0.3 dB to spare (make
-                           sweep-csi SWEEP_ARGS="--modes 8k --guards 4,8,16,32 --branches 4 --snr
-                           30"). With one branch at guard 1/4 it is met in the one pair checked
-                           (+280 kHz, +200 ppm). In 2K guard 1/4 with four branches at 30 dB the
-                           Settled cells row is missed on later symbols, by up to 6.42 dB against
-                           4.5 dB (make sweep-csi SWEEP_ARGS="--snr 30"). That was not probed.
-Mode change in 8K          In make sweep-csi at 8K guard 1/4 and 30 dB, the run at +280 kHz and
-                           -200 ppm with four branches and three of the four one-branch runs (all
-                           but +280 kHz, +200 ppm) report another mode from the background guard
-                           correlator at symbol 28. The receiver logs LOSS and MODE_CHANGE, drains, does not lock
-                           again within the run, and the output stalls. The cause was not probed.
+First symbols at 30 dB     In 8K guard 1/4 at 30 dB with carrier offsets of 280 kHz and clock offsets
+                           of 200 ppm, the first symbols sent meet the First symbols after a lock row
+                           with only 0.3 dB to spare with four branches, and with one branch only the
+                           pair +280 kHz, +200 ppm locked (make sweep-csi SWEEP_ARGS="--modes 8k
+                           --guards 4 --snr 30"). In 2K guard 1/4 with four branches at 30 dB, a make
+                           sweep-csi run (SWEEP_ARGS="--snr 30") on the design before the carrier
+                           condition of LOCK missed the Settled cells row on later symbols, by up to
+                           6.42 dB against 4.5 dB. It was not probed.
+Mode change in 8K 1/4      On AWGN in 8K guard 1/4 with carrier offsets of 280 kHz and clock offsets
+                           of 200 ppm, some runs of make sweep-csi lock and then log LOSS with
+                           MODE_CHANGE at symbol index 28, on one branch and on four, although the
+                           mode does not change. On the design as it stands, at 30 dB the four-branch
+                           run at +280 kHz and -200 ppm and three of the four one-branch runs (all
+                           but +280 kHz and +200 ppm) did so (make sweep-csi SWEEP_ARGS="--modes 8k
+                           --guards 4 --snr 30"). The background guard correlator reports another
+                           mode, and the receiver drains and did not lock again within any run, so
+                           each stopped on the testbench's output-stall check. The cause was not
+                           probed, and no test in make test covers the case.
 ========================== ==========================================================================
 
 Not built yet
@@ -453,20 +450,17 @@ CI run time                The last .ci/run took 2,316 s (39 minutes) on eight c
                            while waiting for a core when they ran beside them. On two cores a run
                            will take several times longer, within the two-hour limit.
 Window settling at 0.5 G   On the Window moves case at 0.5 G (the echo 6 dB above the first path at
-                           256 samples, 2K guard 1/4, 22 dB) every echo_settle and echo_first_path
-                           test passes, with a margin of about one symbol. From the 12th symbol sent
-                           on they read up to 1.04 dB below the settled MER (echo_settle_4b_p060_d9)
-                           against the bound's 1.5 dB. The first response after a load finds no path,
+                           256 samples, 2K guard 1/4, 22 dB) every echo_settle, echo_first_path and
+                           echo_move_half test passes. The first response after a load finds no path,
                            and with four branches a move earlier waits for a second branch's
-                           position, so the first move can come on the third response after LOCK. The
-                           symbols just after the move interpolate from fewer nodes, because the
-                           pilots taken before a move earlier of more than BACKOFF + N/32 are kept
-                           out of their estimates. A move reaches symbol m + 8 only
-                           when the pass of symbol m is not held, so a cascade gate or a sink that
-                           holds the first passes after LOCK for about a symbol would push the
-                           arrival to the 12th. That case was not run. make sweep-echo SWEEP_DRAWS=2
-                           passes at all 48 points, with the 12th symbol sent at most 0.57 dB (one
-                           branch) and 0.68 dB (four branches) below the settled MER.
+                           position, so the window can reach the first path as late as the 11th
+                           symbol sent, one symbol before the bound's. The 12th then interpolates
+                           from fewer nodes, because the pilots captured before the move are kept out
+                           of its estimates, and reads up to 0.63 dB below the settled MER (make test
+                           TEST=echo_move_half_4b_d4). A move reaches symbol m + 8 only when the pass
+                           of symbol m is not held, so a cascade gate or a sink that holds the first
+                           passes after LOCK for about a symbol would push the arrival to the 12th.
+                           That case was not run.
 Window at 0.5 G, 7 dB      echo_guard_edge_half_7db (the echo 7 dB above the first path at 0.5 G)
                            passes, but the window does not hold the first path. It reaches it at the
                            10th symbol sent (19.7 to 21.7 dB). With the window BACKOFF ahead of the
