@@ -80,7 +80,8 @@ Clocks and resets
 -----------------
 
 The block has three clock domains: the core (clk), the ADC (adc_clk), and the
-cascade receiver (casc_rx_clk). Each reset input is synchronized inside the
+cascade receiver (casc_rx_clk). clk and adc_clk may each run up to 300 ppm off
+its nominal rate. Each reset input is synchronized inside the
 block (asynchronous assertion, release on the second rising edge of its own
 clock), so a reset pulse must last at least one cycle of its clock.
 
@@ -904,26 +905,34 @@ in samples.
 Quantity                         Bound and conditions
 ================================ ==============================================
 BRANCHn_MER                      Within 1 dB of the branch's channel power over
-                                 its noise variance at 8 dB and more, and
+                                 its noise variance from 8 to 30 dB, and
                                  within 1.5 dB from 2 to 8 dB, for every
                                  guard's set, on static channels and on
                                  channels that change by less than 0.15 rad
                                  over four symbols (20 Hz Doppler in 2K at
-                                 guard 1/4). Faster fading reads low. The
-                                 limits hold from the combine pass of symbol
-                                 p + 4, p being the branch's first passing
-                                 symbol after an acquisition start
+                                 guard 1/4). Faster fading and higher SNRs
+                                 read low. The limits hold from the combine
+                                 pass of symbol p + 4, p being the branch's
+                                 first passing symbol after an acquisition
+                                 start, and after each LOCK from the symbol
+                                 sent given under CSI of the first symbols
+                                 below. Earlier readings are low, as given
+                                 there, and so are those after a window move
+                                 (Window moves row)
 Mean CSI of a symbol             Within 1 dB of the contributing branches'
                                  channel power over noise variance plus the
                                  cascade's den, wherever BRANCHn_MER holds its
-                                 bound and on static channels with every path
-                                 within G - BACKOFF samples of the first path,
-                                 drained symbols included, from the symbol
-                                 sent after each LOCK given under CSI of the
-                                 first symbols below. Earlier symbols sent
-                                 read low, as given there. Symbols with
-                                 blanked samples and those after them follow
-                                 the Blanked symbols row
+                                 bound and this truth lies below CSI's full
+                                 scale (4,095.9, or 36.1 dB), on static
+                                 channels with every path within G - BACKOFF
+                                 samples of the first path, drained symbols
+                                 included, from the symbol sent after each
+                                 LOCK given under CSI of the first symbols
+                                 below. Earlier symbols sent read low, as
+                                 given there. Symbols with blanked samples and
+                                 those after them follow the Blanked symbols
+                                 row, and symbols around a window move the
+                                 Window moves row
 Settled cells                    MER at most 3 dB (guards 1/32 and 1/16), 3.5
                                  dB (1/8) and 4.5 dB (1/4) below that of an
                                  MRC receiver with perfect channel knowledge,
@@ -976,33 +985,41 @@ Window moves                     After acquisition places the window on a
                                  stays within 1.5 dB of the settled MER, in 2K
                                  guard 1/4 with one static echo at most 7 dB
                                  above the first path at 0.9 G, or 6 dB at
-                                 0.5 G
+                                 0.5 G. Mean CSI and BRANCHn_MER read up to
+                                 9.5 dB low while the window sits on the echo
+                                 and for about five symbols after it moves,
+                                 and are within their rows from the 41st
+                                 symbol sent, with the echo 6 dB up at 0.5 G
+                                 and 22 dB (make sweep-echo)
 ================================ ==============================================
 
 CSI of the first symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A branch's first noise estimates after a lock can read high, and the CSI of the
-first symbols sent then reads low. The table gives the lowest mean CSI of a
-symbol sent against its truth, and the symbol sent from which every symbol
-stays within 1 dB. It was measured by make sweep-csi on AWGN at the SNRs
-given, with carrier offsets of 280 kHz and transmitter clock offsets of 200 ppm
-in each pair of signs, clk and adc_clk at their nominal rates, and one branch
-or four. No symbol sent read more than 0.73 dB high. With both offsets at 0,
-2K guards 1/32 and 1/4 at 22 dB were within 1 dB from the first symbol sent.
-Other SNRs, channels and clock rates are not covered (see the known issues).
+A branch's first noise estimates after a lock can read high, and the mean CSI
+and BRANCHn_MER of the first symbols sent then read low. The table gives the
+lowest reading of either against its truth, and the symbol sent from which
+every reading stays within its row. No reading was more than 1 dB high. The
+figures come from make sweep-csi on AWGN with carrier offsets of 280 kHz and
+transmitter clock offsets of 200 ppm, clk and adc_clk at their nominal rates
+and at the two ratio corners (clk 300 ppm fast and adc_clk 300 ppm slow, and
+the reverse), and from the first_sent_30db tests in 8K, which read CSI only.
+The verification plan lists the runs.
 
-==== =========== ===== ============== ================
-Mode Guards      SNR   Lowest reading Within 1 dB from
-==== =========== ===== ============== ================
-2K   1/8 to 1/32 20 dB -0.40 dB       1st
-2K   1/8 to 1/32 30 dB -0.60 dB       1st
-2K   1/4         15 dB -1.81 dB       11th
-2K   1/4         20 dB -4.32 dB       21st
-2K   1/4         25 dB -7.83 dB       26th
-2K   1/4         30 dB -13.13 dB      38th
-8K   1/8 to 1/32 20 dB -0.95 dB       1st
-8K   1/8 to 1/32 30 dB -5.36 dB       20th
-8K   1/4         20 dB -5.80 dB       33rd
-8K   1/4         30 dB -14.62 dB      51st
-==== =========== ===== ============== ================
+==== =========== ============ ======== ============== ================
+Mode Guards      SNR          Branches Lowest reading Within from
+==== =========== ============ ======== ============== ================
+2K   1/8 to 1/32 10 to 35 dB  1 and 4  -0.91 dB       1st
+2K   1/4         10 to 20 dB  1 and 4  -1.95 dB       11th
+2K   1/4         30 dB        4        -0.93 dB       1st
+2K   1/4         30 dB        1        -11.48 dB      34th
+8K   1/8         30 dB        1        -0.51 dB       1st
+8K   1/16        30 dB        4        -0.30 dB       1st
+==== =========== ============ ======== ============== ================
+
+With one branch in 2K guard 1/4 the low start follows a lock at which the
+carrier loop is still up to about 40 Hz off (see the known issues). Above 30 dB
+the readings of settled symbols sit up to 1.4 dB low, and one one-branch run in
+2K guard 1/4 at 35 dB still read 10.4 dB low at its 42nd symbol sent, the last
+it measured. 8K guard 1/4, and 8K at other SNRs, were not measured, and the
+table gives no symbol for them.

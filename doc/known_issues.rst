@@ -125,14 +125,16 @@ Lock at the offset limits  In 2K guard 1/4 with one branch, carrier offsets of 2
                            offsets of 200 ppm, 4 of 80 runs of make sweep-csi (one at 15 dB, two at
                            20 dB, one at 30 dB) logged EXCLUDED at symbol 7 and ACQUISITION_FAIL at
                            symbol 26, and did not lock within 40 symbols. The cause was not probed.
-First symbols at 30 dB     In 8K guard 1/4 at 30 dB with carrier offsets of 280 kHz and clock offsets
-                           of 200 ppm, the first symbols sent meet the First symbols after a lock row
-                           with only 0.3 dB to spare with four branches, and with one branch only the
-                           pair +280 kHz, +200 ppm locked (make sweep-csi SWEEP_ARGS="--modes 8k
-                           --guards 4 --snr 30"). In 2K guard 1/4 with four branches at 30 dB, a make
-                           sweep-csi run (SWEEP_ARGS="--snr 30") on the design before the carrier
-                           condition of LOCK missed the Settled cells row on later symbols, by up to
-                           6.42 dB against 4.5 dB. It was not probed.
+Settled cells at 30 dB     In 2K guard 1/4 with four branches at 30 dB the Settled cells row is
+                           missed, with MER up to 5.46 dB below the ideal MRC receiver against 4.5
+                           dB, and at 35 dB every 2K guard 1/4 run read 5.0 (one branch) to 9.2 dB
+                           (four) below it (make sweep-csi SWEEP_ARGS="--modes 2k --guards 4 --snr
+                           10,20,30,35"). The Settled cells row states no upper SNR. Neither was
+                           probed. In 8K guard 1/4 at 30 dB with carrier offsets of 280 kHz and clock
+                           offsets of 200 ppm, the first symbols sent meet the First symbols after a
+                           lock row with only 0.3 dB to spare with four branches, and with one branch
+                           only the pair +280 kHz, +200 ppm locked (make sweep-csi
+                           SWEEP_ARGS="--modes 8k --guards 4 --snr 30").
 Mode change in 8K 1/4      On AWGN in 8K guard 1/4 with carrier offsets of 280 kHz and clock offsets
                            of 200 ppm, some runs of make sweep-csi lock and then log LOSS with
                            MODE_CHANGE at symbol index 28, on one branch and on four, although the
@@ -262,23 +264,29 @@ Clock resolution           The drift is resolved to 1/256 sample per symbol, whi
 MER estimate in fading     Both noise residuals include the channel's change, so above about 20 Hz in
                            2K guard 1/4 (5 Hz in 8K) the MER estimate reads low.
 MER estimate, first passes Until nodes at m - 4 and m + 4 are both usable only the frequency residual
-                           is used. The noise estimate then reads high on some runs, and CSI reads
-                           low on the first symbols sent after a lock, by more as the SNR rises
-                           (interface specification, CSI of the first symbols). BRANCHn_MER comes
-                           from the same weight, and the soak tests hold the mean CSI within 0.5
-                           dB of the BRANCHn_MER sum, so the BRANCHn_MER row is probably missed in
-                           the same cases. BRANCHn_MER was not read in those runs.
-CSI of the first symbols   The interface specification's table is the worst of 8 to 80 runs per
-                           row. Runs either start near the truth or several dB low, so more draws
-                           can find lower readings. Nothing was measured between or above its
-                           SNRs, on other channels, or with clk or adc_clk off their nominal
-                           rates. With clk 300 ppm fast and adc_clk 200 ppm slow, a four-branch 2K
-                           guard 1/4 case at 20 dB read 5.4 dB low on the first symbol sent and
-                           4.2 dB low on the eighth, lower than the table's row, and no make target
-                           runs that case. One draw of a one-branch 2K guard 1/32 case at 22 dB
-                           with no offsets (csi_adc_stop_1b's case) read 1.13 dB high on the first
-                           symbol sent. Seeds 1 to 9 of make test TEST=csi_adc_stop_1b read at most
-                           0.57 dB high there.
+                           is used. The noise estimate then reads high on some runs, and CSI and
+                           BRANCHn_MER read low on the first symbols sent after a lock (interface
+                           specification, CSI of the first symbols).
+CSI of the first symbols   The interface specification's table and the CSI figures of its Window
+                           moves row rest on one draw a point, 60 lock runs and 12 echo runs in all,
+                           so more draws can find lower readings or later recovery. 8K guard 1/4, 8K
+                           at SNRs other than 30 dB, BRANCHn_MER in 8K, and 2K guards 1/8 and 1/16 at
+                           the clock corners were not measured. No test judges CSI after a lock or a
+                           window move: the echo and first_sent tests print it.
+Carrier loop at a 2K lock  LOCK waits for two carrier updates in a row within 3/256 turn, which in 2K
+                           guard 1/4 allows about 42 Hz. With one branch at 30 dB, +280 kHz and -200
+                           ppm, a probe of the carrier loop, which is not part of the repository, saw
+                           the first carrier product after TRACK started read about 0.26 turn, and
+                           LOCK came with the loop still about 38 Hz off. The first noise estimates
+                           then read high. In the two runs of that case, CSI read 11.4 and 9.7 dB low
+                           on the first symbol sent and BRANCHn_MER 11.5 dB low where it was read,
+                           within 1 dB only from the 34th symbol sent, while MER stayed within its
+                           bound, 2.9 to 3.6 dB below the ideal MRC receiver (make test
+                           TEST=first_sent_30db_2k_g4_1b_pm, and make sweep-csi as in the
+                           verification plan). At 35 dB one such run still read 10.4 dB low at its
+                           42nd symbol sent. A bound that scales with the symbol length would catch
+                           it, but it was not tried, and the cause of the first product was not
+                           probed.
 Drain timeout              A drain pass withdrawn after DRAIN_TIMEOUT (1,048,576 clk cycles) leaves
                            its symbol and the rest of the drain unsent.
 Window loop range          The loop sees N/32 early and N/4 + N/32 late, and with an acquisition lead
@@ -514,21 +522,6 @@ Echo at 0.25 G and 0.75 G  The Window moves bound states no echo at these delays
                            one one-branch point that stayed on the echo (0.79 dB settled) after
                            acquisition restarted at symbol 12. Two one-branch points locked at signal
                            symbol 27.2 and ran out of the 44-symbol case before they were judged.
-Mean CSI on a strong echo  Where acquisition places the window on the stronger echo, the mean CSI of
-                           a symbol sent reads 5.6 to 9.2 dB below its truth while the window sits on
-                           the echo and recovers slowly once the window reaches the first path,
-                           because the noise estimates still carry the interference of the symbols
-                           before. With the echo 6 dB up at 0.5 G it reads up to 8.27 dB low at the
-                           12th symbol sent and up to 3.55 dB low at the 24th (make test
-                           TEST=echo_settle_*), and with the echo 5 dB up every point of make
-                           sweep-echo SWEEP_DRAWS=2 SWEEP_ARGS="--delay 256 --gain 5 --phases
-                           0:360:30" read 2.8 to 4.9 dB low at the 18th. These miss the interface
-                           specification's Mean CSI row, whose table of CSI of the first symbols was
-                           measured on AWGN. With the window on the first path from the first symbol
-                           sent (draw 3) it reads up to 1.55 dB low up to the 15th symbol sent (make
-                           test TEST=echo_settle_*_d3). The figure at 5 dB was taken before the
-                           window loop's faster first move. The echo tests print each symbol's CSI
-                           against its truth and do not judge it.
 Window lead floor          The window loop counts acquisition's lead from G/16, which noise can
                            reach when no path lies ahead of det_start. A late echo
                            7 to 8.5 dB below the first path and 250 to 400 samples behind it reads a

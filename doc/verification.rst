@@ -548,32 +548,28 @@ sent (the largest over the branches), their extremes, and the symbol sent from
 which every error stays within ``--bound`` (1 dB). It then prints the worst of
 each group of runs that share mode, guard, SNR, branch count and clock pair.
 
-The table of CSI of the first symbols in the interface specification comes
-from these 360 runs, all with the default offsets except the last line. Each
-line ran with a BUILD of its own, because run names did not then include the
-SNR or the length, and a later line would have overwritten an earlier one's
-logs::
+The table of CSI of the first symbols in the interface specification comes from
+the first four lines below (60 runs, one draw a point) and from the 30 dB 8K
+first_sent tests of make test. The echo line (eight runs) gives the CSI and
+BRANCHn_MER figures of the Window moves row, together with four runs of the
+same kind on the cases of the echo_settle and echo_first_path tests that read
+lowest in make test (echo_settle_4b_p060_d12 and _d9, echo_settle_1b_p060_d4
+and echo_first_path_1b_p0, made 80 symbols long and run with the sweep's
+plusargs)::
 
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --draws 2"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 8 --first-draw 11"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 2 --snr 15"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 2 --snr 25"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 2 --snr 30"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --draws 4 --first-draw 11 --snr 30"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 8,16,32 --draws 2 --snr 30"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 4 --symbols 80"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 4 --first-draw 21 --symbols 96"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 8,16,32 --snr 30"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 8k --guards 4 --snr 30 --symbols 80"
-  make sweep-csi SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 32,4 --snr 22 --cfo 0 --sfo 0 --draws 6 --first-draw 31"
+  make sweep-csi BUILD=build/m1 SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4 --snr 10,20,30,35 --branches 1,4 --first-draw 1"
+  make sweep-csi BUILD=build/m2 SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4,32 --snr 20,35 --signs pp --branches 1,4 --clk-ppm 300 --adc-ppm -300 --first-draw 11"
+  make sweep-csi BUILD=build/m3 SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 4,32 --snr 20,35 --signs mm --branches 1,4 --clk-ppm -300 --adc-ppm 300 --first-draw 21"
+  make sweep-csi BUILD=build/m8 SWEEP_JOBS=3 SWEEP_ARGS="--modes 2k --guards 8,16,32 --snr 10,35 --signs mm --branches 1,4 --first-draw 61"
+  make sweep-echo BUILD=build/m6 SWEEP_JOBS=3 SWEEP_DRAWS=1 SWEEP_ARGS="--phases 0:360:90 --symbols 80 --check 40"
 
-Ten runs gave no figures: six in 8K guard 1/4 that lost lock, and four with
-one branch in 2K guard 1/4 that never locked (see the known issues). The Blanked
-symbols row comes from 128 runs of the impulse set with widths of 10 to 50.2 us
-and burst centres from 0.4 to 1.1, of which the first line gives the worst case
-after the burst and the second the lowest CSI of a combined symbol with
-blanked samples::
+Every run gave figures. The Blanked symbols row comes from 128 runs of the
+impulse set with widths of 10 to 50.2 us and burst centres from 0.4 to 1.1. The
+first line below gives the worst case after the burst and the second the lowest
+CSI of a combined symbol with blanked samples. The 128 runs ran before LOCK
+waited for the carrier loops and before the window epoch, and these two lines
+ran again on the design as it stands with the same figures (-8.30 dB and the
+25th symbol, and -3.82 dB)::
 
   make sweep-csi SWEEP_ARGS="--set impulse --widths 50.2 --positions 0.988 --draws 4 --symbols 92"
   make sweep-csi SWEEP_ARGS="--set impulse --widths 50.2 --positions 0.989 --draws 4 --symbols 92"
