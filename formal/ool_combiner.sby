@@ -34,8 +34,9 @@ flatten
 setattr -unset keep
 setattr -unset keep w:*
 opt_clean
-# The table look-ups at a stride that is not a power of two leave undefined
-# bits out of range after prep
+# The table look-ups at a stride that is not a power of two map to shifts
+# whose out-of-range bits are undefined, which the AIG cannot hold
+techmap t:$shiftx
 setundef -anyseq
 
 [files]
