@@ -548,12 +548,13 @@ Window on a false lead     In make test TEST=dropout SEED=3 acquisition reads a 
                            move earlier needs two branches, but a position is kept until its branch
                            reports again, so two such readings a few responses apart still agree. The
                            window moves G/4 ahead to 231 samples ahead of det_start, returns by G/8,
-                           and moves G/4 ahead again to 295. The test passes (11.81 against 11.73
+                           and moves G/4 ahead again to 295. The test passes (11.77 against 11.73
                            dB). A move earlier may take G/2 until the loop's first move after a load,
                            so where such readings agree before the loop has moved, the window would
-                           go G/2 ahead at once. In this run the first move was a move later. This
-                           was seen with a probe of the window loop, which is not part of the
-                           repository.
+                           go G/2 ahead at once. In this run the first move was a move later. The
+                           moves were seen with a probe of the window loop, which is not part of the
+                           repository, on the design before the window epoch, and were not probed
+                           again.
 Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
                            and half-band filters (it resamples ideally), the background mode monitor
                            (it finds a mode switch through the loss rule), the 8K guard correlation

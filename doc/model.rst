@@ -367,13 +367,13 @@ branches, AWGN at 15 dB). The fixed figure of mer_8k_4b comes from
 ========== ======== ======== ======== ==========================
 Test       Float    Fixed    Design   Make target
 ========== ======== ======== ======== ==========================
-mer_2k     20.80 dB 20.79 dB 20.75 dB make test TEST=mer_2k
-mer_8k     21.45 dB 21.44 dB 21.42 dB make test TEST=mer_8k
-mer_8k_4b  27.38 dB 27.37 dB 27.32 dB make test TEST=mer_8k_4b
-mrc_gain   19.22 dB 19.22 dB 19.13 dB make test TEST=mrc_gain
+mer_2k     20.80 dB 20.79 dB 20.79 dB make test TEST=mer_2k
+mer_8k     21.45 dB 21.44 dB 21.43 dB make test TEST=mer_8k
+mer_8k_4b  27.38 dB 27.37 dB 27.33 dB make test TEST=mer_8k_4b
+mrc_gain   19.22 dB 19.22 dB 19.28 dB make test TEST=mrc_gain
 ========== ======== ======== ======== ==========================
 
-In mrc_gain branch 0 alone reads 13.13 dB in the model and 13.11 dB in the
+In mrc_gain branch 0 alone reads 13.13 dB in the model and 13.12 dB in the
 design. The combining cases below are the model's only.
 
 ============== ======== ======== ======== ========== ===========================================

@@ -399,7 +399,7 @@ echo_move_half_*     2K guard 1/4, static echo 6 dB     Window moves at 0.5 G Ev
                      -145.1, branch 3 13.1 and 173.7.
                      _4b_ on four branches, _1b_ on the
                      one-branch build (branch 0), noise
-                     draws 1 and 2 (_d1, _d2)
+                     draws 1, 2 and 4 (_d1, _d2, _d4)
 first_sent_30db_*    AWGN 30 dB, carrier 280 kHz and    First symbols after a Each of the first twelve symbols sent
                      clock 200 ppm in each pair of      lock at the offset    no more than the Settled cells bound
                      signs (_pp, _mm, _pm, _mp, carrier limits                of its guard below the ideal MRC
@@ -495,7 +495,9 @@ phases every 30 degrees and two draws on both builds::
 The echo_move_half tests judge the Window moves row at 0.5 G on path phases
 that the case sets for every branch (generator option --branch-path-phases)
 instead of drawing them. They check up to the 28th symbol sent, so a window
-that leaves the first path again after the 12th also fails.
+that leaves the first path again after the 12th also fails. On draw 4 with four
+branches the window reaches the first path at the 11th symbol sent, which
+leaves the 12th no margin.
 
 The first_sent_30db tests judge the First symbols after a lock row at the
 offset limits, from the first symbol sent. They run the test of csi_first_1b

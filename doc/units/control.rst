@@ -639,7 +639,7 @@ echo_guard_edge_half_5db +5 dB, 256 5.65 dB    20.44 dB from the 11th     passes
                                                (limit 12)
 echo_guard_edge_half_6db +6 dB, 256 5.19 dB    21.06 dB from the 11th     passes
                                                (limit 12)
-echo_guard_edge_half_7db +7 dB, 256 4.61 dB    15.39 dB from the 10th     passes
+echo_guard_edge_half_7db +7 dB, 256 4.61 dB    15.41 dB from the 10th     passes
                                                (limit 12), a step of G/8
                                                back toward the echo at
                                                the end
