@@ -999,12 +999,13 @@ CSI of the first symbols
 A branch's first noise estimates after a lock can read high, and the mean CSI
 and BRANCHn_MER of the first symbols sent then read low. The table gives the
 lowest reading of either against its truth, and the symbol sent from which
-every reading stays within its row. No reading was more than 1 dB high. The
-figures come from make sweep-csi on AWGN with carrier offsets of 280 kHz and
-transmitter clock offsets of 200 ppm, clk and adc_clk at their nominal rates
-and at the two ratio corners (clk 300 ppm fast and adc_clk 300 ppm slow, and
-the reverse), and from the first_sent_30db tests in 8K, which read CSI only.
-The verification plan lists the runs.
+every reading stays within its row. No reading was more than 1 dB high, and CSI
+readings whose truth lies beyond its full scale are left out. The figures come
+from make sweep-csi on AWGN with carrier offsets of 280 kHz and transmitter
+clock offsets of 200 ppm, clk and adc_clk at their nominal rates and at the two
+ratio corners (clk 300 ppm fast and adc_clk 300 ppm slow, and the reverse), and
+from the first_sent_30db tests in 8K, which read CSI only. The verification
+plan lists the runs.
 
 ==== =========== ============ ======== ============== ================
 Mode Guards      SNR          Branches Lowest reading Within from
