@@ -217,14 +217,6 @@ Two-chip model MER         The eight-branch model MER of the tests with the slav
                            clock comes from the case with all eight branches on one clock. The
                            slave's branches are sampled again at the offset rate, with the same
                            cells and a second noise draw of the same level.
-First cascade symbol       When the slave locks after the master, the first master symbol with
-                           CASCADE gains nothing, or loses, against the master's own branches (about
-                           19.1 dB). It reads 19.32 dB in cascade_8_clocks_s2 with the slave's sums
-                           at 18.9 dB, and 17.75 dB in cascade_8_clocks with them at 17.3 dB, and the
-                           gain appears from the next symbol on. In cascade_8, where both chips lock
-                           together, the first one reads 22.34 dB. cascade_8 therefore measures from
-                           the second symbol after the first with CASCADE, as it skips two symbols
-                           after the master's lock, and prints the first one's MER.
 Cascade input window       The simulation has no setup or hold times. The link model moves the
                            change of casc_rx_data and casc_rx_valid to both ends of the input
                            window, which finds logic that samples them at any moment other than the
