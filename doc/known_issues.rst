@@ -175,13 +175,6 @@ here. The top-level points are counted at seed 1.
 ======================== ======================= =======================================================
 Cover point              Checker                 Reason
 ======================== ======================= =======================================================
-c_detect_8k_g16          ool_top_cover           No top-level case runs 8K with guard 1/16. The
-                                                 acquisition unit tests acq_8k_g16_b2_minus_s and
-                                                 acq_8k_g16_b2_lag_edge detect it
-                                                 (ool_acquisition_checker c_detect_8k_g16).
-c_interp_linear_forced   ool_top_cover           Only doppler_fading forces linear interpolation at the
-                                                 top level, and it is a known failure, so its counts are
-                                                 not taken.
 c_interp_cubic_forced    ool_top_cover           No top-level test forces four-pilot interpolation.
                                                  chan_est_cubic forces it at the unit
                                                  (ool_chan_est_checker c_interp_cubic_forced).
@@ -439,16 +432,19 @@ One-branch build           make lint and make elab cover NUM_BRANCHES = 1 with F
                            acquire_cold_1b runs acquire_cold on that build. The other one-branch
                            tests (mer_2k, mer_8k) still use the four-branch build with one branch
                            enabled, and the one-branch build is not synthesized.
-CI run time                The last .ci/run took 2,316 s (39 minutes) on eight cores with no other
-                           simulation beside it, against the aim of half an hour. It starts the
-                           longest tests first and runs lint, elaboration, the model's self-tests and
-                           the coverage simulations beside the tests. The suite holds 68 strong-echo
-                           tests of 30 to 50 s each, two-chip tests with their own clocks, highway,
-                           echo limits, commit_search, cells_forced and acquire_cold_1b, and the
-                           longest top-level tests take 7 to 14 minutes each when eight run at once.
-                           The proofs run alone after the tests, because five of them ran out of time
-                           while waiting for a core when they ran beside them. On two cores a run
-                           will take several times longer, within the two-hour limit.
+CI run time                The last .ci/run took 3,206 s (53 minutes) on eight cores, with one
+                           netlist simulation beside it, against the aim of half an hour. The run
+                           before it, on the same RTL and testbench, took 4,073 s with a layout and
+                           sweeps beside it. It starts the longest tests first and runs lint,
+                           elaboration, the model's self-tests and the coverage simulations beside
+                           the tests. The suite holds 74 strong-echo tests of 30 to 50 s each, 16
+                           first_sent_30db tests of 30 to 300 s, two-chip tests with their own
+                           clocks, highway, echo limits, commit_search, cells_forced and
+                           acquire_cold_1b, and the longest top-level tests take 7 to 14 minutes each
+                           when eight run at once. The proofs run alone after the tests, because five
+                           of them ran out of time while waiting for a core when they ran beside
+                           them. On two cores a run will take several times longer, within the
+                           two-hour limit.
 Window settling at 0.5 G   On the Window moves case at 0.5 G (the echo 6 dB above the first path at
                            256 samples, 2K guard 1/4, 22 dB) every echo_settle, echo_first_path and
                            echo_move_half test passes. The first response after a load finds no path,
