@@ -175,13 +175,6 @@ here. The top-level points are counted at seed 1.
 ======================== ======================= =======================================================
 Cover point              Checker                 Reason
 ======================== ======================= =======================================================
-c_detect_8k_g16          ool_top_cover           No top-level case runs 8K with guard 1/16. The
-                                                 acquisition unit tests acq_8k_g16_b2_minus_s and
-                                                 acq_8k_g16_b2_lag_edge detect it
-                                                 (ool_acquisition_checker c_detect_8k_g16).
-c_interp_linear_forced   ool_top_cover           Only doppler_fading forces linear interpolation at the
-                                                 top level, and it is a known failure, so its counts are
-                                                 not taken.
 c_interp_cubic_forced    ool_top_cover           No top-level test forces four-pilot interpolation.
                                                  chan_est_cubic forces it at the unit
                                                  (ool_chan_est_checker c_interp_cubic_forced).
@@ -217,14 +210,6 @@ Two-chip model MER         The eight-branch model MER of the tests with the slav
                            clock comes from the case with all eight branches on one clock. The
                            slave's branches are sampled again at the offset rate, with the same
                            cells and a second noise draw of the same level.
-First cascade symbol       When the slave locks after the master, the first master symbol with
-                           CASCADE gains nothing, or loses, against the master's own branches (about
-                           19.1 dB). It reads 19.32 dB in cascade_8_clocks_s2 with the slave's sums
-                           at 18.9 dB, and 17.75 dB in cascade_8_clocks with them at 17.3 dB, and the
-                           gain appears from the next symbol on. In cascade_8, where both chips lock
-                           together, the first one reads 22.34 dB. cascade_8 therefore measures from
-                           the second symbol after the first with CASCADE, as it skips two symbols
-                           after the master's lock, and prints the first one's MER.
 Cascade input window       The simulation has no setup or hold times. The link model moves the
                            change of casc_rx_data and casc_rx_valid to both ends of the input
                            window, which finds logic that samples them at any moment other than the
@@ -447,16 +432,19 @@ One-branch build           make lint and make elab cover NUM_BRANCHES = 1 with F
                            acquire_cold_1b runs acquire_cold on that build. The other one-branch
                            tests (mer_2k, mer_8k) still use the four-branch build with one branch
                            enabled, and the one-branch build is not synthesized.
-CI run time                The last .ci/run took 2,316 s (39 minutes) on eight cores with no other
-                           simulation beside it, against the aim of half an hour. It starts the
-                           longest tests first and runs lint, elaboration, the model's self-tests and
-                           the coverage simulations beside the tests. The suite holds 68 strong-echo
-                           tests of 30 to 50 s each, two-chip tests with their own clocks, highway,
-                           echo limits, commit_search, cells_forced and acquire_cold_1b, and the
-                           longest top-level tests take 7 to 14 minutes each when eight run at once.
-                           The proofs run alone after the tests, because five of them ran out of time
-                           while waiting for a core when they ran beside them. On two cores a run
-                           will take several times longer, within the two-hour limit.
+CI run time                The last .ci/run took 3,206 s (53 minutes) on eight cores, with one
+                           netlist simulation beside it, against the aim of half an hour. The run
+                           before it, on the same RTL and testbench, took 4,073 s with a layout and
+                           sweeps beside it. It starts the longest tests first and runs lint,
+                           elaboration, the model's self-tests and the coverage simulations beside
+                           the tests. The suite holds 74 strong-echo tests of 30 to 50 s each, 16
+                           first_sent_30db tests of 30 to 300 s, two-chip tests with their own
+                           clocks, highway, echo limits, commit_search, cells_forced and
+                           acquire_cold_1b, and the longest top-level tests take 7 to 14 minutes each
+                           when eight run at once. The proofs run alone after the tests, because five
+                           of them ran out of time while waiting for a core when they ran beside
+                           them. On two cores a run will take several times longer, within the
+                           two-hour limit.
 Window settling at 0.5 G   On the Window moves case at 0.5 G (the echo 6 dB above the first path at
                            256 samples, 2K guard 1/4, 22 dB) every echo_settle, echo_first_path and
                            echo_move_half test passes. The first response after a load finds no path,
@@ -548,12 +536,13 @@ Window on a false lead     In make test TEST=dropout SEED=3 acquisition reads a 
                            move earlier needs two branches, but a position is kept until its branch
                            reports again, so two such readings a few responses apart still agree. The
                            window moves G/4 ahead to 231 samples ahead of det_start, returns by G/8,
-                           and moves G/4 ahead again to 295. The test passes (11.81 against 11.73
+                           and moves G/4 ahead again to 295. The test passes (11.77 against 11.73
                            dB). A move earlier may take G/2 until the loop's first move after a load,
                            so where such readings agree before the loop has moved, the window would
-                           go G/2 ahead at once. In this run the first move was a move later. This
-                           was seen with a probe of the window loop, which is not part of the
-                           repository.
+                           go G/2 ahead at once. In this run the first move was a move later. The
+                           moves were seen with a probe of the window loop, which is not part of the
+                           repository, on the design before the window epoch, and were not probed
+                           again.
 Reference model            The model leaves out the AGC, DC removal, TPS demodulation, the Farrow
                            and half-band filters (it resamples ideally), the background mode monitor
                            (it finds a mode switch through the loss rule), the 8K guard correlation
