@@ -63,24 +63,23 @@ module tb_top;
     return 2.0 * half * (((seed * 7919 + salt * 104729) % 997) / 997.0);
   endfunction
 
-  // Offsets of clk and adc_clk from their nominal rates, in ppm
-  real clk_ppm = 0.0;
-  real adc_ppm = 0.0;
-
   // Without +clk_ppm or +adc_ppm a clock keeps its half period rounded to 1 ps, which is 80
   // ppm (clk) or 12 ppm (adc_clk) slow. A given offset counts from the exact nominal rate, and
   // each edge is timed from the first one, so the rounding never builds up.
+  function automatic real half_period(string name, string label, real nominal_mhz, real rounded);
+    real ppm;
+    if (!$value$plusargs({name, "_ppm=%f"}, ppm)) return rounded;
+    $display("clocks: %s offset %.1f ppm, %.6f MHz", label, ppm, nominal_mhz * (1.0 + ppm * 1.0e-6));
+    return 500.0 / nominal_mhz / (1.0 + ppm * 1.0e-6);
+  endfunction
+
   initial begin
     real half;
     real start;
     longint edges;
     void'($value$plusargs("seed=%d", seed));
-    half = ClkHalf;
+    half = half_period("clk", "clk", 360.0, ClkHalf);
     edges = 0;
-    if ($value$plusargs("clk_ppm=%f", clk_ppm)) begin
-      half = 500.0 / 360.0 / (1.0 + clk_ppm * 1.0e-6);
-      $display("clocks: clk offset %.1f ppm, %.6f MHz", clk_ppm, 500.0 / half);
-    end
     #(phase_of(1, ClkHalf));
     start = $realtime;
     forever begin
@@ -93,12 +92,8 @@ module tb_top;
     real half;
     real start;
     longint edges;
-    half = AdcHalf;
+    half = half_period("adc", "adc_clk", 20.3685, AdcHalf);
     edges = 0;
-    if ($value$plusargs("adc_ppm=%f", adc_ppm)) begin
-      half = 500.0 / 20.3685 / (1.0 + adc_ppm * 1.0e-6);
-      $display("clocks: adc_clk offset %.1f ppm, %.6f MHz", adc_ppm, 500.0 / half);
-    end
     #(phase_of(2, AdcHalf) + 0.001);
     start = $realtime;
     forever begin
