@@ -2,7 +2,7 @@
 
 module ool_combiner_checker #(
     parameter int MetaBits    = 2112,
-    parameter int MetaWidth   = 128,
+    parameter int MetaWidth   = 132,
     parameter int ValidLsb    = 19,
     parameter int ImpulseLsb  = 124,
     parameter int Latency     = 3,
